@@ -1,0 +1,589 @@
+=========================
+Harstad-LLC interface
+=========================
+
+Harstad-LLC is a 4 MiB, 16-way memory-side system-level cache. It sits between
+the SoC interconnect and the memory controller, sees physical addresses and is
+not coherent. Requests arrive on four 256-bit AXI4 slave ports, misses and
+write-backs leave on two 512-bit AXI4 master ports, and software reaches the
+control and status registers through an APB4 port. Everything runs on one
+clock, ``clk``, with one synchronous active-low reset, ``rst_n``.
+
+This landing stores every line uncompressed (64 B). The tag format, the data
+organization and the replacement rules are the final ones. Compression, zero
+lines, the signature predictor, maintenance commands and way power-down are
+specified where their fields appear and are marked as not built.
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_SETS``
+     - 1024
+     - sets per bank, a power of two from 2
+   * - ``NUM_WAYS``
+     - 16
+     - ways per set, 4 to 16
+   * - ``NUM_MSHRS``
+     - 32
+     - miss status holding registers per bank, 2 to 32
+   * - ``FILL_ENTRIES``
+     - 8
+     - fill-buffer entries per bank
+   * - ``NUM_TARGETS``
+     - 64
+     - read targets per bank shared by its MSHRs
+   * - ``VB_ENTRIES``
+     - 16
+     - victim-buffer entries per bank
+   * - ``RSPQ_DEPTH``
+     - 16
+     - bank response queue depth
+   * - ``ROB_LINES``
+     - 64
+     - read reorder-buffer lines per slave port
+   * - ``WR_LINES``
+     - 16
+     - assembled write lines per slave port
+   * - ``QOS_WAIT_LIMIT``
+     - 32
+     - cycles a port may wait at a bank before it is promoted
+
+The fixed sizes are four slave ports, four banks, two master ports, 40-bit
+addresses, 256-bit slave data, 512-bit master data, 8-bit IDs and 16-bit
+AxUSER. Every unit elaborates at 2 sets, 4 ways and 2 MSHRs per bank.
+
+Ports
+=====
+
+Signals of the four slave ports and the two master ports are packed into
+vectors, port 0 in the least significant field. For example ``s_axi_araddr``
+is ``4*40`` bits wide and bits ``[79:40]`` belong to slave port 1.
+
+.. list-table:: Clock, reset and interrupt
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock, 533 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` is non-zero
+
+.. list-table:: Slave port p (AXI4), width per port
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``s_axi_awid``, ``s_axi_arid``
+     - in
+     - 8
+     - transaction ID
+   * - ``s_axi_awaddr``, ``s_axi_araddr``
+     - in
+     - 40
+     - byte address
+   * - ``s_axi_awlen``, ``s_axi_arlen``
+     - in
+     - 8
+     - beats minus one
+   * - ``s_axi_awsize``, ``s_axi_arsize``
+     - in
+     - 3
+     - bytes per beat, 1 to 32 B (0 to 5)
+   * - ``s_axi_awburst``, ``s_axi_arburst``
+     - in
+     - 2
+     - FIXED, INCR or WRAP
+   * - ``s_axi_awlock``, ``s_axi_arlock``
+     - in
+     - 1
+     - ignored, answered OKAY
+   * - ``s_axi_awcache``, ``s_axi_arcache``
+     - in
+     - 4
+     - ignored
+   * - ``s_axi_awprot``, ``s_axi_arprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_axi_awqos``, ``s_axi_arqos``
+     - in
+     - 4
+     - priority, 15 highest
+   * - ``s_axi_awregion``, ``s_axi_arregion``
+     - in
+     - 4
+     - region, part of the default signature
+   * - ``s_axi_awuser``, ``s_axi_aruser``
+     - in
+     - 16
+     - load-PC signature
+   * - ``s_axi_awvalid``, ``s_axi_awready``, ``s_axi_arvalid``, ``s_axi_arready``
+     - in, out
+     - 1
+     - address handshakes
+   * - ``s_axi_wdata``
+     - in
+     - 256
+     - write data
+   * - ``s_axi_wstrb``
+     - in
+     - 32
+     - byte strobes
+   * - ``s_axi_wlast``, ``s_axi_wvalid``, ``s_axi_wready``
+     - in, in, out
+     - 1
+     - write data handshake
+   * - ``s_axi_bid``
+     - out
+     - 8
+     - response ID
+   * - ``s_axi_bresp``
+     - out
+     - 2
+     - OKAY or SLVERR
+   * - ``s_axi_bvalid``, ``s_axi_bready``
+     - out, in
+     - 1
+     - write response handshake
+   * - ``s_axi_rid``
+     - out
+     - 8
+     - read ID
+   * - ``s_axi_rdata``
+     - out
+     - 256
+     - read data
+   * - ``s_axi_rresp``
+     - out
+     - 2
+     - OKAY or SLVERR
+   * - ``s_axi_rlast``, ``s_axi_rvalid``, ``s_axi_rready``
+     - out, out, in
+     - 1
+     - read data handshake
+
+.. list-table:: Master port m (AXI4), width per port
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``m_axi_awid``, ``m_axi_arid``
+     - out
+     - 8
+     - transaction ID, see Master port transactions
+   * - ``m_axi_awaddr``, ``m_axi_araddr``
+     - out
+     - 40
+     - 64 B aligned line address
+   * - ``m_axi_awlen``, ``m_axi_arlen``
+     - out
+     - 8
+     - always 0
+   * - ``m_axi_awsize``, ``m_axi_arsize``
+     - out
+     - 3
+     - always 6 (64 B)
+   * - ``m_axi_awburst``, ``m_axi_arburst``
+     - out
+     - 2
+     - always INCR
+   * - ``m_axi_awcache``, ``m_axi_arcache``
+     - out
+     - 4
+     - always 4'b0011 (normal, bufferable)
+   * - ``m_axi_awprot``, ``m_axi_arprot``
+     - out
+     - 3
+     - always 0
+   * - ``m_axi_awvalid``, ``m_axi_awready``, ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1
+     - address handshakes
+   * - ``m_axi_wdata``
+     - out
+     - 512
+     - write-back data
+   * - ``m_axi_wstrb``
+     - out
+     - 64
+     - always all ones
+   * - ``m_axi_wuser``
+     - out
+     - 1
+     - poison, the line holds data that failed ECC or a memory read
+   * - ``m_axi_wlast``, ``m_axi_wvalid``, ``m_axi_wready``
+     - out, out, in
+     - 1
+     - write data handshake, ``wlast`` always 1
+   * - ``m_axi_bid``, ``m_axi_bresp``, ``m_axi_bvalid``, ``m_axi_bready``
+     - in, in, in, out
+     - 8, 2, 1, 1
+     - write response
+   * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``, ``m_axi_rvalid``, ``m_axi_rready``
+     - in, in, in, in, in, out
+     - 8, 512, 2, 1, 1, 1
+     - read data
+
+.. list-table:: APB4 register port
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1
+     - APB control
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - byte address, bits [1:0] ignored
+   * - ``s_apb_pwdata``, ``s_apb_pstrb``, ``s_apb_pprot``
+     - in
+     - 32, 4, 3
+     - write data, strobes (partial writes honoured), protection ignored
+   * - ``s_apb_prdata``, ``s_apb_pready``, ``s_apb_pslverr``
+     - out
+     - 32, 1, 1
+     - read data, ready, error on an unmapped address
+
+Address mapping
+===============
+
+A 40-bit address ``A`` splits into the byte offset ``A[5:0]``, the line index
+within its 256 B superblock ``A[7:6]`` and the 32-bit superblock address
+``S = A[39:8]``. The line address is ``A[39:6]``.
+
+The bank is the exclusive-or of the sixteen 2-bit fields of ``S``::
+
+   bank = S[1:0] ^ S[3:2] ^ S[5:4] ^ ... ^ S[31:30]
+
+With ``SET_W = log2(NUM_SETS)`` the set index is ``S[2 +: SET_W]`` and the
+stored tag is ``S[31 : 2+SET_W]`` (20 bits at the full size). Bank, set and
+tag give back the whole address because
+``S[1:0] = bank ^ S[3:2] ^ ... ^ S[31:30]``. Consecutive superblocks fall in
+different banks, and a stride of any power of two superblocks visits all four
+banks.
+
+Banks 0 and 1 send their misses and write-backs to master port 0, banks 2 and 3
+to master port 1.
+
+Slave port behaviour
+====================
+
+Bursts
+------
+
+Every AXI4 burst type is accepted: INCR of up to 256 beats, WRAP of 2, 4, 8 or
+16 beats, and FIXED of up to 16 beats, at any size from 1 to 32 B, with any
+start address. Beats of a narrow or unaligned transfer use the byte lanes that
+AXI4 assigns to their address. A burst is split into line requests, one for
+each 64 B line it touches. A FIXED read burst makes one line request whose data
+is returned on every beat. A FIXED write burst makes one line request in which
+later beats overwrite the bytes of earlier ones. Bursts that cross a 4 KiB
+boundary are not legal AXI4 and are not checked; they are split by line as
+usual.
+
+Write strobes are honoured byte by byte. A write line request with no strobe
+set is still performed as a write of zero bytes and acknowledged.
+
+AxLOCK is treated as a normal access and answered OKAY, never EXOKAY. AxCACHE
+and AxPROT are ignored: every access is cacheable.
+
+Signature
+---------
+
+Each line request carries a 16-bit signature. When bit p of ``SIG_SRC`` is set
+the signature of port p is AxUSER. When it is clear, the signature is
+``{p[1:0], AxREGION[3:0], A[39:30]}``. The signature is used only by the
+replacement predictor, which is not built, and never changes a result.
+
+Quality of service
+------------------
+
+Inside a port, AR and AW compete for the burst splitter by AxQOS, higher first,
+and alternate when equal. At each bank the four ports compete by the AxQOS of
+their oldest waiting line request, round robin among equal values. A port that
+has waited ``QOS_WAIT_LIMIT`` cycles at a bank is served ahead of every QoS
+value. Maintenance and internal operations of the bank are served ahead of
+port requests, with one admission slot in eight guaranteed to maintenance.
+
+Responses
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Response
+   * - normal read or write
+     - OKAY
+   * - read of a line that is poisoned in the cache
+     - SLVERR on every beat from that line
+   * - read that finds an uncorrectable data error
+     - SLVERR on every beat from that line, the line is then poisoned
+   * - read or write whose set has an uncorrectable tag error
+     - SLVERR, the access is not performed
+   * - partial write to a line whose old data is uncorrectable
+     - SLVERR, no byte is written, the line is poisoned
+   * - read miss answered by a master read with SLVERR or DECERR
+     - SLVERR on every beat from that line
+   * - write merged into a miss whose master read fails
+     - OKAY at the merge, the line is kept poisoned
+   * - memory write-back answered with an error
+     - no slave response, logged with an interrupt
+
+A write burst is answered SLVERR when any of its line requests was answered
+SLVERR. Each R beat carries the response of the line it reads. DECERR and
+EXOKAY are never returned.
+
+Ordering
+--------
+
+The block behaves as a memory. The rules below give the outcome wherever
+requests can meet on one address or one resource. Where a rule says the order is
+free, either outcome is correct and the testbench accepts both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - reads with one ARID on one port
+     - R data returns in AR order, each burst's beats in address order
+   * - reads with different ARIDs on one port
+     - order free, beats of different IDs may interleave at line boundaries
+   * - writes with one AWID on one port
+     - performed in AW order, B returned in AW order
+   * - writes with different AWIDs on one port, same bytes
+     - performed in AW order, B order free
+   * - writes from different ports, same bytes
+     - order free, the later one in bank admission order wins, and every
+       later read returns that winner
+   * - a read and a write to the same bytes
+     - a read whose AR handshake follows the write's B handshake returns the
+       written data or newer data. Otherwise the order is free, and the read
+       returns either the old or the new bytes, each byte from one of the two
+   * - read after read on one line
+     - a later read never returns older data than an earlier read whose R was
+       complete before the later AR handshake
+   * - a write racing a maintenance command
+     - not built
+   * - a request racing a partition-mask change
+     - the mask is sampled when the line's fill passes the tag pipeline. The
+       change never loses or duplicates data
+
+Latency and bandwidth
+---------------------
+
+An unloaded read hit on an uncompressed line gives its first R beat at most
+14 cycles after the AR handshake. Each port sustains one R beat per cycle.
+Four ports reading hits spread over the banks keep at least 90% of R cycles busy
+when their masters never stall R.
+
+Master port transactions
+========================
+
+Every master transaction is a single 64 B beat. ``m_axi_arid`` is
+``{1'b0, bank[0], mshr[5:0]}`` and ``m_axi_awid`` is
+``{1'b1, bank[0], entry[5:0]}``, where ``bank[0]`` selects between the two banks
+of the master port. Reads may return in any order. Write-backs of one line leave
+in order, and a later one is issued only after the earlier B. A read of a line is
+issued only after every earlier write-back of that line has its B. ``m_axi_wuser``
+is set when the written line is poisoned. An R or B with SLVERR or DECERR is an
+error. The memory model in the testbench must answer every transaction once.
+
+Reset
+=====
+
+One clock domain means one reset, so resetting it resets the whole block. While
+``rst_n`` is low every valid and ready output is low and ``irq`` is low. The
+registers take their reset values in the first clock edge with ``rst_n`` low.
+
+After ``rst_n`` rises each bank invalidates every tag and clears every
+replacement row, one set per cycle. The slave ports accept nothing until all
+four banks have finished, ``NUM_SETS + 16`` cycles after reset at most, and
+``STATUS.INIT_DONE`` reads 1 from then on. The APB port works from the first
+cycle after reset. Reset asserted in mid-traffic discards every request in
+flight and the whole cache contents, dirty lines included. The masters and
+memory must be reset with the block.
+
+Registers
+=========
+
+All registers are 32 bits at word addresses. An access to an address not
+listed completes with ``PSLVERR`` set, writes nothing and reads 0. Access types
+are RO (read only, writes ignored), RW, W1C (write 1 to clear), W1S (write 1 to
+start, reads the busy state) and RC (write any value to clear).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x484C4C43
+     - block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - [31:16] major, [15:0] minor
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0x0000000C
+     - [1:0] ``COMP_MODE`` (0 dueling, 1 off, 2 on), [2] ``ZERO_EN``,
+       [3] ``PRED_EN``. Compression, zero detection and the predictor are not
+       built, so the bank ignores these fields.
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0x00000000
+     - [0] ``INIT_DONE``
+   * - 0x010
+     - ``SIG_SRC``
+     - RW
+     - 0x00000000
+     - [3:0] bit p set: port p carries its signature in AxUSER
+   * - 0x014
+     - ``PARAMS``
+     - RO
+     - see fields
+     - [7:0] log2 ``NUM_SETS``, [12:8] ``NUM_WAYS`` - 1,
+       [21:16] ``NUM_MSHRS`` - 1
+   * - 0x020 + 4p
+     - ``PART_MASK[p]``
+     - RW
+     - 0x0000FFFF
+     - [15:0] ways that port p may allocate into. Bits at or above
+       ``NUM_WAYS`` read 0.
+   * - 0x040
+     - ``IRQ_STATUS``
+     - W1C
+     - 0x00000000
+     - [0] ``ECC_CORRECTED``, [1] ``ECC_UNCORRECTABLE``, [2] ``MEM_READ_ERROR``,
+       [3] ``MEM_WRITE_ERROR``
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x00000000
+     - same fields as ``IRQ_STATUS``
+   * - 0x050
+     - ``ERR_STATUS``
+     - W1C
+     - 0x00000000
+     - [0] ``VALID``, [1] ``OVERFLOW``. Clearing ``VALID`` frees the log for
+       the next error.
+   * - 0x054
+     - ``ERR_INFO``
+     - RO
+     - 0x00000000
+     - [3:0] ``TYPE``, [5:4] ``BANK``, [11:8] ``WAY``, [13:12] ``MACRO``,
+       [24:16] ``SYNDROME``
+   * - 0x058
+     - ``ERR_SET``
+     - RO
+     - 0x00000000
+     - [9:0] set index
+   * - 0x05C
+     - ``ERR_ADDR_LO``
+     - RO
+     - 0x00000000
+     - address bits [31:0]
+   * - 0x060
+     - ``ERR_ADDR_HI``
+     - RO
+     - 0x00000000
+     - [7:0] address bits [39:32], [31] address known
+   * - 0x064
+     - ``ERR_CORRECTED``
+     - RC
+     - 0x00000000
+     - count of corrected errors, saturating
+   * - 0x068
+     - ``ERR_UNCORRECTABLE``
+     - RC
+     - 0x00000000
+     - count of uncorrectable errors of any type, saturating
+   * - 0x070
+     - ``INJ_CTRL``
+     - RW
+     - 0x00000000
+     - [0] ``ARM``, cleared by hardware when the flip is done,
+       [1] ``TARGET`` (0 tag, 1 data), [5:4] ``BANK``
+   * - 0x074
+     - ``INJ_MASK_LO``
+     - RW
+     - 0x00000000
+     - codeword bits [31:0] to flip
+   * - 0x078
+     - ``INJ_MASK_HI``
+     - RW
+     - 0x00000000
+     - codeword bits [63:32] to flip
+   * - 0x100 + 0x20b + 4k
+     - ``CNT[b][k]``
+     - RW
+     - 0x00000000
+     - counter k of bank b, 32 bits, wrapping. k = 0 read hits, 1 read misses,
+       2 write hits, 3 write misses, 4 fills, 5 dirty write-backs,
+       6 data macros enabled on read hits
+
+Error log
+---------
+
+The log holds the first error after ``ERR_STATUS.VALID`` was last cleared.
+``TYPE`` is 1 tag corrected, 2 tag uncorrectable, 3 data corrected, 4 data
+uncorrectable, 5 memory read error, 6 memory write error. Fields that do not
+apply to a type read 0, and ``ERR_ADDR_HI[31]`` says whether the address is
+known. While ``VALID`` is set a further error sets ``OVERFLOW`` and only counts.
+Every error counts in ``ERR_CORRECTED`` or ``ERR_UNCORRECTABLE`` and sets its
+``IRQ_STATUS`` bit (types 1 and 3 ``ECC_CORRECTED``, 2 and 4
+``ECC_UNCORRECTABLE``, 5 ``MEM_READ_ERROR``, 6 ``MEM_WRITE_ERROR``).
+
+Error injection
+---------------
+
+With ``INJ_CTRL.ARM`` set, the next tag write (``TARGET`` 0) or data-macro write
+(``TARGET`` 1) in bank ``BANK`` stores its codeword with the bits of
+``INJ_MASK`` flipped, and ``ARM`` clears. For a tag write the mask applies to the
+entry of every way written. For a data write it applies to every macro written.
+A tag codeword is the entry followed by its check bits, and a data codeword is
+128 data bits followed by 9 check bits, bit 0 first. One bit set gives a
+corrected error when the entry is next read, two give an uncorrectable one.
+
+Counters
+--------
+
+A read or write line request counts as a hit or a miss once, when it passes the
+tag pipeline. A request that finds its line in a miss status holding register
+or in the fill buffer counts as a miss. Fills count when their tag write is
+made, and dirty write-backs when their line leaves the bank.

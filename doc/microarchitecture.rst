@@ -1,0 +1,125 @@
+==============================
+Harstad-LLC microarchitecture
+==============================
+
+The block is four banks behind four slave ports. Each slave port (``hl_port``)
+splits bursts into 64 B line requests and keeps one request queue per bank. Each
+bank (``hl_bank``) arbitrates the four queue heads together with its internal
+operations and sends one operation per cycle down its tag pipeline
+(``hl_tag``), which reads all ways of the set, decides, and writes in order.
+Hits go to the data arrays (``hl_data``), misses to the miss status holding
+registers and fill buffer (``hl_mshr``), and dirty victims to the write-back
+unit (``hl_wb``) of the bank pair, which owns the master port. Responses return
+through the bank's response queue and the response crossbar (``hl_xbar_rsp``)
+to the port's read reorder buffer or write tracker. ``hl_csr`` holds the
+registers.
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Contents
+   * - ``hl_top``
+     - 1
+     - ports, wiring of the request and response crossbars
+   * - ``hl_port``
+     - 4
+     - AXI4 slave, burst split, per-bank request queues, read reorder buffer,
+       write assembly and B ordering
+   * - ``hl_bank``
+     - 4
+     - admission arbiter with per-bank AxQOS arbitration, reservations,
+       holds, internal operation queues, response queue
+   * - ``hl_tag``
+     - 4
+     - tag RAMs, tag pipeline, SECDED, hit detection, forwarding, decision
+   * - ``hl_repl``
+     - 4
+     - RRPV array, placement scorer, aging
+   * - ``hl_data``
+     - 4
+     - data macros, in-order operation queue, read-modify-write, SECDED
+   * - ``hl_mshr``
+     - 4
+     - MSHRs, read targets, data buffer, fill buffer
+   * - ``hl_wb``
+     - 2
+     - victim buffer, write-back hazard table, AXI4 master port
+   * - ``hl_xbar_rsp``
+     - 1
+     - bank-to-port response crossbar
+   * - ``hl_csr``
+     - 1
+     - APB registers, counters, error log, injection, interrupt
+
+Shared leaf modules sit behind wrappers: ``hl_ram_sp`` and ``hl_ram_1r1w``
+(flops up to 4,096 bits, ASAP7 macros above), ``hl_clock_gate``,
+``hl_secded_enc`` and ``hl_secded_dec``, ``hl_fifo`` and ``hl_arb_rr``.
+
+Tag pipeline
+============
+
+Cycle numbers count from the admission cycle of an operation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 0
+     - admission
+     - choose one source, reserve its resources, register the operation
+   * - 1
+     - tag read
+     - tag RAMs and the RRPV row read at the set
+   * - 2
+     - tag data
+     - RAM outputs registered
+   * - 3
+     - check
+     - SECDED syndrome per way, tag compare, placement cost per candidate
+   * - 4
+     - decide
+     - correct, hit way and line state, placement minimum, decision
+   * - 5
+     - write
+     - tag write, RRPV write, data operation issued, MSHR stage
+
+A tag write in cycle 5 takes the RAM port from the read of the operation
+admitted four cycles later, so admission leaves cycle ``t + 4`` empty whenever
+the operation admitted in cycle ``t`` may write tags (writes, fills, scrubs,
+poison and maintenance operations). Reads never write tags. Every tag and RRPV
+write decided in cycle 4 is forwarded to the younger operations in cycles 1 to
+4 of the same set, so none decides on a stale copy.
+
+Admission
+=========
+
+Sources are served in this order: poison and scrub operations, fills from the
+fill buffer, maintenance operations, and port requests by AxQOS with round robin
+among equals and promotion after ``QOS_WAIT_LIMIT`` cycles. A port request is
+admitted only when it can reserve one MSHR, one read target and one place in the
+response queue, and when the data-operation queue has room. A fill reserves four
+victim-buffer entries. Reservations not used are returned at the decision. A
+request whose line is in the fill buffer is held, and so is any later request
+to that line, so the hold is age-ordered.
+
+Miss path
+=========
+
+Tag misses pass the MSHR stage in cycle 5 in tag-pipeline order. There the
+line address is compared with every MSHR and every fill-buffer entry. A read
+that finds an MSHR adds a target, a write merges under its byte mask and is
+acknowledged, and a request that finds the fill buffer is served from it or
+merged into it. Otherwise a new MSHR is taken, with the read target or the
+merged write. A partial write miss fetches the line and a full-line write does
+not. When the data is complete the read targets are served, the line moves to
+the fill buffer and the MSHR is freed. A fill-buffer entry is offered to
+admission six cycles after the move, so every request admitted before the move
+has passed the MSHR stage. The fill-buffer entry is freed when the fill makes
+its tag write.
