@@ -123,3 +123,48 @@ the fill buffer and the MSHR is freed. A fill-buffer entry is offered to
 admission six cycles after the move, so every request admitted before the move
 has passed the MSHR stage. The fill-buffer entry is freed when the fill makes
 its tag write.
+
+Tag entry
+=========
+
+Each way of each set has one entry, protected by SECDED. With
+``TAG_W = 30 - log2(NUM_SETS)`` the entry is laid out as follows, bit 0 first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``[TAG_W-1:0]``
+     - superblock tag
+   * - ``[TAG_W+1:TAG_W]``
+     - way class: 0 64 B, 1 32 B, 2 16 B, 3 no data line
+   * - ``TAG_W + 2 + 6i + [5:0]``
+     - line i of the superblock: [0] valid, [1] dirty, [2] zero, [3] poison,
+       [5:4] slot
+
+The codeword is the entry followed by its check bits. The check bits are a
+Hamming code over the entry with the smallest number ``r`` of bits for which
+``2^r >= ENTRY_W + r + 1``, followed by one overall parity bit. An all-zero
+codeword is an empty way. A way is free when none of its lines is valid or zero.
+Data macros use the same code over 128 bits, with 9 check bits.
+
+Placement and replacement
+=========================
+
+Every line has a 3-bit RRPV, kept in one row per set apart from the tags. A hit
+by a read or a write sets the line's RRPV to 0. A placed line gets 6.
+
+A fill of line L of superblock S considers every way in the effective
+allocation mask, which is the partition mask of the port that caused the miss.
+A way with no valid or zero line costs 0. A way that holds S in the class of L
+with a free slot of exactly that class costs 0. Any other way costs the sum of
+``7 - RRPV`` over its valid and zero lines, all of which are evicted if it is
+chosen. The lowest cost wins, then the lowest way and slot. With an empty mask
+the line is not placed.
+
+When the chosen way held lines, let ``m`` be the highest RRPV of any valid line
+of the set before the fill. If ``m`` is below 7, every valid line of the set
+that is not evicted has its RRPV raised by ``7 - m``. The new line then gets its
+insertion value. This is SRRIP aging, applied after the choice so that the
+choice and the aging can be computed in parallel.
