@@ -134,4 +134,7 @@
 `define HL_WAY_LOG_W 4
 `define HL_MSHR_ID_W 6
 
+// SECDED check bits for k data bits: Hamming bits plus overall parity
+`define HL_SECDED_CHECK_W(k) (((k) <= 4) ? 4 : ((k) <= 11) ? 5 : ((k) <= 26) ? 6 : ((k) <= 57) ? 7 : ((k) <= 120) ? 8 : ((k) <= 247) ? 9 : 10)
+
 `endif
