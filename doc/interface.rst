@@ -390,7 +390,9 @@ free, either outcome is correct and the testbench accepts both.
      - a later read never returns older data than an earlier read whose R was
        complete before the later AR handshake
    * - a write racing a maintenance command
-     - not built
+     - a write whose B handshake precedes the command's start is in memory
+       when the command reports completion. Otherwise the order is free.
+       Maintenance commands are not built
    * - a request racing a partition-mask change
      - the mask is sampled when the line's fill passes the tag pipeline. The
        change never loses or duplicates data

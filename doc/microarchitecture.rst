@@ -168,3 +168,57 @@ of the set before the fill. If ``m`` is below 7, every valid line of the set
 that is not evicted has its RRPV raised by ``7 - m``. The new line then gets its
 insertion value. This is SRRIP aging, applied after the choice so that the
 choice and the aging can be computed in parallel.
+
+Errors
+======
+
+Tag entries are checked in cycle 3 and corrected in cycle 4, so a single-bit
+error never changes a decision. The corrected entry is written back by a scrub
+operation that reads the set again. A double-bit error in any way of the set
+fails the request with SLVERR without performing it, and a scrub operation
+invalidates the faulty ways.
+
+Data macros are checked in ``hl_data``. A single-bit error is corrected in the
+returned data and a scrub operation reads the macro again and rewrites it if it
+is still in error. A double-bit error fails the read with SLVERR and queues a
+poison operation carrying the set, the way, the superblock and the lines that
+were in the way. Poison and scrub operations are admitted ahead of fills.
+
+A poison operation must not mark data written after the failing read. Every
+decision that writes data of a line (a write hit, full or partial, or a fill
+placed in the way) clears that line in every queued poison operation for the
+same set and way, and in the record of every failing read still between its
+decision and its check. The poison operation then marks only the lines left in
+its mask that are still in the way with the same superblock.
+
+A victim read that finds a double-bit error sends the line to the write-back
+unit with its poison flag set, so ``m_axi_wuser`` marks it in memory even when
+the tag had no poison bit. A partial write whose read finds a double-bit error
+writes nothing, answers SLVERR and queues a poison operation.
+
+Not built
+=========
+
+The following parts are specified in the architecture and are not part of this
+build. Their rules are kept here so that the units built now leave room for
+them.
+
+Maintenance operations enter admission below fills. An operation for a
+superblock (range commands) or a set (set and way commands) is admitted only when
+no request in the tag pipeline, no MSHR and no fill-buffer entry remains for that
+superblock or set, and new port requests to it are held from the moment the
+operation waits. A command completes when all its operations have passed the
+pipeline and every victim-buffer entry that was occupied when its last operation
+passed has its B response. Without the first rule a write merged into an MSHR
+before the command would reach memory only after the command reported
+completion.
+
+Set dueling keeps 32 leader sets per bank that always compress and 32 that never
+do. Over each epoch it counts misses and data macros enabled by read hits in both
+groups. Followers compress when the compressing leaders missed fewer times than
+the others by the margin. When the miss counts are within the margin, followers
+keep compressing if the compressing leaders enabled fewer macros per hit by the
+macro margin, and stop otherwise. Counting macros as well as misses keeps
+compression on for working sets that fit either way, where it still saves data
+macro energy, while incompressible traffic, which ties on both counts, turns it
+off.
