@@ -300,7 +300,9 @@ Every AXI4 burst type is accepted: INCR of up to 256 beats, WRAP of 2, 4, 8 or
 16 beats, and FIXED of up to 16 beats, at any size from 1 to 32 B, with any
 start address. Beats of a narrow or unaligned transfer use the byte lanes that
 AXI4 assigns to their address. A burst is split into line requests, one for
-each 64 B line it touches. A FIXED read burst makes one line request whose data
+each run of consecutive beats in one 64 B line. A WRAP burst that starts inside
+a line and wraps back into it therefore requests that line twice, once before
+and once after the wrap. A FIXED read burst makes one line request whose data
 is returned on every beat. A FIXED write burst makes one line request in which
 later beats overwrite the bytes of earlier ones. Bursts that cross a 4 KiB
 boundary are not legal AXI4 and are not checked; they are split by line as

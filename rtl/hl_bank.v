@@ -80,4 +80,653 @@ module hl_bank #(
     output wire [`HL_ADDR_W-1:0] err_addr,
     output wire err_addr_valid
 );
+  localparam FB_W = $clog2(FILL_ENTRIES);
+  localparam MSHR_CNT_W = $clog2(NUM_MSHRS + 1);
+  localparam TGT_CNT_W = $clog2(NUM_TARGETS + 1);
+  localparam RSP_CNT_W = $clog2(RSPQ_DEPTH + 1);
+  localparam VB_CNT_W = $clog2(VB_ENTRIES + 1);
+  localparam WAIT_W = $clog2(QOS_WAIT_LIMIT + 1);
+  localparam RSP_W = `HL_PORT_W + `HL_IDX_W + `HL_LINE_W + 1;
+  localparam ERR_W = `HL_ERR_TYPE_W + `HL_SET_LOG_W + `HL_WAY_LOG_W + 2 +
+  `HL_SYNDROME_W
+  + `HL_ADDR_W + 1;
+  localparam ERRQ_DEPTH = 8;
+  localparam IQ_DEPTH = 16;
+  localparam PRIO_W = `HL_QOS_W + 1;
+  localparam [WAIT_W-1:0] WAIT_LIMIT = QOS_WAIT_LIMIT;
+  localparam [RSP_CNT_W:0] RSP_LIMIT = RSPQ_DEPTH;
+  localparam [VB_CNT_W:0] VB_LIMIT = VB_ENTRIES;
+  localparam [VB_CNT_W:0] FILL_CREDITS = 4;
+
+  // ---------------------------------------------------------------------------
+  // unit wiring
+
+  wire tag_init_done;
+
+  wire adm_valid;
+  reg [`HL_OP_W-1:0] adm_kind;
+  reg [SET_W-1:0] adm_set;
+  reg [`HL_LINE_ADDR_W-1:0] adm_line_addr;
+  reg [`HL_PORT_W-1:0] adm_port;
+  reg [`HL_IDX_W-1:0] adm_index;
+  reg [`HL_SIG_W-1:0] adm_signature;
+  reg [`HL_LINE_W-1:0] adm_wdata;
+  reg [`HL_MASK_W-1:0] adm_wmask;
+  reg [WAY_W-1:0] adm_way;
+  reg [1:0] adm_macro;
+  reg [`HL_LINES_PER_SB-1:0] adm_lines;
+
+  wire dop_valid;
+  wire [`HL_DOP_W-1:0] dop_kind;
+  wire [SET_W-1:0] dop_set;
+  wire [WAY_W-1:0] dop_way;
+  wire [`HL_MACROS_PER_WAY-1:0] dop_macro_mask;
+  wire [`HL_LINE_W-1:0] dop_wdata;
+  wire [`HL_MASK_W-1:0] dop_wmask;
+  wire [`HL_LINE_ADDR_W-1:0] dop_line_addr;
+  wire dop_respond;
+  wire [`HL_PORT_W-1:0] dop_port;
+  wire [`HL_IDX_W-1:0] dop_index;
+  wire dop_poison;
+  wire dq_ready;
+
+  wire drsp_valid;
+  wire [`HL_PORT_W-1:0] drsp_port;
+  wire [`HL_IDX_W-1:0] drsp_index;
+  wire [`HL_LINE_W-1:0] drsp_data;
+  wire drsp_error;
+
+  wire ecc_valid;
+  wire ecc_uncorrectable;
+  wire [`HL_DOP_W-1:0] ecc_kind;
+  wire [SET_W-1:0] ecc_set;
+  wire [WAY_W-1:0] ecc_way;
+  wire [1:0] ecc_macro;
+  wire [`HL_SYNDROME_W-1:0] ecc_syndrome;
+  wire [`HL_LINE_ADDR_W-1:0] ecc_line_addr;
+
+  wire mq_valid;
+  wire mq_write;
+  wire [`HL_LINE_ADDR_W-1:0] mq_line_addr;
+  wire [`HL_PORT_W-1:0] mq_port;
+  wire [`HL_IDX_W-1:0] mq_index;
+  wire [`HL_SIG_W-1:0] mq_signature;
+  wire [`HL_LINE_W-1:0] mq_wdata;
+  wire [`HL_MASK_W-1:0] mq_wmask;
+  wire mq_no_alloc;
+
+  wire mp_rsp_valid;
+  wire [`HL_PORT_W-1:0] mp_rsp_port;
+  wire [`HL_IDX_W-1:0] mp_rsp_index;
+  wire [`HL_LINE_W-1:0] mp_rsp_data;
+  wire mp_rsp_error;
+
+  wire sv_rsp_valid;
+  wire sv_rsp_ready;
+  wire [`HL_PORT_W-1:0] sv_rsp_port;
+  wire [`HL_IDX_W-1:0] sv_rsp_index;
+  wire [`HL_LINE_W-1:0] sv_rsp_data;
+  wire sv_rsp_error;
+
+  wire [MSHR_CNT_W-1:0] mshr_free;
+  wire [TGT_CNT_W-1:0] target_free;
+  wire [`HL_NUM_PORTS-1:0] probe_hit;
+
+  wire fill_valid;
+  wire fill_take;
+  wire [FB_W-1:0] fill_id;
+  wire [`HL_LINE_ADDR_W-1:0] fill_line_addr;
+  wire [`HL_LINE_W-1:0] fill_data;
+  wire fill_dirty;
+  wire fill_poison;
+  wire [`HL_PORT_W-1:0] fill_port;
+  wire [`HL_SIG_W-1:0] fill_signature;
+  wire fill_done_valid;
+  wire [FB_W-1:0] fill_done_id;
+  wire fill_done_placed;
+
+  wire mshr_wbq_valid;
+  wire mshr_wbq_ready;
+
+  wire res_release;
+  wire [2:0] res_vb_return;
+  wire res_rsp_error;
+  wire res_record;
+  wire [SET_W-1:0] res_set;
+  wire [WAY_W-1:0] res_way;
+  wire dw_valid;
+  wire [WAY_W-1:0] dw_way;
+  wire [`HL_LINES_PER_SB-1:0] dw_lines;
+  wire terr_valid;
+  wire terr_uncorrectable;
+  wire [WAY_W-1:0] terr_way;
+  wire [`HL_SYNDROME_W-1:0] terr_syndrome;
+  wire [`HL_ADDR_W-1:0] terr_addr;
+  wire terr_addr_valid;
+  wire tag_inj_done;
+  wire data_inj_done;
+
+  wire iq_valid;
+  wire [`HL_OP_W-1:0] iq_kind;
+  wire [SET_W-1:0] iq_set;
+  wire [WAY_W-1:0] iq_way;
+  wire [1:0] iq_macro;
+  wire [`HL_LINE_ADDR_W-1:0] iq_line_addr;
+  wire [`HL_LINES_PER_SB-1:0] iq_lines;
+  wire iq_scrub_queued;
+  // overflow flags are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire iq_overflow;
+  wire rec_overflow;
+  wire rec_mismatch;
+  wire rspq_overflow;
+  wire errq_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // reservations
+
+  reg [4:0] port_op_sr;
+  reg [3:0] tag_write_sr;
+  reg [4:0] scrub_sr;
+  reg [SET_W-1:0] scrub_set_sr[0:4];
+  reg last_valid_reg;
+  reg [SET_W-1:0] last_set_reg;
+  reg [RSP_CNT_W:0] rsp_reserved_reg;
+  reg [VB_CNT_W:0] vb_credit_reg;
+
+  wire [RSP_CNT_W-1:0] rspq_count;
+  wire [RSP_CNT_W:0] rsp_used = {1'b0, rspq_count} + rsp_reserved_reg;
+  wire sv_take = sv_rsp_valid && rsp_used < RSP_LIMIT;
+  wire rsp_ok = (rsp_used + {{RSP_CNT_W{1'b0}}, sv_take}) < RSP_LIMIT;
+
+  reg [2:0] in_flight;
+  integer f;
+  always @* begin
+    in_flight = 3'd0;
+    for (f = 0; f < 5; f = f + 1) begin
+      in_flight = in_flight + {2'b00, port_op_sr[f]};
+    end
+  end
+
+  wire mshr_ok = {{MSHR_CNT_W{1'b0}}, in_flight} < {3'b000, mshr_free};
+  wire target_ok = {{TGT_CNT_W{1'b0}}, in_flight} < {3'b000, target_free};
+  wire wbq_credit = vb_credit_reg != {(VB_CNT_W + 1) {1'b0}};
+  wire fill_credit = vb_credit_reg >= FILL_CREDITS + {{VB_CNT_W{1'b0}}, mshr_wbq_valid};
+  wire skip = tag_write_sr[3];
+  wire wbq_take = mshr_wbq_valid && wbq_ready && wbq_credit;
+
+  // ---------------------------------------------------------------------------
+  // admission: internal operations, fills, then ports by qos
+
+  wire [SET_W-1:0] fill_set = fill_line_addr[`HL_LINE_IDX_W+2+:SET_W];
+  wire open_slot = tag_init_done && !skip;
+  wire iq_go = open_slot && iq_valid && (iq_kind != `HL_OP_SCRUB_DATA || dq_ready);
+  wire fill_go = open_slot && !iq_go && fill_valid && fill_credit && dq_ready
+      && !(last_valid_reg && last_set_reg == fill_set);
+  wire port_open = open_slot && !iq_go && !fill_go && dq_ready && rsp_ok && mshr_ok && target_ok;
+
+  reg [WAIT_W-1:0] wait_reg[0:`HL_NUM_PORTS-1];
+  reg [PRIO_W*`HL_NUM_PORTS-1:0] prio;
+  reg [PRIO_W-1:0] top_prio;
+  reg [`HL_NUM_PORTS-1:0] top;
+  wire [`HL_NUM_PORTS-1:0] eligible = req_valid & ~probe_hit;
+  wire [`HL_NUM_PORTS-1:0] grant;
+  integer p;
+  always @* begin
+    top_prio = {PRIO_W{1'b0}};
+    for (p = 0; p < `HL_NUM_PORTS; p = p + 1) begin
+      prio[p*PRIO_W+:PRIO_W] = {wait_reg[p] == WAIT_LIMIT, req_qos[p*`HL_QOS_W+:`HL_QOS_W]};
+      if (eligible[p] && prio[p*PRIO_W+:PRIO_W] > top_prio) begin
+        top_prio = prio[p*PRIO_W+:PRIO_W];
+      end
+    end
+    for (p = 0; p < `HL_NUM_PORTS; p = p + 1) begin
+      top[p] = port_open && eligible[p] && prio[p*PRIO_W+:PRIO_W] == top_prio;
+    end
+  end
+
+  hl_arb_rr #(
+      .N(`HL_NUM_PORTS)
+  ) u_port_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(top),
+      .advance(|top),
+      .grant(grant)
+  );
+
+  wire port_go = |grant;
+  assign req_ready = grant;
+  assign fill_take = fill_go;
+  assign adm_valid = iq_go || fill_go || port_go;
+
+  integer w;
+  always @(posedge clk) begin
+    for (w = 0; w < `HL_NUM_PORTS; w = w + 1) begin
+      if (!rst_n || !req_valid[w] || grant[w]) begin
+        wait_reg[w] <= {WAIT_W{1'b0}};
+      end else if (wait_reg[w] != WAIT_LIMIT) begin
+        wait_reg[w] <= wait_reg[w] + 1'b1;
+      end
+    end
+  end
+
+  // admitted operation
+  integer a;
+  always @* begin
+    adm_kind = `HL_OP_READ;
+    adm_set = {SET_W{1'b0}};
+    adm_line_addr = {`HL_LINE_ADDR_W{1'b0}};
+    adm_port = {`HL_PORT_W{1'b0}};
+    adm_index = {`HL_IDX_W{1'b0}};
+    adm_signature = {`HL_SIG_W{1'b0}};
+    adm_wdata = {`HL_LINE_W{1'b0}};
+    adm_wmask = {`HL_MASK_W{1'b0}};
+    adm_way = iq_way;
+    adm_macro = iq_macro;
+    adm_lines = iq_lines;
+    if (iq_go) begin
+      adm_kind = iq_kind;
+      adm_set = iq_set;
+      adm_line_addr = iq_line_addr;
+    end else if (fill_go) begin
+      adm_kind = `HL_OP_FILL;
+      adm_set = fill_set;
+      adm_line_addr = fill_line_addr;
+      adm_port = fill_port;
+      adm_signature = fill_signature;
+      adm_wdata = fill_data;
+      adm_wmask = {`HL_MASK_W{1'b1}};
+    end else begin
+      for (a = 0; a < `HL_NUM_PORTS; a = a + 1) begin
+        if (grant[a]) begin
+          adm_kind = req_write[a] ? `HL_OP_WRITE : `HL_OP_READ;
+          adm_line_addr = req_line_addr[a*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W];
+          adm_set = adm_line_addr[`HL_LINE_IDX_W+2+:SET_W];
+          adm_port = a[`HL_PORT_W-1:0];
+          adm_index = req_index[a*`HL_IDX_W+:`HL_IDX_W];
+          adm_signature = req_signature[a*`HL_SIG_W+:`HL_SIG_W];
+          adm_wdata = req_wdata[a*`HL_LINE_W+:`HL_LINE_W];
+          adm_wmask = req_wmask[a*`HL_MASK_W+:`HL_MASK_W];
+        end
+      end
+    end
+  end
+
+  // reservation and slot state
+  integer k;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_op_sr <= 5'd0;
+      tag_write_sr <= 4'd0;
+      scrub_sr <= 5'd0;
+      last_valid_reg <= 1'b0;
+      rsp_reserved_reg <= {(RSP_CNT_W + 1) {1'b0}};
+      vb_credit_reg <= VB_LIMIT;
+    end else begin
+      port_op_sr <= {port_op_sr[3:0], port_go};
+      tag_write_sr <= {tag_write_sr[2:0], adm_valid && adm_kind != `HL_OP_READ};
+      scrub_sr <= {scrub_sr[3:0], iq_go && iq_kind == `HL_OP_SCRUB_TAG};
+      last_valid_reg <= adm_valid;
+      rsp_reserved_reg <= rsp_reserved_reg + {{RSP_CNT_W{1'b0}}, port_go}
+          - {{RSP_CNT_W{1'b0}}, res_release} - {{RSP_CNT_W{1'b0}}, drsp_valid};
+      vb_credit_reg <= vb_credit_reg + {{VB_CNT_W{1'b0}}, vb_release}
+          + {{(VB_CNT_W - 2) {1'b0}}, res_vb_return}
+          - (fill_go ? FILL_CREDITS : {(VB_CNT_W + 1) {1'b0}})
+          - {{VB_CNT_W{1'b0}}, wbq_take};
+    end
+    last_set_reg <= adm_set;
+    scrub_set_sr[0] <= iq_set;
+    for (k = 1; k < 5; k = k + 1) begin
+      scrub_set_sr[k] <= scrub_set_sr[k-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // tag pipeline
+
+  hl_tag #(
+      .BANK_ID(BANK_ID),
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .FB_W(FB_W)
+  ) u_tag (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(tag_init_done),
+      .adm_valid(adm_valid),
+      .adm_kind(adm_kind),
+      .adm_set(adm_set),
+      .adm_line_addr(adm_line_addr),
+      .adm_port(adm_port),
+      .adm_index(adm_index),
+      .adm_signature(adm_signature),
+      .adm_wdata(adm_wdata),
+      .adm_wmask(adm_wmask),
+      .adm_fill_id(fill_id),
+      .adm_fill_dirty(fill_dirty),
+      .adm_fill_poison(fill_poison),
+      .adm_way(adm_way),
+      .adm_macro(adm_macro),
+      .adm_lines(adm_lines),
+      .part_mask(part_mask),
+      .dop_valid(dop_valid),
+      .dop_kind(dop_kind),
+      .dop_set(dop_set),
+      .dop_way(dop_way),
+      .dop_macro_mask(dop_macro_mask),
+      .dop_wdata(dop_wdata),
+      .dop_wmask(dop_wmask),
+      .dop_line_addr(dop_line_addr),
+      .dop_respond(dop_respond),
+      .dop_port(dop_port),
+      .dop_index(dop_index),
+      .dop_poison(dop_poison),
+      .mq_valid(mq_valid),
+      .mq_write(mq_write),
+      .mq_line_addr(mq_line_addr),
+      .mq_port(mq_port),
+      .mq_index(mq_index),
+      .mq_signature(mq_signature),
+      .mq_wdata(mq_wdata),
+      .mq_wmask(mq_wmask),
+      .mq_no_alloc(mq_no_alloc),
+      .fill_done_valid(fill_done_valid),
+      .fill_done_id(fill_done_id),
+      .fill_done_placed(fill_done_placed),
+      .vic_alloc_valid(vic_alloc_valid),
+      .vic_alloc_line_addr(vic_alloc_line_addr),
+      .res_release(res_release),
+      .res_vb_return(res_vb_return),
+      .res_rsp_error(res_rsp_error),
+      .res_record(res_record),
+      .res_set(res_set),
+      .res_way(res_way),
+      .dw_valid(dw_valid),
+      .dw_way(dw_way),
+      .dw_lines(dw_lines),
+      .terr_valid(terr_valid),
+      .terr_uncorrectable(terr_uncorrectable),
+      .terr_way(terr_way),
+      .terr_syndrome(terr_syndrome),
+      .terr_addr(terr_addr),
+      .terr_addr_valid(terr_addr_valid),
+      .ev_pulse(ev_pulse),
+      .ev_hit_macros(ev_hit_macros),
+      .inj_arm(inj_arm && !inj_target_data),
+      .inj_mask(inj_mask),
+      .inj_done(tag_inj_done)
+  );
+
+  assign init_done = tag_init_done;
+  assign inj_done  = tag_inj_done || data_inj_done;
+
+  // ---------------------------------------------------------------------------
+  // data array
+
+  hl_data #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS)
+  ) u_data (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dop_valid(dop_valid),
+      .dop_kind(dop_kind),
+      .dop_set(dop_set),
+      .dop_way(dop_way),
+      .dop_macro_mask(dop_macro_mask),
+      .dop_wdata(dop_wdata),
+      .dop_wmask(dop_wmask),
+      .dop_line_addr(dop_line_addr),
+      .dop_respond(dop_respond),
+      .dop_port(dop_port),
+      .dop_index(dop_index),
+      .dop_poison(dop_poison),
+      .dq_ready(dq_ready),
+      .drsp_valid(drsp_valid),
+      .drsp_port(drsp_port),
+      .drsp_index(drsp_index),
+      .drsp_data(drsp_data),
+      .drsp_error(drsp_error),
+      .vic_valid(vic_data_valid),
+      .vic_data(vic_data),
+      .vic_poison(vic_data_poison),
+      .ecc_valid(ecc_valid),
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .ecc_kind(ecc_kind),
+      .ecc_set(ecc_set),
+      .ecc_way(ecc_way),
+      .ecc_macro(ecc_macro),
+      .ecc_syndrome(ecc_syndrome),
+      .ecc_line_addr(ecc_line_addr),
+      .inj_arm(inj_arm && inj_target_data),
+      .inj_mask(inj_mask),
+      .inj_done(data_inj_done),
+      .way_sleep({NUM_WAYS{1'b0}})
+  );
+
+  // ---------------------------------------------------------------------------
+  // misses and fill buffer
+
+  hl_mshr #(
+      .NUM_MSHRS(NUM_MSHRS),
+      .FILL_ENTRIES(FILL_ENTRIES),
+      .NUM_TARGETS(NUM_TARGETS)
+  ) u_mshr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mq_valid(mq_valid),
+      .mq_write(mq_write),
+      .mq_line_addr(mq_line_addr),
+      .mq_port(mq_port),
+      .mq_index(mq_index),
+      .mq_signature(mq_signature),
+      .mq_wdata(mq_wdata),
+      .mq_wmask(mq_wmask),
+      .mq_no_alloc(mq_no_alloc),
+      .mp_rsp_valid(mp_rsp_valid),
+      .mp_rsp_port(mp_rsp_port),
+      .mp_rsp_index(mp_rsp_index),
+      .mp_rsp_data(mp_rsp_data),
+      .mp_rsp_error(mp_rsp_error),
+      .sv_rsp_valid(sv_rsp_valid),
+      .sv_rsp_ready(sv_rsp_ready),
+      .sv_rsp_port(sv_rsp_port),
+      .sv_rsp_index(sv_rsp_index),
+      .sv_rsp_data(sv_rsp_data),
+      .sv_rsp_error(sv_rsp_error),
+      .mshr_free(mshr_free),
+      .target_free(target_free),
+      .probe_line_addr(req_line_addr),
+      .probe_hit(probe_hit),
+      .fill_valid(fill_valid),
+      .fill_take(fill_take),
+      .fill_id(fill_id),
+      .fill_line_addr(fill_line_addr),
+      .fill_data(fill_data),
+      .fill_dirty(fill_dirty),
+      .fill_poison(fill_poison),
+      .fill_port(fill_port),
+      .fill_signature(fill_signature),
+      .fill_done_valid(fill_done_valid),
+      .fill_done_id(fill_done_id),
+      .fill_done_placed(fill_done_placed),
+      .mem_rd_valid(mem_rd_valid),
+      .mem_rd_ready(mem_rd_ready),
+      .mem_rd_line_addr(mem_rd_line_addr),
+      .mem_rd_mshr(mem_rd_mshr),
+      .mem_rsp_valid(mem_rsp_valid),
+      .mem_rsp_mshr(mem_rsp_mshr),
+      .mem_rsp_data(mem_rsp_data),
+      .mem_rsp_error(mem_rsp_error),
+      .wbq_valid(mshr_wbq_valid),
+      .wbq_ready(mshr_wbq_ready),
+      .wbq_line_addr(wbq_line_addr),
+      .wbq_data(wbq_data),
+      .wbq_poison(wbq_poison)
+  );
+
+  // whole-line write-backs need a victim-buffer credit
+  assign wbq_valid = mshr_wbq_valid && wbq_credit;
+  assign mshr_wbq_ready = wbq_ready && wbq_credit;
+
+  // ---------------------------------------------------------------------------
+  // response queue
+
+  wire [RSP_W-1:0] c5_rsp = mp_rsp_valid ? {mp_rsp_port, mp_rsp_index, mp_rsp_data, mp_rsp_error}
+      : {mq_port, mq_index, {`HL_LINE_W{1'b0}}, 1'b1};
+  wire [RSP_W-1:0] rspq_head;
+  wire rspq_empty;
+
+  assign sv_rsp_ready = sv_take;
+
+  hl_bank_mpq #(
+      .WIDTH (RSP_W),
+      .DEPTH (RSPQ_DEPTH),
+      .PUSHES(3)
+  ) u_rspq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push({sv_take, drsp_valid, mp_rsp_valid || res_rsp_error}),
+      .push_data({
+        sv_rsp_port,
+        sv_rsp_index,
+        sv_rsp_data,
+        sv_rsp_error,
+        drsp_port,
+        drsp_index,
+        drsp_data,
+        drsp_error,
+        c5_rsp
+      }),
+      .pop(rsp_ready),
+      .head(rspq_head),
+      .empty(rspq_empty),
+      .count(rspq_count),
+      .overflow(rspq_overflow)
+  );
+
+  assign rsp_valid = !rspq_empty;
+  assign {rsp_port, rsp_index, rsp_data, rsp_error} = rspq_head;
+
+  // ---------------------------------------------------------------------------
+  // internal operations
+
+  reg scrub_in_flight;
+  integer s;
+  always @* begin
+    scrub_in_flight = 1'b0;
+    for (s = 0; s < 5; s = s + 1) begin
+      if (scrub_sr[s] && scrub_set_sr[s] == res_set) begin
+        scrub_in_flight = 1'b1;
+      end
+    end
+  end
+
+  // one scrub and one report per set until the scrub has passed
+  wire tag_report = terr_valid && !iq_scrub_queued && !scrub_in_flight;
+
+  hl_bank_iq #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .DEPTH(IQ_DEPTH),
+      .REC_DEPTH(RSPQ_DEPTH + 8),
+      .RETIRED(8)
+  ) u_iq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .scrub_valid(tag_report),
+      .scrub_set(res_set),
+      .scrub_queued(iq_scrub_queued),
+      .rec_push(res_record),
+      .rec_set(res_set),
+      .rec_way(res_way),
+      .rec_pop(drsp_valid),
+      .dw_valid(dw_valid),
+      .dw_set(res_set),
+      .dw_way(dw_way),
+      .dw_lines(dw_lines),
+      .ecc_valid(ecc_valid),
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .ecc_kind(ecc_kind),
+      .ecc_set(ecc_set),
+      .ecc_way(ecc_way),
+      .ecc_macro(ecc_macro),
+      .ecc_line_addr(ecc_line_addr),
+      .head_valid(iq_valid),
+      .head_kind(iq_kind),
+      .head_set(iq_set),
+      .head_way(iq_way),
+      .head_macro(iq_macro),
+      .head_line_addr(iq_line_addr),
+      .head_lines(iq_lines),
+      .pop(iq_go),
+      .overflow(iq_overflow),
+      .rec_overflow(rec_overflow),
+      .rec_mismatch(rec_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // error reports
+
+  reg [`HL_SET_LOG_W-1:0] terr_set_wide;
+  reg [`HL_WAY_LOG_W-1:0] terr_way_wide;
+  reg [`HL_SET_LOG_W-1:0] ecc_set_wide;
+  reg [`HL_WAY_LOG_W-1:0] ecc_way_wide;
+  always @* begin
+    terr_set_wide = {`HL_SET_LOG_W{1'b0}};
+    terr_set_wide[SET_W-1:0] = res_set;
+    terr_way_wide = {`HL_WAY_LOG_W{1'b0}};
+    terr_way_wide[WAY_W-1:0] = terr_way;
+    ecc_set_wide = {`HL_SET_LOG_W{1'b0}};
+    ecc_set_wide[SET_W-1:0] = ecc_set;
+    ecc_way_wide = {`HL_WAY_LOG_W{1'b0}};
+    ecc_way_wide[WAY_W-1:0] = ecc_way;
+  end
+
+  wire [ERR_W-1:0] tag_err = {
+    terr_uncorrectable ? `HL_ERR_TAG_UNCORRECTABLE : `HL_ERR_TAG_CORRECTED,
+    terr_set_wide,
+    terr_way_wide,
+    2'b00,
+    terr_syndrome,
+    terr_addr,
+    terr_addr_valid
+  };
+  wire [ERR_W-1:0] data_err = {
+    ecc_uncorrectable ? `HL_ERR_DATA_UNCORRECTABLE : `HL_ERR_DATA_CORRECTED,
+    ecc_set_wide,
+    ecc_way_wide,
+    ecc_macro,
+    ecc_syndrome,
+    ecc_line_addr,
+    {`HL_OFFSET_W{1'b0}},
+    1'b1
+  };
+  wire [ERR_W-1:0] errq_head;
+  wire errq_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(ERRQ_DEPTH + 1)-1:0] errq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hl_bank_mpq #(
+      .WIDTH (ERR_W),
+      .DEPTH (ERRQ_DEPTH),
+      .PUSHES(2)
+  ) u_errq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push({ecc_valid, tag_report}),
+      .push_data({data_err, tag_err}),
+      .pop(1'b1),
+      .head(errq_head),
+      .empty(errq_empty),
+      .count(errq_count),
+      .overflow(errq_overflow)
+  );
+
+  assign err_valid = !errq_empty;
+  assign {err_type, err_set, err_way, err_macro, err_syndrome, err_addr, err_addr_valid} = errq_head;
+
 endmodule

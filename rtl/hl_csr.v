@@ -1,8 +1,8 @@
 `include "hl_defs.vh"
 
 module hl_csr #(
-    parameter NUM_SETS = 1024,
-    parameter NUM_WAYS = 16,
+    parameter NUM_SETS  = 1024,
+    parameter NUM_WAYS  = 16,
     parameter NUM_MSHRS = 32
 ) (
     input wire clk,
@@ -53,4 +53,454 @@ module hl_csr #(
     input wire [`HL_NUM_MASTERS*`HL_ERR_TYPE_W-1:0] wb_err_type,
     input wire [`HL_NUM_MASTERS*`HL_ADDR_W-1:0] wb_err_addr
 );
+
+  // register map
+  localparam [9:0] WORD_ID = 10'h000;
+  localparam [9:0] WORD_VERSION = 10'h001;
+  localparam [9:0] WORD_CTRL = 10'h002;
+  localparam [9:0] WORD_STATUS = 10'h003;
+  localparam [9:0] WORD_SIG_SRC = 10'h004;
+  localparam [9:0] WORD_PARAMS = 10'h005;
+  localparam [9:0] WORD_PART_MASK = 10'h008;
+  localparam [9:0] WORD_IRQ_STATUS = 10'h010;
+  localparam [9:0] WORD_IRQ_ENABLE = 10'h011;
+  localparam [9:0] WORD_ERR_STATUS = 10'h014;
+  localparam [9:0] WORD_ERR_INFO = 10'h015;
+  localparam [9:0] WORD_ERR_SET = 10'h016;
+  localparam [9:0] WORD_ERR_ADDR_LO = 10'h017;
+  localparam [9:0] WORD_ERR_ADDR_HI = 10'h018;
+  localparam [9:0] WORD_ERR_CORRECTED = 10'h019;
+  localparam [9:0] WORD_ERR_UNCORRECTABLE = 10'h01A;
+  localparam [9:0] WORD_INJ_CTRL = 10'h01C;
+  localparam [9:0] WORD_INJ_MASK_LO = 10'h01D;
+  localparam [9:0] WORD_INJ_MASK_HI = 10'h01E;
+  localparam [4:0] COUNTER_REGION = 5'b00010;
+
+  localparam [31:0] ID_VALUE = 32'h484C_4C43;
+  localparam [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam [3:0] CTRL_RESET = 4'hC;
+  localparam NUM_COUNTERS = 7;
+  localparam NUM_ERR_SOURCES = `HL_NUM_BANKS + `HL_NUM_MASTERS;
+  localparam integer SET_LOG_VALUE = $clog2(NUM_SETS);
+  localparam [7:0] SET_LOG = SET_LOG_VALUE[7:0];
+  localparam integer WAYS_VALUE = NUM_WAYS - 1;
+  localparam integer MSHRS_VALUE = NUM_MSHRS - 1;
+  localparam [4:0] WAYS_MINUS_ONE = WAYS_VALUE[4:0];
+  localparam [5:0] MSHRS_MINUS_ONE = MSHRS_VALUE[5:0];
+  localparam [`HL_WAY_MASK_W-1:0] WAY_MASK_VALID =
+      (NUM_WAYS >= `HL_WAY_MASK_W) ? {`HL_WAY_MASK_W{1'b1}} : ((1 << NUM_WAYS) - 1);
+
+  // irq status bits
+  localparam IRQ_ECC_CORRECTED = 0;
+  localparam IRQ_ECC_UNCORRECTABLE = 1;
+  localparam IRQ_MEM_READ_ERROR = 2;
+  localparam IRQ_MEM_WRITE_ERROR = 3;
+  localparam IRQ_W = 4;
+
+  function [31:0] apply_strobes;
+    input [31:0] old_value;
+    input [31:0] new_value;
+    input [31:0] byte_mask;
+    begin
+      apply_strobes = (old_value & ~byte_mask) | (new_value & byte_mask);
+    end
+  endfunction
+
+  // apb phases
+  reg ready_reg;
+  reg [`HL_APB_DATA_W-1:0] rdata_reg;
+  reg slverr_reg;
+
+  wire [9:0] word = s_apb_paddr[`HL_APB_ADDR_W-1:2];
+  wire apb_setup = s_apb_psel & ~s_apb_penable;
+  wire apb_write = s_apb_psel & s_apb_penable & s_apb_pwrite & ready_reg;
+  wire [31:0] write_mask = {
+    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+  };
+  wire [IRQ_W-1:0] write_ones = s_apb_pwdata[IRQ_W-1:0] & {IRQ_W{s_apb_pstrb[0]}};
+
+  wire counter_hit = (word[9:5] == COUNTER_REGION) && (word[2:0] != NUM_COUNTERS);
+  wire [`HL_BANK_W-1:0] counter_bank = word[4:3];
+  wire [2:0] counter_index = word[2:0];
+  wire [4:0] counter_slot = {3'd0, counter_bank} * 5'd7 + {2'd0, counter_index};
+
+  wire write_ctrl = apb_write && (word == WORD_CTRL);
+  wire write_sig_src = apb_write && (word == WORD_SIG_SRC);
+  wire write_irq_status = apb_write && (word == WORD_IRQ_STATUS);
+  wire write_irq_enable = apb_write && (word == WORD_IRQ_ENABLE);
+  wire write_err_status = apb_write && (word == WORD_ERR_STATUS);
+  wire write_err_corrected = apb_write && (word == WORD_ERR_CORRECTED) && (s_apb_pstrb != 4'b0);
+  wire write_err_uncorrectable = apb_write && (word == WORD_ERR_UNCORRECTABLE) && (s_apb_pstrb != 4'b0);
+  wire write_inj_ctrl = apb_write && (word == WORD_INJ_CTRL);
+  wire write_inj_mask_lo = apb_write && (word == WORD_INJ_MASK_LO);
+  wire write_inj_mask_hi = apb_write && (word == WORD_INJ_MASK_HI);
+  wire write_counter = apb_write && counter_hit;
+
+  // control registers
+  reg [3:0] ctrl_reg;
+  reg [`HL_NUM_PORTS-1:0] sig_src_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_reg <= CTRL_RESET;
+      sig_src_reg <= {`HL_NUM_PORTS{1'b0}};
+    end else begin
+      if (write_ctrl && s_apb_pstrb[0]) ctrl_reg <= s_apb_pwdata[3:0];
+      if (write_sig_src && s_apb_pstrb[0]) sig_src_reg <= s_apb_pwdata[`HL_NUM_PORTS-1:0];
+    end
+  end
+
+  assign comp_mode = ctrl_reg[1:0];
+  assign zero_en   = ctrl_reg[2];
+  assign pred_en   = ctrl_reg[3];
+  assign sig_src   = sig_src_reg;
+
+  // partition masks
+  genvar p;
+  generate
+    for (p = 0; p < `HL_NUM_PORTS; p = p + 1) begin : g_part
+      reg [`HL_WAY_MASK_W-1:0] mask_reg;
+      wire write_mask_reg = apb_write && (word == WORD_PART_MASK + p);
+
+      always @(posedge clk) begin
+        if (!rst_n) mask_reg <= WAY_MASK_VALID;
+        else if (write_mask_reg) begin
+          if (s_apb_pstrb[0]) mask_reg[7:0] <= s_apb_pwdata[7:0] & WAY_MASK_VALID[7:0];
+          if (s_apb_pstrb[1]) mask_reg[15:8] <= s_apb_pwdata[15:8] & WAY_MASK_VALID[15:8];
+        end
+      end
+
+      assign part_mask[p*`HL_WAY_MASK_W+:`HL_WAY_MASK_W] = mask_reg;
+    end
+  endgenerate
+
+  // error report fields per source, banks first
+  reg [NUM_ERR_SOURCES-1:0] source_valid;
+  reg [NUM_ERR_SOURCES*`HL_ERR_TYPE_W-1:0] source_type;
+  integer i;
+
+  always @* begin
+    for (i = 0; i < `HL_NUM_BANKS; i = i + 1) begin
+      source_valid[i] = bank_err_valid[i];
+      source_type[i*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W] = bank_err_type[i*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W];
+    end
+    for (i = 0; i < `HL_NUM_MASTERS; i = i + 1) begin
+      source_valid[`HL_NUM_BANKS+i] = wb_err_valid[i];
+      source_type[(`HL_NUM_BANKS+i)*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W] =
+          wb_err_type[i*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W];
+    end
+  end
+
+  // classify and count this cycle'i reports
+  reg [2:0] error_count;
+  reg [2:0] corrected_count;
+  reg [2:0] uncorrectable_count;
+  reg [IRQ_W-1:0] irq_set;
+  reg [`HL_ERR_TYPE_W-1:0] report_type;
+  integer j;
+
+  always @* begin
+    error_count = 3'd0;
+    corrected_count = 3'd0;
+    uncorrectable_count = 3'd0;
+    irq_set = {IRQ_W{1'b0}};
+    for (j = 0; j < NUM_ERR_SOURCES; j = j + 1) begin
+      report_type = source_type[j*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W];
+      if (source_valid[j]) begin
+        error_count = error_count + 3'd1;
+        case (report_type)
+          `HL_ERR_TAG_CORRECTED, `HL_ERR_DATA_CORRECTED: begin
+            corrected_count = corrected_count + 3'd1;
+            irq_set[IRQ_ECC_CORRECTED] = 1'b1;
+          end
+          `HL_ERR_TAG_UNCORRECTABLE, `HL_ERR_DATA_UNCORRECTABLE: begin
+            uncorrectable_count = uncorrectable_count + 3'd1;
+            irq_set[IRQ_ECC_UNCORRECTABLE] = 1'b1;
+          end
+          `HL_ERR_MEM_READ: begin
+            uncorrectable_count = uncorrectable_count + 3'd1;
+            irq_set[IRQ_MEM_READ_ERROR] = 1'b1;
+          end
+          `HL_ERR_MEM_WRITE: begin
+            uncorrectable_count = uncorrectable_count + 3'd1;
+            irq_set[IRQ_MEM_WRITE_ERROR] = 1'b1;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // first report by source order, bank 0 first and write-back unit 1 last
+  reg [`HL_ERR_TYPE_W-1:0] first_type;
+  reg [`HL_BANK_W-1:0] first_bank;
+  reg [`HL_WAY_LOG_W-1:0] first_way;
+  reg [1:0] first_macro;
+  reg [`HL_SYNDROME_W-1:0] first_syndrome;
+  reg [`HL_SET_LOG_W-1:0] first_set;
+  reg [`HL_ADDR_W-1:0] first_addr;
+  reg first_addr_valid;
+  integer n;
+
+  always @* begin
+    first_type = `HL_ERR_NONE;
+    first_bank = {`HL_BANK_W{1'b0}};
+    first_way = {`HL_WAY_LOG_W{1'b0}};
+    first_macro = 2'b0;
+    first_syndrome = {`HL_SYNDROME_W{1'b0}};
+    first_set = {`HL_SET_LOG_W{1'b0}};
+    first_addr = {`HL_ADDR_W{1'b0}};
+    first_addr_valid = 1'b0;
+    for (n = `HL_NUM_MASTERS - 1; n >= 0; n = n - 1) begin
+      if (wb_err_valid[n]) begin
+        first_type = wb_err_type[n*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W];
+        first_bank = {`HL_BANK_W{1'b0}};
+        first_way = {`HL_WAY_LOG_W{1'b0}};
+        first_macro = 2'b0;
+        first_syndrome = {`HL_SYNDROME_W{1'b0}};
+        first_set = {`HL_SET_LOG_W{1'b0}};
+        first_addr = wb_err_addr[n*`HL_ADDR_W+:`HL_ADDR_W];
+        first_addr_valid = 1'b1;
+      end
+    end
+    for (n = `HL_NUM_BANKS - 1; n >= 0; n = n - 1) begin
+      if (bank_err_valid[n]) begin
+        first_type = bank_err_type[n*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W];
+        first_bank = n[`HL_BANK_W-1:0];
+        first_way = bank_err_way[n*`HL_WAY_LOG_W+:`HL_WAY_LOG_W];
+        first_macro = bank_err_macro[n*2+:2];
+        first_syndrome = bank_err_syndrome[n*`HL_SYNDROME_W+:`HL_SYNDROME_W];
+        first_set = bank_err_set[n*`HL_SET_LOG_W+:`HL_SET_LOG_W];
+        first_addr = bank_err_addr[n*`HL_ADDR_W+:`HL_ADDR_W] & {`HL_ADDR_W{bank_err_addr_valid[n]}};
+        first_addr_valid = bank_err_addr_valid[n];
+      end
+    end
+  end
+
+  // error log
+  reg err_valid_reg;
+  reg err_overflow_reg;
+  reg [`HL_ERR_TYPE_W-1:0] err_type_reg;
+  reg [`HL_BANK_W-1:0] err_bank_reg;
+  reg [`HL_WAY_LOG_W-1:0] err_way_reg;
+  reg [1:0] err_macro_reg;
+  reg [`HL_SYNDROME_W-1:0] err_syndrome_reg;
+  reg [`HL_SET_LOG_W-1:0] err_set_reg;
+  reg [`HL_ADDR_W-1:0] err_addr_reg;
+  reg err_addr_valid_reg;
+
+  // A report in the cycle that software clears VALID is logged, because the
+  // clear comes first in register order.
+  wire clear_err_valid = write_err_status & write_ones[0];
+  wire clear_err_overflow = write_err_status & write_ones[1];
+  wire log_free = ~err_valid_reg | clear_err_valid;
+  wire log_capture = log_free & (error_count != 3'd0);
+  wire log_overflow = (error_count > 3'd1) | (~log_free & (error_count != 3'd0));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+      err_overflow_reg <= 1'b0;
+      err_type_reg <= `HL_ERR_NONE;
+      err_bank_reg <= {`HL_BANK_W{1'b0}};
+      err_way_reg <= {`HL_WAY_LOG_W{1'b0}};
+      err_macro_reg <= 2'b0;
+      err_syndrome_reg <= {`HL_SYNDROME_W{1'b0}};
+      err_set_reg <= {`HL_SET_LOG_W{1'b0}};
+      err_addr_reg <= {`HL_ADDR_W{1'b0}};
+      err_addr_valid_reg <= 1'b0;
+    end else begin
+      err_valid_reg <= log_capture | (err_valid_reg & ~clear_err_valid);
+      err_overflow_reg <= log_overflow | (err_overflow_reg & ~clear_err_overflow);
+      if (log_capture) begin
+        err_type_reg <= first_type;
+        err_bank_reg <= first_bank;
+        err_way_reg <= first_way;
+        err_macro_reg <= first_macro;
+        err_syndrome_reg <= first_syndrome;
+        err_set_reg <= first_set;
+        err_addr_reg <= first_addr;
+        err_addr_valid_reg <= first_addr_valid;
+      end
+    end
+  end
+
+  // error counts, one cycle behind the log
+  reg  [ 2:0] corrected_inc_reg;
+  reg  [ 2:0] uncorrectable_inc_reg;
+  reg  [31:0] err_corrected_reg;
+  reg  [31:0] err_uncorrectable_reg;
+
+  wire [31:0] corrected_base = write_err_corrected ? 32'd0 : err_corrected_reg;
+  wire [31:0] uncorrectable_base = write_err_uncorrectable ? 32'd0 : err_uncorrectable_reg;
+  wire [32:0] corrected_sum = {1'b0, corrected_base} + {30'd0, corrected_inc_reg};
+  wire [32:0] uncorrectable_sum = {1'b0, uncorrectable_base} + {30'd0, uncorrectable_inc_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      corrected_inc_reg <= 3'd0;
+      uncorrectable_inc_reg <= 3'd0;
+      err_corrected_reg <= 32'd0;
+      err_uncorrectable_reg <= 32'd0;
+    end else begin
+      corrected_inc_reg <= corrected_count;
+      uncorrectable_inc_reg <= uncorrectable_count;
+      err_corrected_reg <= corrected_sum[32] ? 32'hFFFF_FFFF : corrected_sum[31:0];
+      err_uncorrectable_reg <= uncorrectable_sum[32] ? 32'hFFFF_FFFF : uncorrectable_sum[31:0];
+    end
+  end
+
+  // interrupt
+  reg [IRQ_W-1:0] irq_status_reg;
+  reg [IRQ_W-1:0] irq_enable_reg;
+  reg irq_reg;
+
+  wire [IRQ_W-1:0] irq_clear = write_irq_status ? write_ones : {IRQ_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_reg <= {IRQ_W{1'b0}};
+      irq_enable_reg <= {IRQ_W{1'b0}};
+      irq_reg <= 1'b0;
+    end else begin
+      irq_status_reg <= irq_set | (irq_status_reg & ~irq_clear);
+      if (write_irq_enable && s_apb_pstrb[0]) irq_enable_reg <= s_apb_pwdata[IRQ_W-1:0];
+      irq_reg <= |(irq_status_reg & irq_enable_reg);
+    end
+  end
+
+  assign irq = irq_reg;
+
+  // error injection
+  reg inj_armed_reg;
+  reg inj_target_reg;
+  reg [`HL_BANK_W-1:0] inj_bank_reg;
+  reg [`HL_INJ_MASK_W-1:0] inj_mask_reg;
+
+  wire [`HL_NUM_BANKS-1:0] inj_bank_select = {{(`HL_NUM_BANKS - 1) {1'b0}}, 1'b1} << inj_bank_reg;
+  wire inj_done_selected = |(inj_done & inj_bank_select);
+  wire [31:0] inj_mask_lo_written = apply_strobes(inj_mask_reg[31:0], s_apb_pwdata, write_mask);
+  wire [31:0] inj_mask_hi_written = apply_strobes(inj_mask_reg[63:32], s_apb_pwdata, write_mask);
+
+  // A write to INJ_CTRL in the cycle the bank reports the flip wins, so that
+  // software can arm again at once.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inj_armed_reg  <= 1'b0;
+      inj_target_reg <= 1'b0;
+      inj_bank_reg   <= {`HL_BANK_W{1'b0}};
+      inj_mask_reg   <= {`HL_INJ_MASK_W{1'b0}};
+    end else begin
+      if (write_inj_ctrl && s_apb_pstrb[0]) begin
+        inj_armed_reg  <= s_apb_pwdata[0];
+        inj_target_reg <= s_apb_pwdata[1];
+        inj_bank_reg   <= s_apb_pwdata[5:4];
+      end else if (inj_done_selected) begin
+        inj_armed_reg <= 1'b0;
+      end
+      if (write_inj_mask_lo) inj_mask_reg[31:0] <= inj_mask_lo_written;
+      if (write_inj_mask_hi) inj_mask_reg[63:32] <= inj_mask_hi_written;
+    end
+  end
+
+  assign inj_arm = inj_bank_select & {`HL_NUM_BANKS{inj_armed_reg}};
+  assign inj_target_data = inj_target_reg;
+  assign inj_mask = inj_mask_reg;
+
+  // event counters, inputs registered once
+  reg [`HL_NUM_BANKS*`HL_EV_W-1:0] ev_pulse_reg;
+  reg [`HL_NUM_BANKS*`HL_HIT_MACROS_W-1:0] ev_hit_macros_reg;
+  wire [`HL_NUM_BANKS*NUM_COUNTERS*32-1:0] counters;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_pulse_reg <= {`HL_NUM_BANKS * `HL_EV_W{1'b0}};
+      ev_hit_macros_reg <= {`HL_NUM_BANKS * `HL_HIT_MACROS_W{1'b0}};
+    end else begin
+      ev_pulse_reg <= ev_pulse;
+      ev_hit_macros_reg <= ev_hit_macros;
+    end
+  end
+
+  genvar b, k;
+  generate
+    for (b = 0; b < `HL_NUM_BANKS; b = b + 1) begin : g_bank
+      for (k = 0; k < NUM_COUNTERS; k = k + 1) begin : g_count
+        reg [31:0] count_reg;
+        wire [`HL_HIT_MACROS_W-1:0] increment;
+        wire write_count = write_counter && (counter_bank == b) && (counter_index == k);
+
+        if (k < `HL_EV_W) begin : g_pulse
+          assign increment = {{(`HL_HIT_MACROS_W - 1) {1'b0}}, ev_pulse_reg[b*`HL_EV_W+k]};
+        end else begin : g_macros
+          assign increment = ev_hit_macros_reg[b*`HL_HIT_MACROS_W+:`HL_HIT_MACROS_W];
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n) count_reg <= 32'd0;
+          else if (write_count) count_reg <= apply_strobes(count_reg, s_apb_pwdata, write_mask);
+          else count_reg <= count_reg + {{(32 - `HL_HIT_MACROS_W) {1'b0}}, increment};
+        end
+
+        assign counters[(b*NUM_COUNTERS+k)*32+:32] = count_reg;
+      end
+    end
+  endgenerate
+
+  // read mux, sampled in the setup phase
+  reg [`HL_APB_DATA_W-1:0] read_value;
+  reg read_mapped;
+
+  always @* begin
+    read_value  = 32'd0;
+    read_mapped = 1'b1;
+    case (word)
+      WORD_ID: read_value = ID_VALUE;
+      WORD_VERSION: read_value = VERSION_VALUE;
+      WORD_CTRL: read_value = {28'd0, ctrl_reg};
+      WORD_STATUS: read_value = {31'd0, init_done};
+      WORD_SIG_SRC: read_value = {28'd0, sig_src_reg};
+      WORD_PARAMS: read_value = {10'd0, MSHRS_MINUS_ONE, 3'd0, WAYS_MINUS_ONE, SET_LOG};
+      WORD_PART_MASK, WORD_PART_MASK + 10'd1, WORD_PART_MASK + 10'd2, WORD_PART_MASK + 10'd3:
+      read_value = {16'd0, part_mask[word[1:0]*`HL_WAY_MASK_W+:`HL_WAY_MASK_W]};
+      WORD_IRQ_STATUS: read_value = {28'd0, irq_status_reg};
+      WORD_IRQ_ENABLE: read_value = {28'd0, irq_enable_reg};
+      WORD_ERR_STATUS: read_value = {30'd0, err_overflow_reg, err_valid_reg};
+      WORD_ERR_INFO:
+      read_value = {
+        7'd0, err_syndrome_reg, 2'd0, err_macro_reg, err_way_reg, 2'd0, err_bank_reg, err_type_reg
+      };
+      WORD_ERR_SET: read_value = {22'd0, err_set_reg};
+      WORD_ERR_ADDR_LO: read_value = err_addr_reg[31:0];
+      WORD_ERR_ADDR_HI: read_value = {err_addr_valid_reg, 23'd0, err_addr_reg[39:32]};
+      WORD_ERR_CORRECTED: read_value = err_corrected_reg;
+      WORD_ERR_UNCORRECTABLE: read_value = err_uncorrectable_reg;
+      WORD_INJ_CTRL: read_value = {26'd0, inj_bank_reg, 2'd0, inj_target_reg, inj_armed_reg};
+      WORD_INJ_MASK_LO: read_value = inj_mask_reg[31:0];
+      WORD_INJ_MASK_HI: read_value = inj_mask_reg[63:32];
+      default: begin
+        if (counter_hit) read_value = counters[counter_slot*32+:32];
+        else read_mapped = 1'b0;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg  <= 1'b0;
+      rdata_reg  <= {`HL_APB_DATA_W{1'b0}};
+      slverr_reg <= 1'b0;
+    end else begin
+      ready_reg  <= 1'b1;
+      rdata_reg  <= (apb_setup & ~s_apb_pwrite) ? read_value : {`HL_APB_DATA_W{1'b0}};
+      slverr_reg <= apb_setup & ~read_mapped;
+    end
+  end
+
+  assign s_apb_prdata  = rdata_reg;
+  assign s_apb_pready  = ready_reg;
+  assign s_apb_pslverr = slverr_reg;
+
+  wire unused_apb = ^{s_apb_pprot, s_apb_paddr[1:0]};
+
 endmodule

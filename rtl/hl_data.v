@@ -54,4 +54,502 @@ module hl_data #(
     // power
     input wire [NUM_WAYS-1:0] way_sleep
 );
+
+  localparam MACROS = `HL_MACROS_PER_WAY;
+  localparam MACRO_DATA_W = `HL_MACRO_DATA_W;
+  localparam MACRO_W = `HL_MACRO_W;
+  localparam MACRO_BYTES = MACRO_DATA_W / 8;
+  localparam SYN_W = `HL_SYNDROME_W;
+  localparam QUEUE_DEPTH = 8;
+  localparam QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam READY_FREE = 6;
+  localparam EVQ_DEPTH = 4;
+  localparam EVQ_COUNT_W = $clog2(EVQ_DEPTH + 1);
+  localparam OP_W = `HL_DOP_W + SET_W + WAY_W + 4 * MACROS + `HL_LINE_W + `HL_MASK_W +
+      `HL_LINE_ADDR_W + 1 + `HL_PORT_W + `HL_IDX_W + 1;
+
+  // macro use of a new operation, decoded before the queue to keep it off the issue path
+  wire new_read = dop_kind == `HL_DOP_READ;
+  wire new_write = dop_kind == `HL_DOP_WRITE;
+  wire new_victim = dop_kind == `HL_DOP_VICTIM;
+  wire new_scrub = dop_kind == `HL_DOP_SCRUB;
+
+  reg [MACROS-1:0] new_full;
+  reg [MACROS-1:0] new_any;
+  integer macro;
+  always @(*) begin
+    for (macro = 0; macro < MACROS; macro = macro + 1) begin
+      new_full[macro] = &dop_wmask[macro*MACRO_BYTES+:MACRO_BYTES];
+      new_any[macro]  = |dop_wmask[macro*MACRO_BYTES+:MACRO_BYTES];
+    end
+  end
+
+  // macros without a byte to write are left alone
+  wire [MACROS-1:0] new_partial = dop_macro_mask & new_any & ~new_full;
+  wire new_rmw = new_write & (|new_partial);
+  wire [MACROS-1:0] new_touch = new_write ? dop_macro_mask & new_any : dop_macro_mask;
+  wire [MACROS-1:0] new_read_mask = (new_read | new_victim | new_scrub) ? dop_macro_mask :
+      new_rmw ? new_partial : {MACROS{1'b0}};
+  wire [MACROS-1:0] new_direct_mask = (new_write & ~new_rmw) ? dop_macro_mask & new_full :
+      {MACROS{1'b0}};
+  wire [MACROS-1:0] new_late_mask = new_scrub ? dop_macro_mask :
+      new_rmw ? dop_macro_mask & new_any : {MACROS{1'b0}};
+
+  // operation queue
+  wire queue_push;
+  wire queue_pop;
+  wire queue_full;
+  wire queue_empty;
+  wire [QUEUE_COUNT_W-1:0] queue_count;
+  wire [OP_W-1:0] queue_head;
+
+  hl_fifo #(
+      .WIDTH(OP_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(queue_push),
+      .push_data({
+        dop_kind,
+        dop_set,
+        dop_way,
+        new_touch,
+        new_read_mask,
+        new_direct_mask,
+        new_late_mask,
+        dop_wdata,
+        dop_wmask,
+        dop_line_addr,
+        dop_respond,
+        dop_port,
+        dop_index,
+        dop_poison
+      }),
+      .pop(queue_pop),
+      .pop_data(queue_head),
+      .full(queue_full),
+      .empty(queue_empty),
+      .count(queue_count)
+  );
+
+  // issue candidate, the queue head or the new operation when the queue is empty
+  wire [`HL_DOP_W-1:0] head_kind;
+  wire [SET_W-1:0] head_set;
+  wire [WAY_W-1:0] head_way;
+  wire [MACROS-1:0] head_touch;
+  wire [MACROS-1:0] head_read_mask;
+  wire [MACROS-1:0] head_direct_mask;
+  wire [MACROS-1:0] head_late_mask;
+  wire [`HL_LINE_W-1:0] head_wdata;
+  wire [`HL_MASK_W-1:0] head_wmask;
+  wire [`HL_LINE_ADDR_W-1:0] head_line_addr;
+  wire head_respond;
+  wire [`HL_PORT_W-1:0] head_port;
+  wire [`HL_IDX_W-1:0] head_index;
+  wire head_poison;
+
+  assign {head_kind, head_set, head_way, head_touch, head_read_mask, head_direct_mask,
+          head_late_mask, head_wdata, head_wmask, head_line_addr, head_respond, head_port,
+          head_index, head_poison} = queue_head;
+
+  wire cand_valid = queue_empty ? dop_valid : 1'b1;
+  wire [`HL_DOP_W-1:0] cand_kind = queue_empty ? dop_kind : head_kind;
+  wire [SET_W-1:0] cand_set = queue_empty ? dop_set : head_set;
+  wire [WAY_W-1:0] cand_way = queue_empty ? dop_way : head_way;
+  wire [MACROS-1:0] cand_touch = queue_empty ? new_touch : head_touch;
+  wire [MACROS-1:0] cand_read_mask = queue_empty ? new_read_mask : head_read_mask;
+  wire [MACROS-1:0] cand_direct_mask = queue_empty ? new_direct_mask : head_direct_mask;
+  wire [MACROS-1:0] cand_late_mask = queue_empty ? new_late_mask : head_late_mask;
+  wire [`HL_LINE_W-1:0] cand_wdata = queue_empty ? dop_wdata : head_wdata;
+  wire [`HL_MASK_W-1:0] cand_wmask = queue_empty ? dop_wmask : head_wmask;
+  wire [`HL_LINE_ADDR_W-1:0] cand_line_addr = queue_empty ? dop_line_addr : head_line_addr;
+  wire cand_respond = queue_empty ? dop_respond : head_respond;
+  wire [`HL_PORT_W-1:0] cand_port = queue_empty ? dop_port : head_port;
+  wire [`HL_IDX_W-1:0] cand_index = queue_empty ? dop_index : head_index;
+  wire cand_poison = queue_empty ? dop_poison : head_poison;
+
+  // pipeline registers
+  reg s1_valid_reg;
+  reg [`HL_DOP_W-1:0] s1_kind_reg;
+  reg [SET_W-1:0] s1_set_reg;
+  reg [WAY_W-1:0] s1_way_reg;
+  reg [MACROS-1:0] s1_read_mask_reg;
+  reg [MACROS-1:0] s1_late_mask_reg;
+  reg [`HL_LINE_W-1:0] s1_wdata_reg;
+  reg [`HL_MASK_W-1:0] s1_wmask_reg;
+  reg [`HL_LINE_ADDR_W-1:0] s1_line_addr_reg;
+  reg s1_respond_reg;
+  reg [`HL_PORT_W-1:0] s1_port_reg;
+  reg [`HL_IDX_W-1:0] s1_index_reg;
+  reg s1_poison_reg;
+
+  reg s2_valid_reg;
+  reg [`HL_DOP_W-1:0] s2_kind_reg;
+  reg [SET_W-1:0] s2_set_reg;
+  reg [WAY_W-1:0] s2_way_reg;
+  reg [MACROS-1:0] s2_read_mask_reg;
+  reg [MACROS-1:0] s2_late_mask_reg;
+  reg [`HL_LINE_W-1:0] s2_wdata_reg;
+  reg [`HL_MASK_W-1:0] s2_wmask_reg;
+  reg [`HL_LINE_ADDR_W-1:0] s2_line_addr_reg;
+  reg s2_respond_reg;
+  reg [`HL_PORT_W-1:0] s2_port_reg;
+  reg [`HL_IDX_W-1:0] s2_index_reg;
+  reg s2_poison_reg;
+  reg [MACROS*MACRO_W-1:0] s2_code_reg;
+  reg [MACROS*SYN_W-1:0] s2_syndrome_reg;
+
+  reg [MACROS-1:0] s3_write_reg;
+  reg [SET_W-1:0] s3_set_reg;
+  reg [WAY_W-1:0] s3_way_reg;
+  reg [MACROS*MACRO_W-1:0] s3_code_reg;
+
+  // hazards against the pending writes of read-modify-write operations
+  wire s1_hazard = s1_valid_reg & (|(s1_late_mask_reg & cand_touch)) & (s1_set_reg == cand_set) &
+      (s1_way_reg == cand_way);
+  wire s2_hazard = s2_valid_reg & (|(s2_late_mask_reg & cand_touch)) & (s2_set_reg == cand_set) &
+      (s2_way_reg == cand_way);
+
+  // a late write owns the address and data bus of its macros for one cycle
+  wire s3_hazard = |(s3_write_reg & cand_touch);
+
+  // every operation that can still report errors must find room in the event queue
+  wire [EVQ_COUNT_W-1:0] evq_count;
+  wire [EVQ_COUNT_W:0] s1_claim = {{EVQ_COUNT_W{1'b0}}, s1_valid_reg & (|s1_read_mask_reg)};
+  wire [EVQ_COUNT_W:0] s2_claim = {{EVQ_COUNT_W{1'b0}}, s2_valid_reg & (|s2_read_mask_reg)};
+  wire [EVQ_COUNT_W:0] evq_claim = {1'b0, evq_count} + s1_claim + s2_claim;
+  wire evq_room = evq_claim < EVQ_DEPTH;
+
+  wire issue = cand_valid & ~s1_hazard & ~s2_hazard & ~s3_hazard & evq_room;
+  wire bypass = queue_empty & issue;
+
+  assign queue_push = dop_valid & ~bypass;
+  assign queue_pop  = ~queue_empty & issue;
+
+  // ready when at least READY_FREE entries are free in the next cycle
+  wire [QUEUE_COUNT_W:0] queue_count_next = {1'b0, queue_count} +
+      {{QUEUE_COUNT_W{1'b0}}, queue_push} - {{QUEUE_COUNT_W{1'b0}}, queue_pop};
+  wire unused_queue_full = queue_full;
+  reg dq_ready_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dq_ready_reg <= 1'b0;
+    end else begin
+      dq_ready_reg <= (queue_count_next <= QUEUE_DEPTH - READY_FREE);
+    end
+  end
+  assign dq_ready = dq_ready_reg;
+
+  // error injection, taken by the first write cycle after arming
+  // A late write and an issued write can meet in one cycle, and the older late write then takes
+  // the flip. inj_arm can stay high after inj_done, so the flip is spent until inj_arm falls.
+  reg inj_spent_reg;
+  reg inj_done_reg;
+  wire [MACROS-1:0] issue_read = {MACROS{issue}} & cand_read_mask;
+  wire [MACROS-1:0] issue_write = {MACROS{issue}} & cand_direct_mask;
+  wire inj_live = inj_arm & ~inj_spent_reg;
+  wire inj_late = inj_live & (|s3_write_reg);
+  wire inj_early_code = inj_live & ~(|s3_write_reg);
+  wire inj_early = inj_early_code & (|issue_write);
+  wire [MACRO_W-1:0] inj_code = {{(MACRO_W - `HL_INJ_MASK_W) {1'b0}}, inj_mask};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inj_spent_reg <= 1'b0;
+      inj_done_reg  <= 1'b0;
+    end else begin
+      inj_spent_reg <= inj_arm & (inj_spent_reg | inj_late | inj_early);
+      inj_done_reg  <= inj_late | inj_early;
+    end
+  end
+  assign inj_done = inj_done_reg;
+
+  // macro buses, shared by the ways
+  wire [MACROS*MACRO_W-1:0] cand_code;
+  reg [MACROS-1:0] bus_we;
+  reg [MACROS*SET_W-1:0] bus_addr;
+  reg [MACROS*MACRO_W-1:0] bus_wdata;
+  reg [MACROS*WAY_W-1:0] bus_way;
+  reg [MACROS-1:0] bus_en;
+
+  genvar macro_index;
+  genvar way_index;
+  generate
+    for (macro_index = 0; macro_index < MACROS; macro_index = macro_index + 1) begin : g_enc
+      hl_secded_enc #(
+          .DATA_W(MACRO_DATA_W)
+      ) u_enc (
+          .data(cand_wdata[macro_index*MACRO_DATA_W+:MACRO_DATA_W]),
+          .code(cand_code[macro_index*MACRO_W+:MACRO_W])
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    for (macro = 0; macro < MACROS; macro = macro + 1) begin
+      if (s3_write_reg[macro]) begin
+        bus_en[macro] = 1'b1;
+        bus_we[macro] = 1'b1;
+        bus_addr[macro*SET_W+:SET_W] = s3_set_reg;
+        bus_way[macro*WAY_W+:WAY_W] = s3_way_reg;
+        bus_wdata[macro*MACRO_W+:MACRO_W] = s3_code_reg[macro*MACRO_W+:MACRO_W] ^
+            (inj_late ? inj_code : {MACRO_W{1'b0}});
+      end else begin
+        bus_en[macro] = issue_read[macro] | issue_write[macro];
+        bus_we[macro] = issue_write[macro];
+        bus_addr[macro*SET_W+:SET_W] = cand_set;
+        bus_way[macro*WAY_W+:WAY_W] = cand_way;
+        bus_wdata[macro*MACRO_W+:MACRO_W] = cand_code[macro*MACRO_W+:MACRO_W] ^
+            (inj_early_code ? inj_code : {MACRO_W{1'b0}});
+      end
+    end
+  end
+
+  // data macros
+  wire [NUM_WAYS*MACROS*MACRO_W-1:0] ram_rdata;
+
+  generate
+    for (way_index = 0; way_index < NUM_WAYS; way_index = way_index + 1) begin : g_way
+      for (macro_index = 0; macro_index < MACROS; macro_index = macro_index + 1) begin : g_macro
+        wire ram_en = bus_en[macro_index] & ~way_sleep[way_index] &
+            (bus_way[macro_index*WAY_W+:WAY_W] == way_index);
+
+        hl_ram_sp #(
+            .DEPTH(NUM_SETS),
+            .WIDTH(MACRO_W)
+        ) u_ram (
+            .clk(clk),
+            .en(ram_en),
+            .we(bus_we[macro_index]),
+            .addr(bus_addr[macro_index*SET_W+:SET_W]),
+            .wdata(bus_wdata[macro_index*MACRO_W+:MACRO_W]),
+            .rdata(ram_rdata[(way_index*MACROS+macro_index)*MACRO_W+:MACRO_W]),
+            .sleep(way_sleep[way_index])
+        );
+      end
+    end
+  endgenerate
+
+  // stage 1: way select and syndrome
+  wire [MACROS*MACRO_W-1:0] s1_code;
+  wire [  MACROS*SYN_W-1:0] s1_syndrome;
+
+  generate
+    for (macro_index = 0; macro_index < MACROS; macro_index = macro_index + 1) begin : g_check
+      assign s1_code[macro_index*MACRO_W+:MACRO_W] =
+          ram_rdata[(s1_way_reg*MACROS+macro_index)*MACRO_W+:MACRO_W];
+
+      hl_secded_check #(
+          .DATA_W(MACRO_DATA_W)
+      ) u_check (
+          .code(s1_code[macro_index*MACRO_W+:MACRO_W]),
+          .syndrome(s1_syndrome[macro_index*SYN_W+:SYN_W])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= issue;
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_kind_reg <= `HL_DOP_READ;
+      s1_respond_reg <= 1'b0;
+      s2_kind_reg <= `HL_DOP_READ;
+      s2_respond_reg <= 1'b0;
+      s1_read_mask_reg <= {MACROS{1'b0}};
+      s1_late_mask_reg <= {MACROS{1'b0}};
+      s2_read_mask_reg <= {MACROS{1'b0}};
+      s2_late_mask_reg <= {MACROS{1'b0}};
+    end else begin
+      s1_kind_reg <= cand_kind;
+      s1_respond_reg <= issue & cand_respond;
+      s2_kind_reg <= s1_kind_reg;
+      s2_respond_reg <= s1_respond_reg;
+      s1_read_mask_reg <= issue ? cand_read_mask : {MACROS{1'b0}};
+      s1_late_mask_reg <= issue ? cand_late_mask : {MACROS{1'b0}};
+      s2_read_mask_reg <= s1_read_mask_reg;
+      s2_late_mask_reg <= s1_late_mask_reg;
+    end
+  end
+
+  // data registers follow the candidate, the masks above say whether it was issued
+  always @(posedge clk) begin
+    if (cand_valid) begin
+      s1_set_reg <= cand_set;
+      s1_way_reg <= cand_way;
+      s1_wdata_reg <= cand_wdata;
+      s1_wmask_reg <= cand_wmask;
+      s1_line_addr_reg <= cand_line_addr;
+      s1_port_reg <= cand_port;
+      s1_index_reg <= cand_index;
+      s1_poison_reg <= cand_poison;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid_reg) begin
+      s2_set_reg <= s1_set_reg;
+      s2_way_reg <= s1_way_reg;
+      s2_wdata_reg <= s1_wdata_reg;
+      s2_wmask_reg <= s1_wmask_reg;
+      s2_line_addr_reg <= s1_line_addr_reg;
+      s2_port_reg <= s1_port_reg;
+      s2_index_reg <= s1_index_reg;
+      s2_poison_reg <= s1_poison_reg;
+      s2_code_reg <= s1_code;
+      s2_syndrome_reg <= s1_syndrome;
+    end
+  end
+
+  // stage 2: correct, merge and encode
+  wire s2_read = s2_kind_reg == `HL_DOP_READ;
+  wire s2_write = s2_kind_reg == `HL_DOP_WRITE;
+  wire s2_victim = s2_kind_reg == `HL_DOP_VICTIM;
+  wire s2_scrub = s2_kind_reg == `HL_DOP_SCRUB;
+
+  wire [MACROS*MACRO_DATA_W-1:0] s2_data;
+  wire [MACROS-1:0] s2_corrected;
+  wire [MACROS-1:0] s2_uncorrectable;
+  wire [MACROS*MACRO_DATA_W-1:0] s2_merged;
+  wire [MACROS*MACRO_W-1:0] s2_code;
+
+  generate
+    for (macro_index = 0; macro_index < MACROS; macro_index = macro_index + 1) begin : g_fix
+      hl_secded_dec #(
+          .DATA_W(MACRO_DATA_W)
+      ) u_dec (
+          .code(s2_code_reg[macro_index*MACRO_W+:MACRO_W]),
+          .syndrome(s2_syndrome_reg[macro_index*SYN_W+:SYN_W]),
+          .data(s2_data[macro_index*MACRO_DATA_W+:MACRO_DATA_W]),
+          .corrected(s2_corrected[macro_index]),
+          .uncorrectable(s2_uncorrectable[macro_index])
+      );
+
+      genvar byte_index;
+      for (byte_index = 0; byte_index < MACRO_BYTES; byte_index = byte_index + 1) begin : g_byte
+        localparam LINE_BYTE = macro_index * MACRO_BYTES + byte_index;
+        assign s2_merged[LINE_BYTE*8+:8] = (s2_write & s2_wmask_reg[LINE_BYTE]) ?
+            s2_wdata_reg[LINE_BYTE*8+:8] : s2_data[LINE_BYTE*8+:8];
+      end
+
+      hl_secded_enc #(
+          .DATA_W(MACRO_DATA_W)
+      ) u_enc (
+          .data(s2_merged[macro_index*MACRO_DATA_W+:MACRO_DATA_W]),
+          .code(s2_code[macro_index*MACRO_W+:MACRO_W])
+      );
+    end
+  endgenerate
+
+  wire [MACROS-1:0] s2_error = s2_read_mask_reg & (s2_corrected | s2_uncorrectable);
+  wire [MACROS-1:0] s2_bad = s2_read_mask_reg & s2_uncorrectable;
+  wire s2_bad_any = |s2_bad;
+
+  // a bad macro cancels every write of a partial write, the scrub rewrites only fixed macros
+  wire [MACROS-1:0] s2_late_write = s2_scrub ? s2_late_mask_reg & s2_corrected & ~s2_uncorrectable :
+      s2_bad_any ? {MACROS{1'b0}} : s2_late_mask_reg;
+
+  // stage 3: late write
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_write_reg <= {MACROS{1'b0}};
+    end else begin
+      s3_write_reg <= s2_valid_reg ? s2_late_write : {MACROS{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|s2_late_mask_reg) begin
+      s3_set_reg  <= s2_set_reg;
+      s3_way_reg  <= s2_way_reg;
+      s3_code_reg <= s2_code;
+    end
+  end
+
+  // responses and victim data
+  // A write is acknowledged in the cycle its late write reaches the macros. Every later operation
+  // is ordered behind it in the queue, so none can see the old data.
+  reg drsp_valid_reg;
+  reg drsp_error_reg;
+  reg [`HL_PORT_W-1:0] drsp_port_reg;
+  reg [`HL_IDX_W-1:0] drsp_index_reg;
+  reg vic_valid_reg;
+  reg vic_poison_reg;
+  reg [`HL_LINE_W-1:0] line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drsp_valid_reg <= 1'b0;
+      vic_valid_reg  <= 1'b0;
+    end else begin
+      drsp_valid_reg <= s2_valid_reg & s2_respond_reg & (s2_read | s2_write);
+      vic_valid_reg  <= s2_valid_reg & s2_victim;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_valid_reg) begin
+      drsp_error_reg <= s2_bad_any | (s2_read & s2_poison_reg);
+      drsp_port_reg  <= s2_port_reg;
+      drsp_index_reg <= s2_index_reg;
+      vic_poison_reg <= s2_bad_any | s2_poison_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_valid_reg & (s2_read | s2_victim)) begin
+      for (macro = 0; macro < MACROS; macro = macro + 1) begin
+        line_reg[macro*MACRO_DATA_W+:MACRO_DATA_W] <= s2_read_mask_reg[macro] ?
+            s2_data[macro*MACRO_DATA_W+:MACRO_DATA_W] : {MACRO_DATA_W{1'b0}};
+      end
+    end
+  end
+
+  assign drsp_valid = drsp_valid_reg;
+  assign drsp_port  = drsp_port_reg;
+  assign drsp_index = drsp_index_reg;
+  assign drsp_data  = line_reg;
+  assign drsp_error = drsp_error_reg;
+  assign vic_valid  = vic_valid_reg;
+  assign vic_data   = line_reg;
+  assign vic_poison = vic_poison_reg;
+
+  // error events, scrubs report nothing new
+  wire evq_push = s2_valid_reg & ~s2_scrub & (|s2_error);
+
+  hl_data_evq #(
+      .SET_W(SET_W),
+      .WAY_W(WAY_W),
+      .DEPTH(EVQ_DEPTH)
+  ) u_evq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(evq_push),
+      .push_kind(s2_kind_reg),
+      .push_set(s2_set_reg),
+      .push_way(s2_way_reg),
+      .push_line_addr(s2_line_addr_reg),
+      .push_error(s2_error),
+      .push_uncorrectable(s2_bad),
+      .push_syndrome(s2_syndrome_reg),
+      .count(evq_count),
+      .ecc_valid(ecc_valid),
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .ecc_kind(ecc_kind),
+      .ecc_set(ecc_set),
+      .ecc_way(ecc_way),
+      .ecc_macro(ecc_macro),
+      .ecc_syndrome(ecc_syndrome),
+      .ecc_line_addr(ecc_line_addr)
+  );
+
 endmodule

@@ -39,7 +39,7 @@ module hl_mshr #(
 
     // free resources for admission, registered
     output wire [MSHR_CNT_W-1:0] mshr_free,
-    output wire [TGT_CNT_W-1:0] target_free,
+    output wire [ TGT_CNT_W-1:0] target_free,
 
     // fill-buffer probe of the port queue heads at admission
     input wire [`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] probe_line_addr,
@@ -78,4 +78,371 @@ module hl_mshr #(
     output wire [`HL_LINE_W-1:0] wbq_data,
     output wire wbq_poison
 );
+
+  localparam MSHR_W = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1;
+  localparam [MSHR_CNT_W-1:0] MSHR_COUNT = NUM_MSHRS[MSHR_CNT_W-1:0];
+  localparam [`HL_MSHR_ID_W:0] MSHR_LIMIT = NUM_MSHRS[`HL_MSHR_ID_W:0];
+
+  integer i;
+  integer b;
+
+  // entry state
+  reg [NUM_MSHRS-1:0] valid_reg;
+  reg [NUM_MSHRS-1:0] issued_reg;
+  reg [NUM_MSHRS-1:0] arrived_reg;
+  reg [NUM_MSHRS-1:0] error_reg;
+  reg [NUM_MSHRS-1:0] written_reg;
+  reg [NUM_MSHRS-1:0] draining_reg;
+  reg [NUM_MSHRS-1:0] no_alloc_reg;
+  reg [`HL_MASK_W-1:0] wmask_reg[0:NUM_MSHRS-1];
+  reg [`HL_LINE_ADDR_W-1:0] line_reg[0:NUM_MSHRS-1];
+  reg [`HL_PORT_W-1:0] port_reg[0:NUM_MSHRS-1];
+  reg [`HL_SIG_W-1:0] signature_reg[0:NUM_MSHRS-1];
+  reg [MSHR_CNT_W-1:0] free_reg;
+
+  // drain stage
+  reg drain_valid_reg;
+  reg drain_first_reg;
+  reg [MSHR_W-1:0] drain_id_reg;
+  reg [`HL_MASK_W-1:0] drain_mask_reg;
+  reg [`HL_MASK_W-1:0] pending_mask_reg;
+  reg [`HL_LINE_W-1:0] pending_data_reg;
+  reg [`HL_LINE_W-1:0] drain_data_reg;
+
+  // memory read request
+  reg read_valid_reg;
+  reg [MSHR_W-1:0] read_id_reg;
+  reg [`HL_LINE_ADDR_W-1:0] read_line_reg;
+
+  // lookup
+  reg [NUM_MSHRS-1:0] match;
+  reg [MSHR_W-1:0] match_id;
+  reg [MSHR_W-1:0] free_id;
+
+  always @* begin
+    match = {NUM_MSHRS{1'b0}};
+    match_id = {MSHR_W{1'b0}};
+    free_id = {MSHR_W{1'b0}};
+    for (i = NUM_MSHRS - 1; i >= 0; i = i - 1) begin
+      match[i] = valid_reg[i] && (line_reg[i] == mq_line_addr);
+      if (match[i]) match_id = i[MSHR_W-1:0];
+      if (!valid_reg[i]) free_id = i[MSHR_W-1:0];
+    end
+  end
+
+  wire fb_hit;
+  wire [`HL_LINE_W-1:0] fb_data;
+  wire fb_poison;
+  wire fb_free;
+
+  // a request that finds the draining entry is answered from the drain line, as if it had
+  // found the fill buffer. No target is added once the drain starts, so the move can depend
+  // on sv_rsp_ready without a path back to mp_rsp_valid.
+  wire drain_hit = mq_valid && drain_valid_reg && match[drain_id_reg];
+  wire mshr_hit = mq_valid && |match && !drain_hit;
+  wire miss = mq_valid && !(|match) && !fb_hit;
+  wire alloc = miss;
+  wire add_target = (mshr_hit || miss) && !mq_write;
+  wire merge = mshr_hit && mq_write;
+  wire [MSHR_W-1:0] owner_id = miss ? free_id : match_id;
+  wire write_buffer = mq_write && (mshr_hit || drain_hit || miss);
+
+  // drain line
+  reg [`HL_LINE_W-1:0] first_line;
+  reg [`HL_LINE_W-1:0] drain_next;
+  wire [`HL_LINE_W-1:0] fetch_rdata;
+  wire [`HL_LINE_W-1:0] write_rdata;
+  wire [`HL_LINE_W-1:0] drain_line = drain_first_reg ? first_line : drain_data_reg;
+
+  always @* begin
+    for (b = 0; b < `HL_MASK_W; b = b + 1) begin
+      if (pending_mask_reg[b]) first_line[8*b+:8] = pending_data_reg[8*b+:8];
+      else if (drain_mask_reg[b]) first_line[8*b+:8] = write_rdata[8*b+:8];
+      else first_line[8*b+:8] = fetch_rdata[8*b+:8];
+      if (drain_hit && mq_write && mq_wmask[b]) drain_next[8*b+:8] = mq_wdata[8*b+:8];
+      else drain_next[8*b+:8] = drain_line[8*b+:8];
+    end
+  end
+
+  // serving and move
+  wire serve_valid;
+  wire [TGT_CNT_W-1:0] drain_targets;
+  wire serve_fire = serve_valid && sv_rsp_ready;
+  wire drain_dirty = written_reg[drain_id_reg] || (drain_hit && mq_write);
+  wire drain_error = error_reg[drain_id_reg];
+  wire drain_drop = !drain_dirty && (no_alloc_reg[drain_id_reg] || drain_error);
+  wire targets_done = (drain_targets == 0) || (drain_targets == 1 && serve_fire);
+  wire move = drain_valid_reg && targets_done && fb_free;
+
+  hl_mshr_tgt #(
+      .NUM_MSHRS(NUM_MSHRS),
+      .NUM_TARGETS(NUM_TARGETS),
+      .MSHR_W(MSHR_W),
+      .TGT_CNT_W(TGT_CNT_W)
+  ) u_targets (
+      .clk(clk),
+      .rst_n(rst_n),
+      .add_valid(add_target),
+      .add_owner(owner_id),
+      .add_port(mq_port),
+      .add_index(mq_index),
+      .serve_enable(drain_valid_reg),
+      .serve_owner(drain_id_reg),
+      .serve_ready(sv_rsp_ready),
+      .serve_valid(serve_valid),
+      .serve_port(sv_rsp_port),
+      .serve_index(sv_rsp_index),
+      .owner_count(drain_targets),
+      .free_count(target_free)
+  );
+
+  assign sv_rsp_valid = serve_valid;
+  assign sv_rsp_data  = drain_line;
+  assign sv_rsp_error = drain_error;
+
+  // drain selection
+  wire read_fire = mem_rd_valid && mem_rd_ready;
+  reg [NUM_MSHRS-1:0] full;
+  reg [NUM_MSHRS-1:0] complete;
+  reg [NUM_MSHRS-1:0] read_request;
+
+  // a line written whole before its read was sent needs no memory data
+  always @* begin
+    for (i = 0; i < NUM_MSHRS; i = i + 1) begin
+      full[i] = &wmask_reg[i];
+      complete[i] = valid_reg[i] && !draining_reg[i] &&
+          (arrived_reg[i] || (!issued_reg[i] && full[i]));
+      read_request[i] = valid_reg[i] && !issued_reg[i] && !full[i];
+    end
+  end
+
+  wire [NUM_MSHRS-1:0] select_grant;
+  wire select = (!drain_valid_reg || move) && |complete;
+  reg [MSHR_W-1:0] select_id;
+
+  hl_arb_rr #(
+      .N(NUM_MSHRS)
+  ) u_drain_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(complete),
+      .advance(select),
+      .grant(select_grant)
+  );
+
+  // memory read selection, rotating every cycle so that a read held by a write-back does not
+  // block the others. The pick ignores the read accepted in this cycle to keep mem_rd_ready
+  // off the arbiter path, which costs a bubble only when that entry was the sole candidate.
+  wire [NUM_MSHRS-1:0] read_grant;
+  reg [MSHR_W-1:0] read_id;
+
+  hl_arb_rr #(
+      .N(NUM_MSHRS)
+  ) u_read_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(read_request),
+      .advance(|read_request),
+      .grant(read_grant)
+  );
+
+  always @* begin
+    select_id = {MSHR_W{1'b0}};
+    read_id   = {MSHR_W{1'b0}};
+    for (i = 0; i < NUM_MSHRS; i = i + 1) begin
+      if (select_grant[i]) select_id = i[MSHR_W-1:0];
+      if (read_grant[i]) read_id = i[MSHR_W-1:0];
+    end
+  end
+
+  assign mem_rd_valid = read_valid_reg && valid_reg[read_id_reg] && !issued_reg[read_id_reg] &&
+      !full[read_id_reg];
+  assign mem_rd_line_addr = read_line_reg;
+  assign mem_rd_mshr = {{(`HL_MSHR_ID_W - MSHR_W) {1'b0}}, read_id_reg};
+
+  wire response = mem_rsp_valid && ({1'b0, mem_rsp_mshr} < MSHR_LIMIT);
+  wire [MSHR_W-1:0] response_id = mem_rsp_mshr[MSHR_W-1:0];
+
+  // data buffer: memory data and written bytes are kept apart, so that a write merge and
+  // a memory response in the same cycle each take one write port
+  hl_ram_1r1w #(
+      .DEPTH(NUM_MSHRS),
+      .WIDTH(`HL_LINE_W)
+  ) u_fetch_ram (
+      .clk(clk),
+      .rd_en(select),
+      .rd_addr(select_id),
+      .rd_data(fetch_rdata),
+      .wr_en(response),
+      .wr_addr(response_id),
+      .wr_data(mem_rsp_data),
+      .sleep(1'b0)
+  );
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < `HL_MASK_W; lane = lane + 1) begin : g_write_lane
+      hl_ram_1r1w #(
+          .DEPTH(NUM_MSHRS),
+          .WIDTH(8)
+      ) u_write_ram (
+          .clk(clk),
+          .rd_en(select),
+          .rd_addr(select_id),
+          .rd_data(write_rdata[8*lane+:8]),
+          .wr_en(write_buffer && mq_wmask[lane]),
+          .wr_addr(owner_id),
+          .wr_data(mq_wdata[8*lane+:8]),
+          .sleep(1'b0)
+      );
+    end
+  endgenerate
+
+  // entry updates
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {NUM_MSHRS{1'b0}};
+      issued_reg <= {NUM_MSHRS{1'b0}};
+      arrived_reg <= {NUM_MSHRS{1'b0}};
+      error_reg <= {NUM_MSHRS{1'b0}};
+      written_reg <= {NUM_MSHRS{1'b0}};
+      draining_reg <= {NUM_MSHRS{1'b0}};
+      no_alloc_reg <= {NUM_MSHRS{1'b0}};
+      free_reg <= MSHR_COUNT;
+      for (i = 0; i < NUM_MSHRS; i = i + 1) wmask_reg[i] <= {`HL_MASK_W{1'b0}};
+    end else begin
+      if (alloc) begin
+        valid_reg[free_id] <= 1'b1;
+        issued_reg[free_id] <= 1'b0;
+        arrived_reg[free_id] <= 1'b0;
+        error_reg[free_id] <= 1'b0;
+        written_reg[free_id] <= mq_write;
+        draining_reg[free_id] <= 1'b0;
+        no_alloc_reg[free_id] <= mq_no_alloc;
+        wmask_reg[free_id] <= mq_write ? mq_wmask : {`HL_MASK_W{1'b0}};
+      end
+
+      for (i = 0; i < NUM_MSHRS; i = i + 1)
+      if (merge && match[i]) begin
+        written_reg[i] <= 1'b1;
+        wmask_reg[i]   <= wmask_reg[i] | mq_wmask;
+      end
+      if (drain_hit && mq_write) written_reg[drain_id_reg] <= 1'b1;
+
+      if (read_fire) issued_reg[read_id_reg] <= 1'b1;
+
+      if (response) begin
+        arrived_reg[response_id] <= 1'b1;
+        error_reg[response_id]   <= mem_rsp_error;
+      end
+
+      if (select) draining_reg[select_id] <= 1'b1;
+
+      if (move) begin
+        valid_reg[drain_id_reg] <= 1'b0;
+        draining_reg[drain_id_reg] <= 1'b0;
+      end
+
+      if (alloc && !move) free_reg <= free_reg - 1'b1;
+      else if (!alloc && move) free_reg <= free_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc) begin
+      line_reg[free_id] <= mq_line_addr;
+      port_reg[free_id] <= mq_port;
+      signature_reg[free_id] <= mq_signature;
+    end
+  end
+
+  // drain and read stages
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_valid_reg <= 1'b0;
+      drain_first_reg <= 1'b0;
+      drain_id_reg <= {MSHR_W{1'b0}};
+      read_valid_reg <= 1'b0;
+      read_id_reg <= {MSHR_W{1'b0}};
+    end else begin
+      if (select) begin
+        drain_valid_reg <= 1'b1;
+        drain_first_reg <= 1'b1;
+        drain_id_reg <= select_id;
+      end else begin
+        if (move) drain_valid_reg <= 1'b0;
+        drain_first_reg <= 1'b0;
+      end
+
+      read_valid_reg <= |read_request;
+      read_id_reg <= read_id;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (select) begin
+      drain_mask_reg   <= wmask_reg[select_id];
+      pending_mask_reg <= (merge && match_id == select_id) ? mq_wmask : {`HL_MASK_W{1'b0}};
+      pending_data_reg <= mq_wdata;
+    end
+    if (drain_valid_reg) drain_data_reg <= drain_next;
+    read_line_reg <= line_reg[read_id];
+  end
+
+  assign mshr_free = free_reg;
+
+  // fill buffer
+  hl_mshr_fb #(
+      .FILL_ENTRIES(FILL_ENTRIES),
+      .FB_W(FB_W)
+  ) u_fill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lookup_valid(mq_valid),
+      .lookup_write(mq_write),
+      .lookup_line_addr(mq_line_addr),
+      .lookup_wdata(mq_wdata),
+      .lookup_wmask(mq_wmask),
+      .lookup_hit(fb_hit),
+      .lookup_data(fb_data),
+      .lookup_poison(fb_poison),
+      .free_any(fb_free),
+      .move_valid(move && !drain_drop),
+      .move_line_addr(line_reg[drain_id_reg]),
+      .move_data(drain_next),
+      .move_dirty(drain_dirty),
+      .move_poison(drain_error),
+      .move_port(port_reg[drain_id_reg]),
+      .move_signature(signature_reg[drain_id_reg]),
+      .move_no_alloc(no_alloc_reg[drain_id_reg]),
+      .probe_line_addr(probe_line_addr),
+      .probe_hit(probe_hit),
+      .fill_valid(fill_valid),
+      .fill_take(fill_take),
+      .fill_id(fill_id),
+      .fill_line_addr(fill_line_addr),
+      .fill_data(fill_data),
+      .fill_dirty(fill_dirty),
+      .fill_poison(fill_poison),
+      .fill_port(fill_port),
+      .fill_signature(fill_signature),
+      .fill_done_valid(fill_done_valid),
+      .fill_done_id(fill_done_id),
+      .fill_done_placed(fill_done_placed),
+      .wbq_valid(wbq_valid),
+      .wbq_ready(wbq_ready),
+      .wbq_line_addr(wbq_line_addr),
+      .wbq_data(wbq_data),
+      .wbq_poison(wbq_poison)
+  );
+
+  // same-cycle response
+  wire fb_answer = mq_valid && !drain_hit && fb_hit;
+
+  assign mp_rsp_valid = rst_n && mq_valid && (mq_write || drain_hit || fb_hit);
+  assign mp_rsp_port  = mq_port;
+  assign mp_rsp_index = mq_index;
+  assign mp_rsp_data  = drain_hit ? drain_line : fb_data;
+  assign mp_rsp_error = !mq_write && (drain_hit ? drain_error : fb_answer && fb_poison);
+
 endmodule

@@ -1,9 +1,9 @@
 `include "hl_defs.vh"
 
 module hl_wb #(
-    parameter MASTER_ID = 0,
+    parameter MASTER_ID  = 0,
     parameter VB_ENTRIES = 16,
-    parameter NUM_MSHRS = 32
+    parameter NUM_MSHRS  = 32
 ) (
     input wire clk,
     input wire rst_n,
@@ -74,4 +74,520 @@ module hl_wb #(
     input wire m_axi_rvalid,
     output wire m_axi_rready
 );
+
+  localparam unused_master_id = MASTER_ID;
+  localparam ENTRY_W = (VB_ENTRIES > 1) ? $clog2(VB_ENTRIES) : 1;
+  localparam ENTRIES = 2 * VB_ENTRIES;
+  localparam MSHR_W = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1;
+  localparam LINE_ADDR_W = `HL_LINE_ADDR_W;
+  localparam VB_W = `HL_LINE_W + 1;
+  localparam ERR_DEPTH = 4;
+  localparam ERR_CNT_W = $clog2(ERR_DEPTH + 1);
+  localparam [ERR_CNT_W-1:0] ERR_LIMIT = ERR_DEPTH[ERR_CNT_W-1:0];
+  localparam [7:0] AXI_LEN = 8'd0;
+  localparam [2:0] AXI_SIZE = 3'd6;
+  localparam [3:0] AXI_CACHE = 4'b0011;
+  localparam [2:0] AXI_PROT = 3'd0;
+  localparam [`HL_OFFSET_W-1:0] LINE_OFFSET = {`HL_OFFSET_W{1'b0}};
+
+  integer u;
+  integer k;
+
+  // victim-buffer entries, bank 0 first
+  reg [ENTRIES-1:0] valid_reg;
+  reg [ENTRIES-1:0] loaded_reg;
+  reg [ENTRIES-1:0] issued_reg;
+  reg [ENTRIES-1:0] tail_reg;
+  reg [ENTRIES-1:0] pred_valid_reg;
+  reg [ENTRY_W-1:0] pred_reg[0:ENTRIES-1];
+  reg [LINE_ADDR_W-1:0] line_reg[0:ENTRIES-1];
+
+  // write response stage
+  reg b_valid_reg;
+  reg b_bank_reg;
+  reg [ENTRY_W-1:0] b_entry_reg;
+
+  // per-bank entry search
+  reg [ENTRY_W-1:0] vic_id[0:1];
+  reg [ENTRY_W-1:0] wbq_id[0:1];
+  reg [1:0] two_free;
+  reg [1:0] any_free;
+  reg [1:0] vic_prior;
+  reg [1:0] wbq_prior;
+  reg [ENTRY_W-1:0] vic_prior_id[0:1];
+  reg [ENTRY_W-1:0] wbq_prior_id[0:1];
+  reg [1:0] hazard;
+  reg [ENTRIES-1:0] eligible;
+
+  wire [1:0] wbq_fire = wbq_valid & wbq_ready;
+
+  always @* begin
+    for (k = 0; k < 2; k = k + 1) begin
+      vic_id[k] = {ENTRY_W{1'b0}};
+      wbq_id[k] = {ENTRY_W{1'b0}};
+      vic_prior_id[k] = {ENTRY_W{1'b0}};
+      wbq_prior_id[k] = {ENTRY_W{1'b0}};
+      any_free[k] = 1'b0;
+      two_free[k] = 1'b0;
+      vic_prior[k] = 1'b0;
+      wbq_prior[k] = 1'b0;
+      hazard[k] = 1'b0;
+      for (u = VB_ENTRIES - 1; u >= 0; u = u - 1) begin
+        if (!valid_reg[k*VB_ENTRIES+u]) vic_id[k] = u[ENTRY_W-1:0];
+      end
+      for (u = 0; u < VB_ENTRIES; u = u + 1) begin
+        if (!valid_reg[k*VB_ENTRIES+u]) begin
+          if (any_free[k]) two_free[k] = 1'b1;
+          any_free[k] = 1'b1;
+          wbq_id[k]   = u[ENTRY_W-1:0];
+        end
+        // an entry freed in this cycle can no longer be waited on
+        if (valid_reg[k*VB_ENTRIES+u] && tail_reg[k*VB_ENTRIES+u] &&
+            !(b_valid_reg && b_bank_reg == k[0] && b_entry_reg == u[ENTRY_W-1:0])) begin
+          if (line_reg[k*VB_ENTRIES+u] == vic_alloc_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W]) begin
+            vic_prior[k] = 1'b1;
+            vic_prior_id[k] = u[ENTRY_W-1:0];
+          end
+          if (line_reg[k*VB_ENTRIES+u] == wbq_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W]) begin
+            wbq_prior[k] = 1'b1;
+            wbq_prior_id[k] = u[ENTRY_W-1:0];
+          end
+        end
+        if (valid_reg[k*VB_ENTRIES+u] &&
+            line_reg[k*VB_ENTRIES+u] == mem_rd_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W])
+          hazard[k] = 1'b1;
+      end
+
+      // lines entering in this cycle hold reads as well
+      if (vic_alloc_valid[k] && vic_alloc_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W] ==
+          mem_rd_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W])
+        hazard[k] = 1'b1;
+      if (wbq_fire[k] && wbq_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W] ==
+          mem_rd_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W])
+        hazard[k] = 1'b1;
+    end
+
+    for (u = 0; u < ENTRIES; u = u + 1)
+    eligible[u] = valid_reg[u] && loaded_reg[u] && !issued_reg[u] && !pred_valid_reg[u];
+  end
+
+  // a victim in the same cycle for the same line is older than the queued line
+  wire [1:0] wbq_after_vic;
+  assign wbq_after_vic[0] = vic_alloc_valid[0] &&
+      vic_alloc_line_addr[0+:LINE_ADDR_W] == wbq_line_addr[0+:LINE_ADDR_W];
+  assign wbq_after_vic[1] = vic_alloc_valid[1] &&
+      vic_alloc_line_addr[LINE_ADDR_W+:LINE_ADDR_W] == wbq_line_addr[LINE_ADDR_W+:LINE_ADDR_W];
+
+  // victim data has no ready, so a queued line waits while victim data of its bank arrives
+  assign wbq_ready = {2{rst_n}} & any_free & ~vic_data_valid & (~vic_alloc_valid | two_free);
+
+  // victim data in allocation order
+  wire [ENTRY_W-1:0] data_id[0:1];
+  wire [VB_W-1:0] vb_rdata[0:1];
+
+  // write issue
+  wire [1:0] bank_request;
+  wire [1:0] bank_grant;
+  wire [VB_ENTRIES-1:0] entry_grant[0:1];
+  reg [ENTRY_W-1:0] pick_entry[0:1];
+  wire select;
+  wire select_bank = bank_grant[1];
+  wire unused_grant = bank_grant[0];
+  wire [ENTRY_W-1:0] select_entry = pick_entry[select_bank];
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_bank
+      wire unused_count;
+      wire unused_full;
+      wire unused_empty;
+      wire [$clog2(VB_ENTRIES+1)-1:0] order_count;
+
+      hl_fifo #(
+          .WIDTH(ENTRY_W),
+          .DEPTH(VB_ENTRIES)
+      ) u_order (
+          .clk(clk),
+          .rst_n(rst_n),
+          .push(vic_alloc_valid[g]),
+          .push_data(vic_id[g]),
+          .pop(vic_data_valid[g]),
+          .pop_data(data_id[g]),
+          .full(unused_full),
+          .empty(unused_empty),
+          .count(order_count)
+      );
+
+      hl_ram_1r1w #(
+          .DEPTH(VB_ENTRIES),
+          .WIDTH(VB_W)
+      ) u_data (
+          .clk(clk),
+          .rd_en(select && select_bank == g),
+          .rd_addr(select_entry),
+          .rd_data(vb_rdata[g]),
+          .wr_en(vic_data_valid[g] || wbq_fire[g]),
+          .wr_addr(vic_data_valid[g] ? data_id[g] : wbq_id[g]),
+          .wr_data(vic_data_valid[g] ? {vic_data_poison[g], vic_data[g*`HL_LINE_W+:`HL_LINE_W]} :
+                                       {wbq_poison[g], wbq_data[g*`HL_LINE_W+:`HL_LINE_W]}),
+          .sleep(1'b0)
+      );
+
+      hl_arb_rr #(
+          .N(VB_ENTRIES)
+      ) u_entry_arb (
+          .clk(clk),
+          .rst_n(rst_n),
+          .request(eligible[g*VB_ENTRIES+:VB_ENTRIES]),
+          .advance(select && select_bank == g),
+          .grant(entry_grant[g])
+      );
+
+      assign bank_request[g] = |eligible[g*VB_ENTRIES+:VB_ENTRIES];
+      assign unused_count = |order_count;
+    end
+  endgenerate
+
+  always @* begin
+    for (k = 0; k < 2; k = k + 1) begin
+      pick_entry[k] = {ENTRY_W{1'b0}};
+      for (u = 0; u < VB_ENTRIES; u = u + 1) if (entry_grant[k][u]) pick_entry[k] = u[ENTRY_W-1:0];
+    end
+  end
+
+  hl_arb_rr #(
+      .N(2)
+  ) u_bank_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(bank_request),
+      .advance(select),
+      .grant(bank_grant)
+  );
+
+  // output stages: read data arrives a cycle after the select and waits in the hold
+  // register while AW or W is stalled
+  reg read_valid_reg;
+  reg read_bank_reg;
+  reg [ENTRY_W-1:0] read_entry_reg;
+  reg hold_valid_reg;
+  reg hold_bank_reg;
+  reg [ENTRY_W-1:0] hold_entry_reg;
+  reg [VB_W-1:0] hold_data_reg;
+  reg aw_valid_reg;
+  reg w_valid_reg;
+  reg out_bank_reg;
+  reg [ENTRY_W-1:0] out_entry_reg;
+  reg [LINE_ADDR_W-1:0] out_line_reg;
+  reg [VB_W-1:0] out_data_reg;
+
+  wire out_busy = aw_valid_reg || w_valid_reg;
+  wire out_free = (!aw_valid_reg || m_axi_awready) && (!w_valid_reg || m_axi_wready);
+  wire out_done = out_busy && out_free;
+  wire [1:0] pending = {1'b0, read_valid_reg} + {1'b0, hold_valid_reg};
+  wire drain_slot = out_free && pending != 2'd0;
+  assign select = |bank_request && (pending == 2'd0 || (drain_slot && pending == 2'd1));
+
+  wire [VB_W-1:0] read_data = vb_rdata[read_bank_reg];
+  wire next_bank = hold_valid_reg ? hold_bank_reg : read_bank_reg;
+  wire [ENTRY_W-1:0] next_entry = hold_valid_reg ? hold_entry_reg : read_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_reg <= 1'b0;
+      hold_valid_reg <= 1'b0;
+      aw_valid_reg <= 1'b0;
+      w_valid_reg <= 1'b0;
+      read_bank_reg <= 1'b0;
+      hold_bank_reg <= 1'b0;
+      out_bank_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= select;
+      if (select) begin
+        read_bank_reg  <= select_bank;
+        read_entry_reg <= select_entry;
+      end
+
+      if (m_axi_awready) aw_valid_reg <= 1'b0;
+      if (m_axi_wready) w_valid_reg <= 1'b0;
+
+      if (drain_slot) begin
+        aw_valid_reg  <= 1'b1;
+        w_valid_reg   <= 1'b1;
+        out_bank_reg  <= next_bank;
+        out_entry_reg <= next_entry;
+        out_line_reg  <= line_reg[{next_bank, next_entry}];
+        out_data_reg  <= hold_valid_reg ? hold_data_reg : read_data;
+      end
+
+      if (drain_slot) hold_valid_reg <= hold_valid_reg && read_valid_reg;
+      else if (read_valid_reg) hold_valid_reg <= 1'b1;
+      if (read_valid_reg && (hold_valid_reg || !drain_slot)) begin
+        hold_bank_reg  <= read_bank_reg;
+        hold_entry_reg <= read_entry_reg;
+        hold_data_reg  <= read_data;
+      end
+    end
+  end
+
+  assign m_axi_awid = {1'b1, out_bank_reg, {(6 - ENTRY_W) {1'b0}}, out_entry_reg};
+  assign m_axi_awaddr = {out_line_reg, LINE_OFFSET};
+  assign m_axi_awlen = AXI_LEN;
+  assign m_axi_awsize = AXI_SIZE;
+  assign m_axi_awburst = `HL_BURST_INCR;
+  assign m_axi_awcache = AXI_CACHE;
+  assign m_axi_awprot = AXI_PROT;
+  assign m_axi_awvalid = aw_valid_reg;
+  assign m_axi_wdata = out_data_reg[`HL_LINE_W-1:0];
+  assign m_axi_wstrb = {`HL_M_STRB_W{1'b1}};
+  assign m_axi_wuser = out_data_reg[`HL_LINE_W];
+  assign m_axi_wlast = 1'b1;
+  assign m_axi_wvalid = w_valid_reg;
+
+  // write responses
+  reg b_error_reg;
+  reg [1:0] release_reg;
+  reg [1:0] writeback_reg;
+  wire [ERR_CNT_W-1:0] write_err_count;
+  wire [ERR_CNT_W-1:0] read_err_count;
+  wire [`HL_M_ID_W-1:0] unused_bid = m_axi_bid;
+  wire unused_bresp = m_axi_bresp[0];
+
+  assign m_axi_bready = rst_n && ({1'b0, write_err_count} + {{ERR_CNT_W{1'b0}}, b_valid_reg && b_error_reg} <
+                                  {1'b0, ERR_LIMIT});
+
+  wire b_fire = m_axi_bvalid && m_axi_bready;
+  wire [ENTRY_W:0] b_slot = {b_bank_reg, b_entry_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_reg   <= 1'b0;
+      release_reg   <= 2'b00;
+      writeback_reg <= 2'b00;
+    end else begin
+      b_valid_reg <= b_fire;
+      if (b_fire) begin
+        b_bank_reg  <= m_axi_bid[6];
+        b_entry_reg <= m_axi_bid[ENTRY_W-1:0];
+        b_error_reg <= m_axi_bresp[1];
+      end
+      release_reg   <= {b_valid_reg && b_bank_reg, b_valid_reg && !b_bank_reg};
+      writeback_reg <= {out_done && out_bank_reg, out_done && !out_bank_reg};
+    end
+  end
+
+  assign vb_release   = release_reg;
+  assign ev_writeback = writeback_reg;
+
+  // entry state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {ENTRIES{1'b0}};
+      loaded_reg <= {ENTRIES{1'b0}};
+      issued_reg <= {ENTRIES{1'b0}};
+      tail_reg <= {ENTRIES{1'b0}};
+      pred_valid_reg <= {ENTRIES{1'b0}};
+    end else begin
+      if (b_valid_reg) begin
+        valid_reg[b_slot] <= 1'b0;
+        tail_reg[b_slot]  <= 1'b0;
+        for (k = 0; k < 2; k = k + 1)
+        for (u = 0; u < VB_ENTRIES; u = u + 1)
+        if (b_bank_reg == k[0] && pred_reg[k*VB_ENTRIES+u] == b_entry_reg)
+          pred_valid_reg[k*VB_ENTRIES+u] <= 1'b0;
+      end
+
+      if (select) issued_reg[{select_bank, select_entry}] <= 1'b1;
+
+      for (k = 0; k < 2; k = k + 1) begin
+        if (vic_alloc_valid[k]) begin
+          valid_reg[{k[0], vic_id[k]}] <= 1'b1;
+          loaded_reg[{k[0], vic_id[k]}] <= 1'b0;
+          issued_reg[{k[0], vic_id[k]}] <= 1'b0;
+          tail_reg[{k[0], vic_id[k]}] <= !(wbq_fire[k] && wbq_after_vic[k]);
+          pred_valid_reg[{k[0], vic_id[k]}] <= vic_prior[k];
+          pred_reg[{k[0], vic_id[k]}] <= vic_prior_id[k];
+          if (vic_prior[k]) tail_reg[{k[0], vic_prior_id[k]}] <= 1'b0;
+        end
+        if (vic_data_valid[k]) loaded_reg[{k[0], data_id[k]}] <= 1'b1;
+        if (wbq_fire[k]) begin
+          valid_reg[{k[0], wbq_id[k]}]  <= 1'b1;
+          loaded_reg[{k[0], wbq_id[k]}] <= 1'b1;
+          issued_reg[{k[0], wbq_id[k]}] <= 1'b0;
+          tail_reg[{k[0], wbq_id[k]}]   <= 1'b1;
+          if (wbq_after_vic[k]) begin
+            pred_valid_reg[{k[0], wbq_id[k]}] <= 1'b1;
+            pred_reg[{k[0], wbq_id[k]}] <= vic_id[k];
+          end else begin
+            pred_valid_reg[{k[0], wbq_id[k]}] <= wbq_prior[k];
+            pred_reg[{k[0], wbq_id[k]}] <= wbq_prior_id[k];
+            if (wbq_prior[k]) tail_reg[{k[0], wbq_prior_id[k]}] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < 2; k = k + 1) begin
+      if (vic_alloc_valid[k])
+        line_reg[{k[0], vic_id[k]}] <= vic_alloc_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W];
+      if (wbq_fire[k]) line_reg[{k[0], wbq_id[k]}] <= wbq_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W];
+    end
+  end
+
+  // memory reads
+  wire [1:0] read_request = mem_rd_valid & ~hazard;
+  wire [1:0] read_grant;
+  reg ar_valid_reg;
+  reg [`HL_M_ID_W-1:0] ar_id_reg;
+  reg [LINE_ADDR_W-1:0] ar_line_reg;
+  wire ar_free = !ar_valid_reg || m_axi_arready;
+  wire read_take = ar_free && |read_request;
+  wire read_bank = read_grant[1];
+  wire [LINE_ADDR_W-1:0] read_line = mem_rd_line_addr[read_bank*LINE_ADDR_W+:LINE_ADDR_W];
+  wire [`HL_MSHR_ID_W-1:0] read_mshr = mem_rd_mshr[read_bank*`HL_MSHR_ID_W+:`HL_MSHR_ID_W];
+
+  hl_arb_rr #(
+      .N(2)
+  ) u_read_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(read_request),
+      .advance(read_take),
+      .grant(read_grant)
+  );
+
+  assign mem_rd_ready = {2{rst_n && ar_free}} & read_grant & ~hazard;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid_reg <= 1'b0;
+    end else begin
+      if (m_axi_arready) ar_valid_reg <= 1'b0;
+      if (read_take) begin
+        ar_valid_reg <= 1'b1;
+        ar_id_reg <= {1'b0, read_bank, read_mshr};
+        ar_line_reg <= read_line;
+      end
+    end
+  end
+
+  assign m_axi_arid = ar_id_reg;
+  assign m_axi_araddr = {ar_line_reg, LINE_OFFSET};
+  assign m_axi_arlen = AXI_LEN;
+  assign m_axi_arsize = AXI_SIZE;
+  assign m_axi_arburst = `HL_BURST_INCR;
+  assign m_axi_arcache = AXI_CACHE;
+  assign m_axi_arprot = AXI_PROT;
+  assign m_axi_arvalid = ar_valid_reg;
+
+  // read data, routed by ID
+  reg r_valid_reg;
+  reg r_bank_reg;
+  reg [`HL_MSHR_ID_W-1:0] r_mshr_reg;
+  reg [`HL_LINE_W-1:0] r_data_reg;
+  reg r_error_reg;
+  wire [LINE_ADDR_W-1:0] r_line;
+  wire unused_rlast = m_axi_rlast;
+  wire unused_rresp = m_axi_rresp[0];
+  wire unused_rid = m_axi_rid[7];
+
+  assign m_axi_rready = rst_n && ({1'b0, read_err_count} + {{ERR_CNT_W{1'b0}}, r_valid_reg && r_error_reg} <
+                                  {1'b0, ERR_LIMIT});
+
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+
+  // read addresses, kept for the error log
+  hl_ram_1r1w #(
+      .DEPTH(2 * NUM_MSHRS),
+      .WIDTH(LINE_ADDR_W)
+  ) u_read_addr (
+      .clk(clk),
+      .rd_en(r_fire),
+      .rd_addr({m_axi_rid[6], m_axi_rid[MSHR_W-1:0]}),
+      .rd_data(r_line),
+      .wr_en(read_take),
+      .wr_addr({read_bank, read_mshr[MSHR_W-1:0]}),
+      .wr_data(read_line),
+      .sleep(1'b0)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid_reg <= 1'b0;
+    end else begin
+      r_valid_reg <= r_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_fire) begin
+      r_bank_reg  <= m_axi_rid[6];
+      r_mshr_reg  <= m_axi_rid[`HL_MSHR_ID_W-1:0];
+      r_data_reg  <= m_axi_rdata;
+      r_error_reg <= m_axi_rresp[1];
+    end
+  end
+
+  assign mem_rsp_valid = {r_valid_reg && r_bank_reg, r_valid_reg && !r_bank_reg};
+  assign mem_rsp_mshr  = r_mshr_reg;
+  assign mem_rsp_data  = r_data_reg;
+  assign mem_rsp_error = r_error_reg;
+
+  // error log queues, one per channel so that coinciding errors are both kept
+  wire [`HL_ADDR_W-1:0] read_err_addr;
+  wire [`HL_ADDR_W-1:0] write_err_addr;
+  wire read_err_empty;
+  wire unused_read_full;
+  wire unused_write_full;
+  wire write_err_empty;
+  wire [1:0] err_grant;
+  wire err_pop_read = err_grant[0];
+  wire err_pop_write = err_grant[1];
+
+  hl_fifo #(
+      .WIDTH(`HL_ADDR_W),
+      .DEPTH(ERR_DEPTH)
+  ) u_read_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(r_valid_reg && r_error_reg),
+      .push_data({r_line, LINE_OFFSET}),
+      .pop(err_pop_read),
+      .pop_data(read_err_addr),
+      .full(unused_read_full),
+      .empty(read_err_empty),
+      .count(read_err_count)
+  );
+
+  hl_fifo #(
+      .WIDTH(`HL_ADDR_W),
+      .DEPTH(ERR_DEPTH)
+  ) u_write_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(b_valid_reg && b_error_reg),
+      .push_data({line_reg[b_slot], LINE_OFFSET}),
+      .pop(err_pop_write),
+      .pop_data(write_err_addr),
+      .full(unused_write_full),
+      .empty(write_err_empty),
+      .count(write_err_count)
+  );
+
+  hl_arb_rr #(
+      .N(2)
+  ) u_err_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request({!write_err_empty, !read_err_empty}),
+      .advance(1'b1),
+      .grant(err_grant)
+  );
+
+  assign err_valid = !read_err_empty || !write_err_empty;
+  assign err_type  = err_pop_write ? `HL_ERR_MEM_WRITE : `HL_ERR_MEM_READ;
+  assign err_addr  = err_pop_write ? write_err_addr : read_err_addr;
+
 endmodule
