@@ -1,0 +1,12 @@
++incdir+rtl
+rtl/hl_arb_rr.v
+rtl/hl_fifo.v
+rtl/hl_ram_1r1w.v
+-f rtl/macros.f
+rtl/hl_mshr.v
+rtl/hl_mshr_tgt.v
+rtl/hl_mshr_fb.v
+rtl/hl_wb.v
+dv/checkers/hl_mshr_chk.sv
+dv/checkers/hl_wb_chk.sv
+dv/unit/miss/tb_miss.sv

@@ -1,0 +1,2 @@
+-f dv/unit/miss/miss.f
+-GNUM_MSHRS=2

@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/hl_arb_rr.v
+rtl/hl_fifo.v
+rtl/hl_ram_1r1w.v
+-f rtl/macros.f
+rtl/hl_wb.v
+dv/checkers/hl_wb_chk.sv
+dv/unit/miss/tb_wb_rate.sv

@@ -1,0 +1,206 @@
+`include "hl_defs.vh"
+
+module hl_mshr_fb #(
+    parameter FILL_ENTRIES = 8,
+    parameter FB_W = $clog2(FILL_ENTRIES)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // lookup and merge at the MSHR stage
+    input wire lookup_valid,
+    input wire lookup_write,
+    input wire [`HL_LINE_ADDR_W-1:0] lookup_line_addr,
+    input wire [`HL_LINE_W-1:0] lookup_wdata,
+    input wire [`HL_MASK_W-1:0] lookup_wmask,
+    output wire lookup_hit,
+    output wire [`HL_LINE_W-1:0] lookup_data,
+    output wire lookup_poison,
+
+    // lines leaving the MSHRs
+    output wire free_any,
+    input wire move_valid,
+    input wire [`HL_LINE_ADDR_W-1:0] move_line_addr,
+    input wire [`HL_LINE_W-1:0] move_data,
+    input wire move_dirty,
+    input wire move_poison,
+    input wire [`HL_PORT_W-1:0] move_port,
+    input wire [`HL_SIG_W-1:0] move_signature,
+    input wire move_no_alloc,
+
+    input wire [`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] probe_line_addr,
+    output wire [`HL_NUM_PORTS-1:0] probe_hit,
+
+    output wire fill_valid,
+    input wire fill_take,
+    output wire [FB_W-1:0] fill_id,
+    output wire [`HL_LINE_ADDR_W-1:0] fill_line_addr,
+    output wire [`HL_LINE_W-1:0] fill_data,
+    output wire fill_dirty,
+    output wire fill_poison,
+    output wire [`HL_PORT_W-1:0] fill_port,
+    output wire [`HL_SIG_W-1:0] fill_signature,
+
+    input wire fill_done_valid,
+    input wire [FB_W-1:0] fill_done_id,
+    input wire fill_done_placed,
+
+    output wire wbq_valid,
+    input wire wbq_ready,
+    output wire [`HL_LINE_ADDR_W-1:0] wbq_line_addr,
+    output wire [`HL_LINE_W-1:0] wbq_data,
+    output wire wbq_poison
+);
+
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] ST_FREE = 3'd0;
+  localparam [STATE_W-1:0] ST_WAIT = 3'd1;
+  localparam [STATE_W-1:0] ST_OFFER = 3'd2;
+  localparam [STATE_W-1:0] ST_TAKEN = 3'd3;
+  localparam [STATE_W-1:0] ST_WRITEBACK = 3'd4;
+
+  // a moved line is neither offered nor written back until every request admitted up to
+  // the move has passed the MSHR stage, because such a request may still merge into it
+  localparam WAIT_W = 3;
+  localparam [WAIT_W-1:0] WAIT_CYCLES = `HL_TAG_WRITE_STAGE;
+
+  integer j;
+  integer p;
+  integer b;
+
+  reg [STATE_W-1:0] state_reg[0:FILL_ENTRIES-1];
+  reg [WAIT_W-1:0] wait_reg[0:FILL_ENTRIES-1];
+  reg [`HL_LINE_ADDR_W-1:0] line_reg[0:FILL_ENTRIES-1];
+  reg [`HL_LINE_W-1:0] data_reg[0:FILL_ENTRIES-1];
+  reg [FILL_ENTRIES-1:0] dirty_reg;
+  reg [FILL_ENTRIES-1:0] poison_reg;
+  reg [FILL_ENTRIES-1:0] no_alloc_reg;
+  reg [`HL_PORT_W-1:0] port_reg[0:FILL_ENTRIES-1];
+  reg [`HL_SIG_W-1:0] signature_reg[0:FILL_ENTRIES-1];
+
+  // entry views
+  reg [FILL_ENTRIES-1:0] busy;
+  reg [FILL_ENTRIES-1:0] hit;
+  reg [FILL_ENTRIES-1:0] offer;
+  reg [FILL_ENTRIES-1:0] writeback;
+  reg [FB_W-1:0] hit_id;
+  reg [FB_W-1:0] free_id;
+  reg [FB_W-1:0] writeback_id;
+  reg [`HL_NUM_PORTS-1:0] probe;
+
+  always @* begin
+    busy = {FILL_ENTRIES{1'b0}};
+    hit = {FILL_ENTRIES{1'b0}};
+    offer = {FILL_ENTRIES{1'b0}};
+    writeback = {FILL_ENTRIES{1'b0}};
+    hit_id = {FB_W{1'b0}};
+    free_id = {FB_W{1'b0}};
+    writeback_id = {FB_W{1'b0}};
+    probe = {`HL_NUM_PORTS{1'b0}};
+    for (j = FILL_ENTRIES - 1; j >= 0; j = j - 1) begin
+      busy[j] = state_reg[j] != ST_FREE;
+      hit[j] = busy[j] && (line_reg[j] == lookup_line_addr);
+      offer[j] = state_reg[j] == ST_OFFER;
+      writeback[j] = state_reg[j] == ST_WRITEBACK;
+      if (hit[j]) hit_id = j[FB_W-1:0];
+      if (!busy[j]) free_id = j[FB_W-1:0];
+      if (writeback[j]) writeback_id = j[FB_W-1:0];
+      for (p = 0; p < `HL_NUM_PORTS; p = p + 1)
+      if (busy[j] && line_reg[j] == probe_line_addr[p*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W])
+        probe[p] = 1'b1;
+    end
+  end
+
+  assign lookup_hit = |hit;
+  assign lookup_data = data_reg[hit_id];
+  assign lookup_poison = poison_reg[hit_id];
+  assign free_any = ~&busy;
+  assign probe_hit = probe;
+
+  // fill offer
+  wire [FILL_ENTRIES-1:0] offer_grant;
+  reg [FB_W-1:0] offer_id;
+
+  hl_arb_rr #(
+      .N(FILL_ENTRIES)
+  ) u_offer_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(offer),
+      .advance(fill_take),
+      .grant(offer_grant)
+  );
+
+  always @* begin
+    offer_id = {FB_W{1'b0}};
+    for (j = 0; j < FILL_ENTRIES; j = j + 1) if (offer_grant[j]) offer_id = j[FB_W-1:0];
+  end
+
+  assign fill_valid = |offer;
+  assign fill_id = offer_id;
+  assign fill_line_addr = line_reg[offer_id];
+  assign fill_data = data_reg[offer_id];
+  assign fill_dirty = dirty_reg[offer_id];
+  assign fill_poison = poison_reg[offer_id];
+  assign fill_port = port_reg[offer_id];
+  assign fill_signature = signature_reg[offer_id];
+
+  // write-back of lines not placed
+  assign wbq_valid = |writeback;
+  assign wbq_line_addr = line_reg[writeback_id];
+  assign wbq_data = data_reg[writeback_id];
+  assign wbq_poison = poison_reg[writeback_id];
+
+  wire merge = lookup_valid && lookup_write && |hit;
+
+  // entry states
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (j = 0; j < FILL_ENTRIES; j = j + 1) begin
+        state_reg[j] <= ST_FREE;
+        wait_reg[j]  <= {WAIT_W{1'b0}};
+      end
+      dirty_reg <= {FILL_ENTRIES{1'b0}};
+    end else begin
+      for (j = 0; j < FILL_ENTRIES; j = j + 1) begin
+        case (state_reg[j])
+          ST_WAIT: begin
+            wait_reg[j] <= wait_reg[j] - 1'b1;
+            if (wait_reg[j] == 1) state_reg[j] <= no_alloc_reg[j] ? ST_WRITEBACK : ST_OFFER;
+          end
+          ST_OFFER: if (fill_take && offer_id == j[FB_W-1:0]) state_reg[j] <= ST_TAKEN;
+          ST_TAKEN:
+          if (fill_done_valid && fill_done_id == j[FB_W-1:0])
+            state_reg[j] <= (!fill_done_placed && dirty_reg[j]) ? ST_WRITEBACK : ST_FREE;
+          ST_WRITEBACK: if (wbq_ready && writeback_id == j[FB_W-1:0]) state_reg[j] <= ST_FREE;
+          default: ;
+        endcase
+      end
+
+      if (merge) dirty_reg[hit_id] <= 1'b1;
+
+      if (move_valid) begin
+        state_reg[free_id] <= ST_WAIT;
+        wait_reg[free_id]  <= WAIT_CYCLES;
+        dirty_reg[free_id] <= move_dirty;
+      end
+    end
+  end
+
+  // line contents
+  always @(posedge clk) begin
+    if (merge)
+      for (b = 0; b < `HL_MASK_W; b = b + 1)
+      if (lookup_wmask[b]) data_reg[hit_id][8*b+:8] <= lookup_wdata[8*b+:8];
+
+    if (move_valid) begin
+      line_reg[free_id] <= move_line_addr;
+      data_reg[free_id] <= move_data;
+      poison_reg[free_id] <= move_poison;
+      no_alloc_reg[free_id] <= move_no_alloc;
+      port_reg[free_id] <= move_port;
+      signature_reg[free_id] <= move_signature;
+    end
+  end
+
+endmodule
