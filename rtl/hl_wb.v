@@ -391,10 +391,12 @@ module hl_wb #(
       if (b_valid_reg) begin
         valid_reg[b_slot] <= 1'b0;
         tail_reg[b_slot]  <= 1'b0;
-        for (k = 0; k < 2; k = k + 1)
-        for (u = 0; u < VB_ENTRIES; u = u + 1)
-        if (b_bank_reg == k[0] && pred_reg[k*VB_ENTRIES+u] == b_entry_reg)
-          pred_valid_reg[k*VB_ENTRIES+u] <= 1'b0;
+        for (k = 0; k < 2; k = k + 1) begin
+          for (u = 0; u < VB_ENTRIES; u = u + 1) begin
+            if (b_bank_reg == k[0] && pred_reg[k*VB_ENTRIES+u] == b_entry_reg)
+              pred_valid_reg[k*VB_ENTRIES+u] <= 1'b0;
+          end
+        end
       end
 
       if (select) issued_reg[{select_bank, select_entry}] <= 1'b1;

@@ -1,0 +1,203 @@
+`include "hl_defs.vh"
+
+module hl_wb_chk #(
+    parameter VB_ENTRIES = 16,
+    parameter ENTRY_W = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [1:0] mem_rd_valid,
+    input logic [1:0] mem_rd_ready,
+    input logic [2*`HL_LINE_ADDR_W-1:0] mem_rd_line_addr,
+    input logic [1:0] vic_alloc_valid,
+    input logic [1:0] vic_data_valid,
+    input logic [1:0] wbq_valid,
+    input logic [1:0] wbq_ready,
+    input logic [1:0] vb_release,
+    input logic [1:0] ev_writeback,
+    input logic [1:0] mem_rsp_valid,
+    input logic err_valid,
+
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic [`HL_M_ID_W-1:0] m_axi_awid,
+    input logic [`HL_ADDR_W-1:0] m_axi_awaddr,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic [`HL_M_DATA_W-1:0] m_axi_wdata,
+    input logic m_axi_wuser,
+    input logic m_axi_bvalid,
+    input logic m_axi_bready,
+    input logic [`HL_M_ID_W-1:0] m_axi_bid,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic [`HL_M_ID_W-1:0] m_axi_arid,
+    input logic [`HL_ADDR_W-1:0] m_axi_araddr,
+    input logic m_axi_rready,
+
+    input logic [2*VB_ENTRIES-1:0] valid,
+    input logic [2*VB_ENTRIES-1:0] issued,
+    input logic [`HL_LINE_ADDR_W-1:0] line[2*VB_ENTRIES],
+    input logic select,
+    input logic select_bank,
+    input logic [ENTRY_W-1:0] select_entry,
+    input logic b_valid,
+    input logic b_bank,
+    input logic [ENTRY_W-1:0] b_entry
+);
+
+  localparam ENTRIES = 2 * VB_ENTRIES;
+
+  // hazard: no read of a line with a write-back awaiting B
+  logic [1:0] read_hazard;
+  logic order_broken;
+  logic [ENTRY_W:0] select_slot;
+  logic [ENTRY_W:0] bid_slot;
+
+  assign select_slot = {select_bank, select_entry};
+  assign bid_slot = {m_axi_bid[6], m_axi_bid[ENTRY_W-1:0]};
+
+  always_comb begin
+    read_hazard  = 2'b00;
+    order_broken = 1'b0;
+    for (int b = 0; b < 2; b++)
+    for (int e = 0; e < VB_ENTRIES; e++)
+    if (valid[b*VB_ENTRIES+e] &&
+            line[b*VB_ENTRIES+e] == mem_rd_line_addr[b*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W])
+      read_hazard[b] = 1'b1;
+    for (int u = 0; u < ENTRIES; u++)
+    if (select && u != int'(select_slot) && valid[u] && issued[u] && line[u] == line[select_slot])
+      order_broken = 1'b1;
+  end
+
+  a_read_after_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(mem_rd_valid & mem_rd_ready & read_hazard)))
+  else $error("read issued while its line awaits a write-back B");
+
+  a_writeback_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_broken)
+  else $error("write-back issued before the earlier one of its line has its B");
+
+  // every entry is freed exactly once
+  a_b_for_issued_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_bvalid && m_axi_bready |-> m_axi_bid[7] && valid[bid_slot] && issued[bid_slot] &&
+        !(b_valid && {b_bank, b_entry} == bid_slot))
+  else $error("B response for an entry not awaiting one");
+
+  int allocated[2];
+  int released [2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      allocated <= '{0, 0};
+      released  <= '{0, 0};
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        allocated[b] <= allocated[b] + int'(vic_alloc_valid[b]) +
+            int'(wbq_valid[b] && wbq_ready[b]);
+        released[b] <= released[b] + int'(vb_release[b]);
+      end
+    end
+  end
+
+  a_release_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    released[0] <= allocated[0] && released[1] <= allocated[1] &&
+        allocated[0] - released[0] <= VB_ENTRIES && allocated[1] - released[1] <= VB_ENTRIES)
+  else $error("victim-buffer count out of range");
+
+  a_wbq_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(wbq_ready[0] && &valid[0+:VB_ENTRIES]) && !(wbq_ready[1] && &valid[VB_ENTRIES+:VB_ENTRIES]))
+  else $error("wbq accepted with no free entry");
+
+  a_vic_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(vic_alloc_valid[0] && &valid[0+:VB_ENTRIES]) &&
+        !(vic_alloc_valid[1] && &valid[VB_ENTRIES+:VB_ENTRIES]))
+  else $error("victim with no free entry");
+
+  // AXI handshakes hold
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awid
+  ) && $stable(
+      m_axi_awaddr
+  ))
+  else $error("AW changed before its handshake");
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wuser
+  ))
+  else $error("W changed before its handshake");
+
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ))
+  else $error("AR changed before its handshake");
+
+  // reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_bready && !m_axi_rready &&
+      mem_rsp_valid == 2'b00 && mem_rd_ready == 2'b00 && wbq_ready == 2'b00 &&
+      vb_release == 2'b00 && ev_writeback == 2'b00 && !err_valid)
+  else $error("valid or ready output during reset");
+
+endmodule
+
+bind hl_wb hl_wb_chk #(
+    .VB_ENTRIES(VB_ENTRIES),
+    .ENTRY_W(ENTRY_W)
+) u_hl_wb_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mem_rd_valid(mem_rd_valid),
+    .mem_rd_ready(mem_rd_ready),
+    .mem_rd_line_addr(mem_rd_line_addr),
+    .vic_alloc_valid(vic_alloc_valid),
+    .vic_data_valid(vic_data_valid),
+    .wbq_valid(wbq_valid),
+    .wbq_ready(wbq_ready),
+    .vb_release(vb_release),
+    .ev_writeback(ev_writeback),
+    .mem_rsp_valid(mem_rsp_valid),
+    .err_valid(err_valid),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wuser(m_axi_wuser),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_bid(m_axi_bid),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_rready(m_axi_rready),
+    .valid(valid_reg),
+    .issued(issued_reg),
+    .line(line_reg),
+    .select(select),
+    .select_bank(select_bank),
+    .select_entry(select_entry),
+    .b_valid(b_valid_reg),
+    .b_bank(b_bank_reg),
+    .b_entry(b_entry_reg)
+);
