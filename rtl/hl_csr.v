@@ -191,7 +191,7 @@ module hl_csr #(
     end
   end
 
-  // classify and count this cycle'i reports
+  // classify and count this cycle's reports
   reg [2:0] error_count;
   reg [2:0] corrected_count;
   reg [2:0] uncorrectable_count;
@@ -232,6 +232,7 @@ module hl_csr #(
   end
 
   // first report by source order, bank 0 first and write-back unit 1 last
+  // write-back reports carry no bank, set, way, macro or syndrome
   reg [`HL_ERR_TYPE_W-1:0] first_type;
   reg [`HL_BANK_W-1:0] first_bank;
   reg [`HL_WAY_LOG_W-1:0] first_way;
@@ -254,11 +255,6 @@ module hl_csr #(
     for (n = `HL_NUM_MASTERS - 1; n >= 0; n = n - 1) begin
       if (wb_err_valid[n]) begin
         first_type = wb_err_type[n*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W];
-        first_bank = {`HL_BANK_W{1'b0}};
-        first_way = {`HL_WAY_LOG_W{1'b0}};
-        first_macro = 2'b0;
-        first_syndrome = {`HL_SYNDROME_W{1'b0}};
-        first_set = {`HL_SET_LOG_W{1'b0}};
         first_addr = wb_err_addr[n*`HL_ADDR_W+:`HL_ADDR_W];
         first_addr_valid = 1'b1;
       end
