@@ -387,8 +387,7 @@ module hl_top #(
           .err_addr_valid(bank_err_addr_valid[b])
       );
 
-      // The write-back count may come from either the bank or its write-back
-      // unit, so the two pulses are merged here.
+      // dirty write-backs counted by the pair's write-back unit
       assign ev_pulse[b*`HL_EV_W+:`HL_EV_W] = bank_ev_pulse[b*`HL_EV_W+:`HL_EV_W] |
           ({{(`HL_EV_W - 1) {1'b0}}, ev_writeback[b]} << `HL_EV_WRITEBACK);
     end
