@@ -1,0 +1,434 @@
+=============================
+Harstad-LLC verification
+=============================
+
+The block is checked against one transaction-level reference model, written
+from the interface and microarchitecture specifications. Every bank's tag
+pipeline writes its decisions to an operation log, and the model replays the
+log and predicts every hit, miss, placement and victim. Two Murphi models check
+the miss path and the tag pipeline for ownership, data, order and deadlock at
+the smallest size at which requests collide.
+
+Operation log
+=============
+
+Each bank's tag pipeline (``hl_tag``) shows the decision of every operation in
+its write stage (cycle 5) on the signals below. Every admitted operation is
+shown exactly once, in tag-pipeline order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``log_valid``
+     - 1
+     - an operation leaves the decision this cycle
+   * - ``log_op``
+     - 3
+     - ``HL_OP_*`` code
+   * - ``log_line_addr``
+     - 34
+     - line of the request or fill, for scrub and poison a line of the set
+       concerned or 0
+   * - ``log_port``, ``log_index``
+     - 2, 7
+     - port request, or for a fill the port whose partition mask applies
+   * - ``log_result``
+     - 2
+     - ``HL_RESULT_*`` code, fills, scrubs and poison give NONE unless a tag
+       error
+   * - ``log_way``
+     - 4
+     - hit way, or the way a fill was placed in
+   * - ``log_placed``
+     - 1
+     - the fill was placed
+   * - ``log_alloc_mask``
+     - 16
+     - effective allocation mask used by a fill
+   * - ``log_victim_valid``, ``log_victim_sb``
+     - 1, 32
+     - the fill evicted a way, and its superblock address with the bank bits
+   * - ``log_victim_lines``, ``log_victim_dirty``
+     - 4, 4
+     - valid and dirty lines of the evicted way
+   * - ``log_invalidate_ways``
+     - 16
+     - ways invalidated by an uncorrectable tag error
+   * - ``log_fill_dirty``, ``log_fill_poison``
+     - 1, 1
+     - dirty and poison flags of the filled line
+   * - ``log_wmask``, ``log_wdata``
+     - 64, 512
+     - byte mask and data of a write, 0 otherwise
+
+The checker ``hl_oplog`` is bound into every ``hl_tag`` instance by
+``dv/checkers/hl_oplog_bind.sv``. It writes the log of all banks into the file
+given by the plusarg ``+oplog=PATH``, and writes nothing when the plusarg is
+absent. The logger runs in the simulator and in Verilator, and both give the
+same file for the same run.
+
+Records
+-------
+
+A record is one line of text. It starts with its kind, which is followed by
+fields written as ``key=value`` and separated by single spaces. A number is
+decimal, or hexadecimal with a ``0x`` prefix and as many digits as its signal
+needs. Records appear in cycle order, and the records of one cycle in bank
+order. The cycle count starts at 0 at the first clock edge of the simulation
+and is not reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Written
+     - Fields
+   * - ``reset``
+     - at the first clock edge of every reset, once per bank
+     - ``cycle``, ``bank``, ``sets``, ``ways``
+   * - ``op``
+     - for every cycle with ``log_valid`` set outside reset
+     - see below
+
+.. list-table:: Fields of an ``op`` record
+   :header-rows: 1
+
+   * - Key
+     - Present
+     - Value
+   * - ``cycle``, ``bank``
+     - always
+     - decimal
+   * - ``op``
+     - always
+     - ``read``, ``write``, ``fill``, ``scrub_tag``, ``scrub_data``,
+       ``poison`` or ``maint``
+   * - ``line``
+     - always
+     - ``log_line_addr``, 9 hexadecimal digits
+   * - ``port``, ``index``
+     - always
+     - decimal, hexadecimal
+   * - ``result``
+     - always
+     - ``hit``, ``miss``, ``tag_error`` or ``none``
+   * - ``way``
+     - always
+     - decimal
+   * - ``placed``, ``alloc``, ``dirty``, ``poison``, ``victim``
+     - fills
+     - ``log_placed``, ``log_alloc_mask``, ``log_fill_dirty``,
+       ``log_fill_poison``, ``log_victim_valid``
+   * - ``victim_sb``, ``victim_lines``, ``victim_dirty``
+     - fills with ``victim=1``
+     - hexadecimal
+   * - ``inval``
+     - ``result=tag_error``
+     - ``log_invalidate_ways``
+   * - ``wmask``, ``wdata``
+     - writes
+     - hexadecimal, byte 0 in the least significant bits, bytes outside the
+       mask written as 0
+
+For example::
+
+   reset cycle=0 bank=2 sets=2 ways=4
+   op cycle=7 bank=0 op=fill line=0x000000028 port=0 index=0x00 result=none way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=0
+   op cycle=9 bank=0 op=read line=0x000000046 port=0 index=0x00 result=tag_error way=0 inval=0x0002
+
+A signal that is unknown in simulation is written with ``x`` or ``z`` digits,
+which makes the record unreadable. A reader must refuse a record kind, a field or a value it does not
+know, so that the log of a later build is never checked only in part. The
+features that are not built add these fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Fields
+   * - compression
+     - ``class`` (line class 0 to 2) and ``slot`` on fills and hits,
+       ``victim_slots`` on fills that give up single slots, and extraction of a
+       compressed line by a write as ``result=hit extract=1``
+   * - zero lines
+     - ``zero=1`` on fills of a zero line, ``victim_zero`` (zero lines of the
+       evicted way)
+   * - signature predictor
+     - ``rrpv`` (insertion or promotion value) on fills and hits, and a record
+       ``pred`` with ``cycle``, ``bank``, ``entry`` and ``value`` for every
+       counter write, placed after the operation that caused it
+   * - maintenance
+     - ``op=maint`` with ``cmd`` (``clean``, ``invalidate`` or
+       ``clean_invalidate``), ``scope`` (``way`` or ``range``) and the victim
+       fields
+   * - way power-down
+     - a record ``sleep`` with ``cycle``, ``bank`` and ``ways`` whenever the
+       sleeping ways change
+
+Reference model
+===============
+
+``dv/model/hl_refmodel.py`` replays an operation log and needs Python 3 and
+its standard library only::
+
+   python3 dv/model/hl_refmodel.py --log PATH [--shadow SHADOW] --sets N --ways N
+
+It keeps, for every bank, set and way, the superblock, the valid, dirty and
+poison bits of each line and the RRPV of each line, and for every line its
+outstanding miss and its data. Each bank is replayed in log order. The model
+exits 0 and prints one summary line (``refmodel pass: ...``) when the log
+agrees, and exits 1 with the first mismatch, its line number and the record
+otherwise. A log it cannot read fails the same way.
+
+The model applies the rules of the microarchitecture specification (Tag entry,
+Placement and replacement) and the address mapping of the interface
+specification. It checks the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Check
+   * - every record
+     - cycles never decrease, one operation per bank and cycle, the line's
+       bank fold equals the logged bank (scrub and poison records name only
+       the set, because a tag in error gives no address), ``sets`` and
+       ``ways`` of a reset record equal the model's
+   * - read or write
+     - ``hit`` exactly when the line is resident, in the way that holds it,
+       ``miss`` exactly when it is not
+   * - fill
+     - a miss to the line came first and the line is not resident, ``dirty``
+       is set exactly when a write missed on the line or was merged while it
+       was in flight, ``placed`` is 0 exactly when the mask has no way below
+       ``NUM_WAYS``, the way, and the victim superblock, lines and dirty mask
+   * - scrub and poison
+     - result ``none`` unless a tag error
+   * - tag error
+     - ``inval`` appears only with ``result=tag_error``
+
+A read or write hit sets the line's RRPV to 0, a write hit sets its dirty bit,
+and a full-line write clears its poison bit. A tag error is taken from the log
+as it stands: the operation is not performed and the ways in ``inval`` are
+emptied. A poison operation marks the logged line when it is still resident in
+the logged way.
+
+Data
+----
+
+The model keeps the data of every line written in the log, one byte at a time
+with a flag that says whether the byte is known. Writes are applied in log
+order, which is bank admission order, so the later of two racing writes wins
+as the interface specification states. A line that was never written holds
+the memory pattern below. Bytes become unknown when the model cannot tell
+what memory holds:
+
+* the line was dirty in a way invalidated by a tag error,
+* a poison operation marked the line,
+* a fill with ``poison=1`` arrived, which keeps only the bytes written since the miss,
+* the bank was reset, which drops every line written before.
+
+A later write makes its bytes known again.
+
+With ``--shadow`` the model compares its image of every line listed in the
+shadow file, byte by byte, where both sides know the byte. The shadow file has
+one line per cache line::
+
+   line=0x000000028 data=0x...128 hexadecimal digits... known=0xffffffffffffffff
+
+``data`` holds byte 0 in the least significant bits. ``known`` is optional and
+clears the bytes the testbench cannot settle, such as racing writes from two
+ports, and a missing ``known`` means every byte. Lines in which no byte can be
+compared are counted in the summary as ``shadow_unknown``.
+
+Memory pattern
+--------------
+
+Memory that was never written holds a pattern that the testbench memory model
+and the reference model compute the same way. For byte address ``A``, with
+every product taken modulo 2\ :sup:`32`::
+
+   h = A[39:6] * 0x9E3779B1
+   h = h ^ (h >> 15)
+   byte = (h[7:0] + A[5:0] * 37) mod 256
+
+Not checked
+-----------
+
+The log holds decisions, not responses, so the model does not check:
+
+* read data and response codes, which the testbench checks against its shadow memory,
+* whether a tag error should have happened, and which lines a poison operation
+  marks beyond the logged one,
+* the ``poison`` flag of a fill, the partition mask (``alloc`` is used as
+  logged), and the ``port`` and ``index`` fields,
+* misses still outstanding at the end of the log, including a read miss whose
+  memory read failed and that was never filled,
+* counters, latency and admission order.
+
+A log with maintenance operations or with fields of the features that are not
+built is refused.
+
+The model's own tests are ``dv/model/test_refmodel.py`` (``make
+test-refmodel_unit``). They replay the hand-made logs
+``dv/tests/cases/refmodel_*.oplog``, which cover placement ties, aging that
+changes a victim, dirty victims from write misses and from writes merged into
+a miss, allocation masks, tag errors and poison, and check that a changed way,
+victim, dirty flag or result in those logs is caught.
+
+Protocol models
+===============
+
+Two Murphi models in ``dv/model/murphi`` are checked by ``make model``, which
+generates, compiles and runs them with rumur, two threads each, and fails a
+model that reports an error or runs past 300 s. The target is not part of CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Contents
+     - Size
+   * - ``hl_miss.m``
+     - messages of one bank's miss path: port requests, the tag pipeline as
+       one atomic step and the point of serialization, MSHRs, the fill buffer,
+       the victim buffer with its hazard table, and memory with read and
+       write channels answered in any order
+     - 1 set, 2 ways, 2 lines of one superblock, 2 MSHRs, 1 fill-buffer
+       entry, 1 victim-buffer entry, 2 ports, 4 requests with at most 2
+       writes, each line split in two halves, lines and ports symmetric
+   * - ``hl_pipe.m``
+     - the tag pipeline cycle by cycle: admission with fills ahead of port
+       requests, MSHR and victim-buffer reservations, the fill-buffer hold and
+       offer delay, the tag-write gap, the tag and RRPV read in c1, the
+       decision with placement and aging in c4, the tag, RRPV and data write
+       and the MSHR stage in c5, and forwarding
+     - 1 set, 2 ways, 2 lines, 2 MSHRs, 1 fill-buffer entry, 1
+       victim-buffer entry, 2 ports, 4 requests with at most 2 writes
+
+In ``hl_miss.m`` a fill may go to any way or not be placed, because the choice
+is the reference model's concern. In ``hl_pipe.m`` the clock is one rule that
+moves every stage, and the MSHRs, memory and victim buffer act between clock
+edges in any order. Every value a write stores is one higher than the last, so
+a stale copy shows as a smaller value.
+
+.. list-table:: Properties
+   :header-rows: 1
+
+   * - Property
+     - Check
+   * - ownership
+     - at most one of the tag ways, the MSHRs and the fill buffer holds a line
+   * - data
+     - the owner holds the newest value, a clean way matches memory, and when
+       nothing owns a line the victim buffer or memory holds the newest value.
+       A read returns a value no older than the newest at its point in the tag
+       pipeline, which is stricter than the ordering rules of the interface
+   * - order
+     - the requests of one port pass the tag pipeline in issue order
+   * - messages
+     - read data reaches only an MSHR that asked, a B only a victim-buffer
+       entry that wrote, and no read or write ID is reused while in flight
+   * - stale state
+     - (``hl_pipe.m``) the copy of the set an operation decides on in c4
+       equals the state after every older decision, and no tag read in c1
+       meets a tag write in c5
+   * - deadlock
+     - a state other than the finished one in which no rule changes the
+       state is an error
+
+Decisions
+---------
+
+The specification left these points open. The models take them as stated
+here, and the RTL must do the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Decision
+   * - dirty line of a fill that is not placed
+     - It takes the victim-buffer entry that its fill reserved and enters the
+       hazard table at the fill's tag write, like a victim. It does not wait
+       in a separate write-back queue (counterexamples 1 and 2).
+   * - forwarding
+     - A tag or RRPV write is forwarded while it is made in c5 to the
+       operations in c1 to c4. Forwarding the decision of c4 to c1 to c3 misses
+       the operation admitted four cycles later when no tag write keeps that
+       slot empty (counterexample 3).
+   * - fill data
+     - A fill takes its line from the fill buffer at admission. The entry
+       stays valid, and holds requests to its line, until the tag write.
+   * - fill offer delay
+     - The models move a line into the fill buffer at the start of a cycle, so
+       the admission of that cycle already sees it and a delay of five cycles
+       is enough there. The specified six cycles also cover a request admitted
+       in the cycle of the move.
+   * - victim-buffer reservation
+     - A fill reserves one entry in the models, as an uncompressed way holds
+       one line. The specified four entries require ``VB_ENTRIES`` of at least
+       4, or no fill is ever admitted.
+   * - MSHR reservation
+     - A port request reserves an MSHR at admission. A hit returns it at the
+       decision, and a miss uses it or returns it at the MSHR stage.
+   * - full-line write miss
+     - It takes an MSHR with complete data, so it reads no memory and never
+       consults the hazard table.
+
+Counterexamples
+---------------
+
+Each case is a directed test for the top level. Cases 1 and 2 return in
+``hl_miss.m`` with ``NOT_PLACED_TO_VICTIM`` false, which sends a line that is
+not placed through a separate write-back queue (case 1 also with
+``WBQ_IN_HAZARD`` false), and case 3 returns in ``hl_pipe.m`` with
+``FORWARD_AT_WRITE`` false.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Trace
+     - Outcome
+   * - 1, stale read past the write-back queue
+     - Port 0 writes the whole of line L0, its fill is not placed (empty
+       allocation mask), and the dirty line waits in the write-back queue.
+       A read of L0 misses, and its MSHR reads memory at once, because the
+       hazard table holds only victim-buffer entries.
+     - Memory returns the line from before the write. A partial write in
+       place of the read loses the rest of the first write the same way.
+   * - 2, write-backs of one line out of order
+     - As in case 1 the first full-line write of L0 waits in the write-back
+       queue. A second full-line write of L0 misses, needs no memory read, and
+       its fill is placed. A fill of L1 then evicts L0 into the victim buffer.
+     - The victim is written before the queued older line, which then lands
+       last in memory.
+   * - 3, decision forwarded too early
+     - A read hit on L1 is admitted in cycle t and writes only the RRPV row,
+       so admission leaves no gap. A read of L0 admitted in t + 4 reads the row
+       in t + 5 while it is written, after the forwarding window of c4.
+     - The read of L0 decides on the old RRPV of L1, and a fill decided on
+       such a copy can choose a different victim than the rules give.
+
+The models also show which rules they depend on. Each of these changes gives
+a counterexample: no hazard check before a memory read, no fill-buffer hold,
+no tag-write gap (``TAG_WRITE_GAP`` false), and an offer delay of four cycles
+(``FILL_DELAY``), where a write merged into the fill buffer after the fill
+took its line is lost.
+
+Limits
+------
+
+``make model`` explored 2.2 million states of ``hl_miss.m`` in about one
+minute and 3.4 million states of ``hl_pipe.m`` in about 75 s, each with two
+threads and without the compile time. The models leave out tag and data
+errors, scrub and poison operations, memory errors, reset, maintenance,
+compression, zero lines and the predictor. ``hl_pipe.m`` also leaves out full-line writes,
+allocation masks, the response queue and data-operation queue reservations,
+the read target limit and AxQOS, which it replaces by a free choice among the
+ports that may be admitted. Same-ID order at the slave ports, which the read
+reorder buffer and the write tracker keep, is outside both models.

@@ -1,0 +1,179 @@
+`include "hl_defs.vh"
+
+// verilator lint_off DECLFILENAME
+package hl_oplog_pkg;
+
+  // one file for every bank, opened by the first logger that asks
+  int log_fd = 0;
+  bit log_checked = 1'b0;
+
+  // records of one cycle are held and written in bank order, so both simulators give the same file
+  longint unsigned held_cycle = 0;
+  string held[`HL_NUM_BANKS][$];
+
+  function automatic int open_log();
+    string path;
+    if (!log_checked) begin
+      log_checked = 1'b1;
+      if ($value$plusargs("oplog=%s", path)) begin
+        log_fd = $fopen(path, "w");
+        if (log_fd == 0) $error("oplog: cannot open %s", path);
+      end
+    end
+    return log_fd;
+  endfunction
+
+  function automatic void flush();
+    for (int bank = 0; bank < `HL_NUM_BANKS; bank++) begin
+      while (held[bank].size() != 0) $fwrite(log_fd, "%s\n", held[bank].pop_front());
+    end
+  endfunction
+
+  function automatic void write(longint unsigned cycle, bit [`HL_BANK_W-1:0] bank, string text);
+    if (log_fd == 0) return;
+    if (cycle != held_cycle) flush();
+    held_cycle = cycle;
+    held[bank].push_back(text);
+  endfunction
+
+endpackage
+// verilator lint_on DECLFILENAME
+
+module hl_oplog #(
+    parameter BANK_ID  = 0,
+    parameter NUM_SETS = 1024,
+    parameter NUM_WAYS = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic log_valid,
+    input logic [`HL_OP_W-1:0] log_op,
+    input logic [`HL_LINE_ADDR_W-1:0] log_line_addr,
+    input logic [`HL_PORT_W-1:0] log_port,
+    input logic [`HL_IDX_W-1:0] log_index,
+    input logic [`HL_RESULT_W-1:0] log_result,
+    input logic [3:0] log_way,
+    input logic log_placed,
+    input logic [`HL_WAY_MASK_W-1:0] log_alloc_mask,
+    input logic log_victim_valid,
+    input logic [`HL_SB_ADDR_W-1:0] log_victim_sb,
+    input logic [`HL_LINES_PER_SB-1:0] log_victim_lines,
+    input logic [`HL_LINES_PER_SB-1:0] log_victim_dirty,
+    input logic [`HL_WAY_MASK_W-1:0] log_invalidate_ways,
+    input logic log_fill_dirty,
+    input logic log_fill_poison,
+    input logic [`HL_MASK_W-1:0] log_wmask,
+    input logic [`HL_LINE_W-1:0] log_wdata
+);
+
+  longint unsigned cycle;
+  bit in_reset;
+
+  initial begin
+    cycle = 0;
+    in_reset = 1'b0;
+    void'(hl_oplog_pkg::open_log());
+  end
+
+  function automatic string op_name(logic [`HL_OP_W-1:0] op);
+    case (op)
+      `HL_OP_READ: return "read";
+      `HL_OP_WRITE: return "write";
+      `HL_OP_FILL: return "fill";
+      `HL_OP_SCRUB_TAG: return "scrub_tag";
+      `HL_OP_SCRUB_DATA: return "scrub_data";
+      `HL_OP_POISON: return "poison";
+      `HL_OP_MAINT: return "maint";
+      default: return $sformatf("unknown_%0h", op);
+    endcase
+  endfunction
+
+  function automatic string result_name(logic [`HL_RESULT_W-1:0] result);
+    case (result)
+      `HL_RESULT_HIT: return "hit";
+      `HL_RESULT_MISS: return "miss";
+      `HL_RESULT_TAG_ERROR: return "tag_error";
+      `HL_RESULT_NONE: return "none";
+      default: return $sformatf("unknown_%0h", result);
+    endcase
+  endfunction
+
+  function automatic string record_text();
+    string text;
+    string op;
+    string result;
+    logic [`HL_LINE_W-1:0] data;
+
+    op = op_name(log_op);
+    result = result_name(log_result);
+    text = $sformatf(
+        "op cycle=%0d bank=%0d op=%s line=0x%h port=%0d index=0x%h result=%s way=%0d",
+        cycle,
+        BANK_ID,
+        op,
+        log_line_addr,
+        log_port,
+        log_index,
+        result,
+        log_way
+    );
+
+    if (log_op == `HL_OP_FILL) begin
+      text = {
+        text,
+        $sformatf(
+            " placed=%0d alloc=0x%h dirty=%0d poison=%0d victim=%0d",
+            log_placed,
+            log_alloc_mask,
+            log_fill_dirty,
+            log_fill_poison,
+            log_victim_valid
+        )
+      };
+      if (log_victim_valid !== 1'b0)
+        text = {
+          text,
+          $sformatf(
+              " victim_sb=0x%h victim_lines=0x%h victim_dirty=0x%h",
+              log_victim_sb,
+              log_victim_lines,
+              log_victim_dirty
+          )
+        };
+    end
+
+    if (log_result == `HL_RESULT_TAG_ERROR)
+      text = {text, $sformatf(" inval=0x%h", log_invalidate_ways)};
+    // bytes outside the mask are don't-care and may be unknown
+    if (log_op == `HL_OP_WRITE) begin
+      for (int i = 0; i < `HL_MASK_W; i++) data[8*i+:8] = log_wmask[i] ? log_wdata[8*i+:8] : 8'h00;
+      text = {text, $sformatf(" wmask=0x%h wdata=0x%h", log_wmask, data)};
+    end
+    return text;
+  endfunction
+
+  function automatic string reset_text();
+    return
+        $sformatf("reset cycle=%0d bank=%0d sets=%0d ways=%0d", cycle, BANK_ID, NUM_SETS, NUM_WAYS);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+
+    // one record per reset, so the model drops the bank contents
+    if (rst_n !== 1'b1) begin
+      if (!in_reset) hl_oplog_pkg::write(cycle, BANK_ID[`HL_BANK_W-1:0], reset_text());
+      in_reset <= 1'b1;
+    end else begin
+      in_reset <= 1'b0;
+    end
+
+    // an unknown valid is logged, so the model refuses the file
+    if (rst_n === 1'b1 && log_valid !== 1'b0)
+      hl_oplog_pkg::write(cycle, BANK_ID[`HL_BANK_W-1:0], record_text());
+  end
+
+  final hl_oplog_pkg::flush();
+
+endmodule

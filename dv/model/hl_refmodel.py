@@ -1,0 +1,522 @@
+#!/usr/bin/env python3
+
+import argparse
+import sys
+
+NUM_BANKS = 4
+LINES_PER_SB = 4
+LINE_BYTES = 64
+RRPV_MAX = 7
+RRPV_INSERT = 6
+RRPV_HIT = 0
+FULL_MASK = (1 << LINE_BYTES) - 1
+
+OPS = ("read", "write", "fill", "scrub_tag", "scrub_data", "poison", "maint")
+RESULTS = ("hit", "miss", "tag_error", "none")
+
+OP_FIELDS = {"cycle", "bank", "op", "line", "port", "index", "result", "way"}
+FILL_FIELDS = {"placed", "alloc", "dirty", "poison", "victim"}
+VICTIM_FIELDS = {"victim_sb", "victim_lines", "victim_dirty"}
+WRITE_FIELDS = {"wmask", "wdata"}
+ERROR_FIELDS = {"inval"}
+RESET_FIELDS = {"cycle", "bank"}
+RESET_SIZE_FIELDS = {"sets", "ways"}
+
+
+class Mismatch(Exception):
+    pass
+
+
+class LogError(Exception):
+    pass
+
+
+def pattern_byte(line_addr, offset):
+    value = (line_addr * 0x9E3779B1) & 0xFFFFFFFF
+    value ^= value >> 15
+    return ((value & 0xFF) + offset * 37) & 0xFF
+
+
+def memory_line(line_addr):
+    return int.from_bytes(bytes(pattern_byte(line_addr, offset) for offset in range(LINE_BYTES)),
+                          "little")
+
+
+def expand_mask(byte_mask):
+    bits = 0
+    for byte in range(LINE_BYTES):
+        if (byte_mask >> byte) & 1:
+            bits |= 0xFF << (8 * byte)
+    return bits
+
+
+def bank_of(sb_addr):
+    bank = 0
+    for field in range(16):
+        bank ^= (sb_addr >> (2 * field)) & 3
+    return bank
+
+
+def parse_int(text, key, lineno):
+    try:
+        return int(text, 0)
+    except ValueError:
+        raise LogError("line %d: field %s has no number: %r" % (lineno, key, text))
+
+
+class Record:
+    def __init__(self, kind, fields, lineno, text):
+        self.kind = kind
+        self.fields = fields
+        self.lineno = lineno
+        self.text = text
+
+    def __getitem__(self, key):
+        return self.fields[key]
+
+    def get(self, key, default=None):
+        return self.fields.get(key, default)
+
+
+def parse_record(text, lineno):
+    tokens = text.split()
+    kind = tokens[0]
+    fields = {}
+    for token in tokens[1:]:
+        if "=" not in token:
+            raise LogError("line %d: token without '=': %r" % (lineno, token))
+        key, value = token.split("=", 1)
+        if key in fields:
+            raise LogError("line %d: field %s given twice" % (lineno, key))
+        fields[key] = value
+
+    if kind == "reset":
+        allowed = RESET_FIELDS | RESET_SIZE_FIELDS
+        required = RESET_FIELDS
+    elif kind == "op":
+        if fields.get("op") not in OPS:
+            raise LogError("line %d: unknown op %r" % (lineno, fields.get("op")))
+        if fields.get("result") not in RESULTS:
+            raise LogError("line %d: unknown result %r" % (lineno, fields.get("result")))
+        required = set(OP_FIELDS)
+        if fields["op"] == "fill":
+            required |= FILL_FIELDS
+            if fields.get("victim") == "1":
+                required |= VICTIM_FIELDS
+        if fields["op"] == "write":
+            required |= WRITE_FIELDS
+        if fields["result"] == "tag_error":
+            required |= ERROR_FIELDS
+        allowed = required
+    else:
+        raise LogError("line %d: unknown record %r" % (lineno, kind))
+
+    missing = required - set(fields)
+    if missing:
+        raise LogError("line %d: missing %s" % (lineno, ", ".join(sorted(missing))))
+    extra = set(fields) - allowed
+    if extra:
+        raise LogError("line %d: unexpected %s" % (lineno, ", ".join(sorted(extra))))
+
+    parsed = {}
+    for key, value in fields.items():
+        if key in ("op", "result"):
+            parsed[key] = value
+        else:
+            parsed[key] = parse_int(value, key, lineno)
+    return Record(kind, parsed, lineno, text)
+
+
+def read_log(path):
+    records = []
+    last_cycle = -1
+    seen = set()
+    with open(path) as handle:
+        for lineno, raw in enumerate(handle, 1):
+            text = raw.strip()
+            if not text or text.startswith("#"):
+                continue
+            record = parse_record(text, lineno)
+            cycle = record["cycle"]
+            if cycle < last_cycle:
+                raise LogError("line %d: cycle %d after cycle %d" % (lineno, cycle, last_cycle))
+            if record.kind == "op":
+                key = (cycle, record["bank"])
+                if key in seen:
+                    raise LogError("line %d: bank %d logs twice in cycle %d"
+                                   % (lineno, record["bank"], cycle))
+                seen.add(key)
+            last_cycle = cycle
+            records.append(record)
+    return records
+
+
+def read_shadow(path):
+    lines = {}
+    with open(path) as handle:
+        for lineno, raw in enumerate(handle, 1):
+            text = raw.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = {}
+            for token in text.split():
+                if "=" not in token:
+                    raise LogError("shadow line %d: token without '=': %r" % (lineno, token))
+                key, value = token.split("=", 1)
+                fields[key] = value
+            if not {"line", "data"} <= set(fields) <= {"line", "data", "known"}:
+                raise LogError("shadow line %d: expected line, data and known" % lineno)
+            line_addr = parse_int(fields["line"], "line", lineno)
+            data = parse_int(fields["data"], "data", lineno)
+            known = parse_int(fields.get("known", hex(FULL_MASK)), "known", lineno)
+            if line_addr >> 34 or data >> (8 * LINE_BYTES) or known >> LINE_BYTES:
+                raise LogError("shadow line %d: value out of range" % lineno)
+            lines[line_addr] = (data, known)
+    return lines
+
+
+class Way:
+    def __init__(self, sb_addr):
+        self.sb_addr = sb_addr
+        self.valid = 0
+        self.dirty = 0
+        self.poison = 0
+
+
+class Bank:
+    def __init__(self, bank_id, num_sets, num_ways):
+        self.bank_id = bank_id
+        self.num_sets = num_sets
+        self.num_ways = num_ways
+        self.reset()
+
+    def reset(self):
+        self.ways = [[None] * self.num_ways for _ in range(self.num_sets)]
+        self.rrpv = [[[0] * LINES_PER_SB for _ in range(self.num_ways)]
+                     for _ in range(self.num_sets)]
+        self.resident = {}
+        self.pending = {}
+
+
+class Pending:
+    def __init__(self):
+        self.dirty = False
+        self.written = 0
+
+
+class Model:
+    def __init__(self, num_sets, num_ways):
+        if num_sets < 2 or num_sets & (num_sets - 1):
+            raise ValueError("sets must be a power of two from 2")
+        if not 4 <= num_ways <= 16:
+            raise ValueError("ways must be 4 to 16")
+        self.num_sets = num_sets
+        self.num_ways = num_ways
+        self.set_bits = num_sets.bit_length() - 1
+        self.banks = [Bank(bank, num_sets, num_ways) for bank in range(NUM_BANKS)]
+        self.data = {}
+        self.known = {}
+        self.stats = dict(records=0, hits=0, misses=0, fills=0, placed=0,
+                          victims=0, dirty_victims=0, tag_errors=0, resets=0)
+
+    # line data
+
+    def line_data(self, line_addr):
+        if line_addr not in self.data:
+            return memory_line(line_addr), FULL_MASK
+        return self.data[line_addr], self.known[line_addr]
+
+    def write_data(self, line_addr, wdata, wmask):
+        data, known = self.line_data(line_addr)
+        bits = expand_mask(wmask)
+        self.data[line_addr] = (data & ~bits) | (wdata & bits)
+        self.known[line_addr] = known | wmask
+
+    def forget(self, line_addr, keep=0):
+        data, known = self.line_data(line_addr)
+        self.data[line_addr] = data
+        self.known[line_addr] = known & keep
+
+    # address split
+
+    def split(self, record):
+        line_addr = record["line"]
+        if line_addr >> 34:
+            raise LogError("line %d: line address wider than 34 bits" % record.lineno)
+        sb_addr = line_addr >> 2
+        bank = bank_of(sb_addr)
+        # scrub and poison name the set only, as a tag in error gives no address
+        set_only = record["op"] in ("scrub_tag", "scrub_data", "poison")
+        if bank != record["bank"] and not set_only:
+            raise Mismatch("line 0x%09x folds to bank %d, logged in bank %d"
+                           % (line_addr, bank, record["bank"]))
+        set_index = (sb_addr >> 2) & (self.num_sets - 1)
+        return line_addr, sb_addr, line_addr & 3, set_index
+
+    # replay
+
+    def apply(self, record):
+        self.stats["records"] += 1
+        try:
+            if record.kind == "reset":
+                self.apply_reset(record)
+            else:
+                self.apply_op(record)
+        except Mismatch as error:
+            raise Mismatch("log line %d, cycle %d, bank %d: %s\n  %s"
+                           % (record.lineno, record["cycle"], record["bank"], error,
+                              record.text))
+
+    def apply_reset(self, record):
+        if not 0 <= record["bank"] < NUM_BANKS:
+            raise LogError("line %d: bank out of range" % record.lineno)
+        for key, size in (("sets", self.num_sets), ("ways", self.num_ways)):
+            if key in record.fields and record[key] != size:
+                raise Mismatch("bank built with %s=%d, model runs with %d"
+                               % (key, record[key], size))
+        self.stats["resets"] += 1
+        bank = self.banks[record["bank"]]
+        for line_addr in list(self.data):
+            if bank_of(line_addr >> 2) == bank.bank_id:
+                self.forget(line_addr)
+        for line_addr, pending in bank.pending.items():
+            if pending.dirty:
+                self.forget(line_addr)
+        bank.reset()
+
+    def apply_op(self, record):
+        if not 0 <= record["bank"] < NUM_BANKS:
+            raise LogError("line %d: bank out of range" % record.lineno)
+        bank = self.banks[record["bank"]]
+        op = record["op"]
+        result = record["result"]
+
+        if op == "maint":
+            raise LogError("line %d: maintenance operations are not built" % record.lineno)
+
+        if record.get("inval", 0) and result != "tag_error":
+            raise Mismatch("ways invalidated without a tag error")
+        if result == "tag_error":
+            self.stats["tag_errors"] += 1
+            self.invalidate(bank, record)
+            return
+
+        if op in ("read", "write"):
+            self.apply_request(bank, record)
+        elif op == "fill":
+            self.apply_fill(bank, record)
+        elif op == "poison":
+            self.apply_poison(bank, record)
+        elif result != "none":
+            raise Mismatch("%s gives result %s, expected none" % (op, result))
+
+    def invalidate(self, bank, record):
+        mask = record["inval"]
+        if mask >> self.num_ways:
+            raise Mismatch("invalidated ways 0x%x beyond %d ways" % (mask, self.num_ways))
+        _, _, _, set_index = self.split(record)
+        for way_index in range(self.num_ways):
+            if not (mask >> way_index) & 1:
+                continue
+            way = bank.ways[set_index][way_index]
+            if way is None:
+                continue
+            for line in range(LINES_PER_SB):
+                if (way.valid >> line) & 1:
+                    line_addr = way.sb_addr * LINES_PER_SB + line
+                    del bank.resident[line_addr]
+                    if (way.dirty >> line) & 1:
+                        self.forget(line_addr)
+            bank.ways[set_index][way_index] = None
+
+    def apply_request(self, bank, record):
+        line_addr, _, line, set_index = self.split(record)
+        result = record["result"]
+        resident = bank.resident.get(line_addr)
+        write = record["op"] == "write"
+
+        if result == "hit":
+            if resident is None:
+                raise Mismatch("logged hit, model has line 0x%09x not resident" % line_addr)
+            if record["way"] != resident:
+                raise Mismatch("logged hit in way %d, model has the line in way %d"
+                               % (record["way"], resident))
+            self.stats["hits"] += 1
+            bank.rrpv[set_index][resident][line] = RRPV_HIT
+            if write:
+                way = bank.ways[set_index][resident]
+                way.dirty |= 1 << line
+                if record["wmask"] == FULL_MASK:
+                    way.poison &= ~(1 << line)
+        elif result == "miss":
+            if resident is not None:
+                raise Mismatch("logged miss, model has line 0x%09x in way %d"
+                               % (line_addr, resident))
+            self.stats["misses"] += 1
+            pending = bank.pending.setdefault(line_addr, Pending())
+            if write:
+                pending.dirty = True
+                pending.written |= record["wmask"]
+        else:
+            raise Mismatch("%s gives result %s" % (record["op"], result))
+
+        if write:
+            if record["wmask"] >> LINE_BYTES or record["wdata"] >> (8 * LINE_BYTES):
+                raise LogError("line %d: write data out of range" % record.lineno)
+            self.write_data(line_addr, record["wdata"], record["wmask"])
+
+    def placement(self, bank, set_index, mask):
+        ways = bank.ways[set_index]
+        best = None
+        for way_index in range(self.num_ways):
+            if not (mask >> way_index) & 1:
+                continue
+            way = ways[way_index]
+            if way is None or way.valid == 0:
+                cost = 0
+            else:
+                # uncompressed ways have one 64 B slot, so a held way is never free
+                cost = sum(RRPV_MAX - bank.rrpv[set_index][way_index][other]
+                           for other in range(LINES_PER_SB) if (way.valid >> other) & 1)
+            if best is None or cost < best[0]:
+                best = (cost, way_index)
+        return None if best is None else best[1]
+
+    def apply_fill(self, bank, record):
+        line_addr, sb_addr, line, set_index = self.split(record)
+        if record["result"] != "none":
+            raise Mismatch("fill gives result %s, expected none" % record["result"])
+        self.stats["fills"] += 1
+
+        pending = bank.pending.get(line_addr)
+        if pending is None:
+            raise Mismatch("fill of line 0x%09x without an outstanding miss" % line_addr)
+        if line_addr in bank.resident:
+            raise Mismatch("fill of line 0x%09x already resident in way %d"
+                           % (line_addr, bank.resident[line_addr]))
+        if record["dirty"] != int(pending.dirty):
+            raise Mismatch("fill dirty %d, model expects %d" % (record["dirty"], pending.dirty))
+        del bank.pending[line_addr]
+        if record["poison"]:
+            self.forget(line_addr, keep=pending.written)
+
+        mask = record["alloc"]
+        if mask >> 16:
+            raise LogError("line %d: allocation mask wider than 16 bits" % record.lineno)
+        mask &= (1 << self.num_ways) - 1
+        choice = self.placement(bank, set_index, mask)
+
+        if choice is None:
+            if record["placed"] or record["victim"]:
+                raise Mismatch("empty allocation mask, logged placed %d victim %d"
+                               % (record["placed"], record["victim"]))
+            return
+        if not record["placed"]:
+            raise Mismatch("fill not placed, model places it in way %d" % choice)
+        if record["way"] != choice:
+            raise Mismatch("fill placed in way %d, model chooses way %d"
+                           % (record["way"], choice))
+        self.stats["placed"] += 1
+
+        ways = bank.ways[set_index]
+        rrpv = bank.rrpv[set_index]
+        old = ways[choice]
+        evicting = old is not None and old.valid != 0
+        if evicting:
+            self.check_victim(record, old)
+            highest = max(rrpv[way_index][other]
+                          for way_index, way in enumerate(ways) if way is not None
+                          for other in range(LINES_PER_SB) if (way.valid >> other) & 1)
+            for other in range(LINES_PER_SB):
+                if (old.valid >> other) & 1:
+                    del bank.resident[old.sb_addr * LINES_PER_SB + other]
+            if highest < RRPV_MAX:
+                for way_index, way in enumerate(ways):
+                    if way is None or way_index == choice:
+                        continue
+                    for other in range(LINES_PER_SB):
+                        if (way.valid >> other) & 1:
+                            rrpv[way_index][other] += RRPV_MAX - highest
+        elif record["victim"]:
+            raise Mismatch("logged a victim, model chooses empty way %d" % choice)
+
+        new = Way(sb_addr)
+        new.valid = 1 << line
+        new.dirty = record["dirty"] << line
+        new.poison = record["poison"] << line
+        ways[choice] = new
+        rrpv[choice][line] = RRPV_INSERT
+        bank.resident[line_addr] = choice
+
+    def check_victim(self, record, old):
+        if not record["victim"]:
+            raise Mismatch("no victim logged, model evicts superblock 0x%08x lines 0x%x"
+                           % (old.sb_addr, old.valid))
+        expected = (old.sb_addr, old.valid, old.dirty & old.valid)
+        logged = (record["victim_sb"], record["victim_lines"], record["victim_dirty"])
+        if logged != expected:
+            raise Mismatch("victim superblock 0x%08x lines 0x%x dirty 0x%x, "
+                           "model expects 0x%08x lines 0x%x dirty 0x%x"
+                           % (logged + expected))
+        self.stats["victims"] += 1
+        if expected[2]:
+            self.stats["dirty_victims"] += 1
+
+    def apply_poison(self, bank, record):
+        if record["result"] != "none":
+            raise Mismatch("poison gives result %s, expected none" % record["result"])
+        line_addr, _, line, set_index = self.split(record)
+        way = bank.ways[set_index][record["way"]] if record["way"] < self.num_ways else None
+        if way is not None and bank.resident.get(line_addr) == record["way"]:
+            way.poison |= 1 << line
+            self.forget(line_addr)
+
+    # shadow comparison
+
+    def compare_shadow(self, shadow):
+        compared = skipped = 0
+        for line_addr in sorted(shadow):
+            expected, settled = shadow[line_addr]
+            data, known = self.line_data(line_addr)
+            if known & settled == 0:
+                skipped += 1
+                continue
+            diff = (expected ^ data) & expand_mask(known & settled)
+            if diff:
+                byte = ((diff & -diff).bit_length() - 1) // 8
+                raise Mismatch("shadow line 0x%09x byte %d: shadow 0x%02x, model 0x%02x"
+                               % (line_addr, byte, (expected >> (8 * byte)) & 0xFF,
+                                  (data >> (8 * byte)) & 0xFF))
+            compared += 1
+        return compared, skipped
+
+
+def run(log_path, num_sets, num_ways, shadow_path=None, out=None):
+    model = Model(num_sets, num_ways)
+    for record in read_log(log_path):
+        model.apply(record)
+    summary = " ".join("%s=%d" % item for item in model.stats.items())
+    if shadow_path:
+        compared, skipped = model.compare_shadow(read_shadow(shadow_path))
+        summary += " shadow_lines=%d shadow_unknown=%d" % (compared, skipped)
+    print("refmodel pass: " + summary, file=out or sys.stdout)
+    return model
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Replay an operation log against the reference model.")
+    parser.add_argument("--log", required=True)
+    parser.add_argument("--shadow")
+    parser.add_argument("--sets", type=int, required=True)
+    parser.add_argument("--ways", type=int, required=True)
+    args = parser.parse_args(argv)
+    try:
+        run(args.log, args.sets, args.ways, args.shadow)
+    except (Mismatch, LogError, ValueError, OSError) as error:
+        print("refmodel FAIL: %s" % error, file=sys.stderr)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,529 @@
+const
+  NUM_LINES: 2;
+  NUM_WAYS: 2;
+  NUM_MSHRS: 2;
+  NUM_PORTS: 2;
+  NUM_REQS: 4;
+  MAX_WRITES: 2;
+
+  -- a dirty line that is not placed takes the victim-buffer entry its fill reserved;
+  -- false sends it through the separate write-back queue instead
+  NOT_PLACED_TO_VICTIM: true;
+  -- a line waiting in the write-back queue counts as a write-back in flight
+  WBQ_IN_HAZARD: true;
+
+type
+  LineId: scalarset(NUM_LINES);
+  WayId: 0..NUM_WAYS-1;
+  MshrId: 0..NUM_MSHRS-1;
+  PortId: scalarset(NUM_PORTS);
+  ReqId: 0..NUM_REQS-1;
+  ReqCount: 0..NUM_REQS;
+  Value: 0..MAX_WRITES;
+  Half: 0..1;
+  Data: array [Half] of Value;
+  HalfMask: array [Half] of boolean;
+
+  ReqState: enum { REQ_QUEUED, REQ_WAITING, REQ_DONE };
+  Request: record
+    state: ReqState;
+    port: PortId;
+    line: LineId;
+    write: boolean;
+    mask: HalfMask;
+    low: Data;
+  end;
+
+  Way: record
+    valid: boolean;
+    line: LineId;
+    dirty: boolean;
+    data: Data;
+  end;
+
+  MshrState: enum { MSHR_FREE, MSHR_HAZARD, MSHR_READ, MSHR_COMPLETE };
+  Mshr: record
+    state: MshrState;
+    line: LineId;
+    data: Data;
+    written: HalfMask;
+    dirty: boolean;
+    targets: array [ReqId] of boolean;
+  end;
+
+  Entry: record
+    valid: boolean;
+    line: LineId;
+    data: Data;
+    dirty: boolean;
+  end;
+
+  VictimState: enum { VB_FREE, VB_DATA, VB_ACK };
+  Victim: record
+    state: VictimState;
+    line: LineId;
+    data: Data;
+  end;
+
+  LineMessage: record
+    valid: boolean;
+    line: LineId;
+  end;
+  DataMessage: record
+    valid: boolean;
+    data: Data;
+  end;
+
+var
+  requests: array [ReqId] of Request;
+  issued: ReqCount;
+  writes: Value;
+  write_budget: Value;
+  truth: array [LineId] of Data;
+
+  ways: array [WayId] of Way;
+  mshrs: array [MshrId] of Mshr;
+  fill: Entry;
+  wbq: Entry;
+  victim: Victim;
+
+  memory: array [LineId] of Data;
+  read_request: array [MshrId] of LineMessage;
+  read_response: array [MshrId] of DataMessage;
+  write_request: Entry;
+  write_response: boolean;
+  finished: boolean;
+
+-- helpers
+
+function older_queued(r: ReqId): boolean;
+begin
+  for other: ReqId do
+    if other < r & requests[other].state = REQ_QUEUED & requests[other].port = requests[r].port
+    then return true; endif;
+  endfor;
+  return false;
+end;
+
+function free_mshrs(): ReqCount;
+var count: ReqCount;
+begin
+  count := 0;
+  for m: MshrId do
+    if mshrs[m].state = MSHR_FREE then count := count + 1; endif;
+  endfor;
+  return count;
+end;
+
+function write_back_pending(l: LineId): boolean;
+begin
+  if victim.state != VB_FREE & victim.line = l then return true; endif;
+  if WBQ_IN_HAZARD & wbq.valid & wbq.line = l then return true; endif;
+  return false;
+end;
+
+procedure retire(r: ReqId);
+begin
+  requests[r].state := REQ_DONE;
+  undefine requests[r].line;
+  undefine requests[r].write;
+  undefine requests[r].mask;
+  undefine requests[r].low;
+end;
+
+procedure check_read(r: ReqId; data: Data);
+begin
+  for h: Half do
+    assert data[h] >= requests[r].low[h] "read returns data older than its serialization";
+  endfor;
+  retire(r);
+end;
+
+procedure apply_write(r: ReqId; var data: Data);
+begin
+  writes := writes + 1;
+  for h: Half do
+    if requests[r].mask[h] then
+      data[h] := writes;
+      truth[requests[r].line][h] := writes;
+    endif;
+  endfor;
+end;
+
+procedure free_mshr(m: MshrId);
+begin
+  undefine mshrs[m];
+  mshrs[m].state := MSHR_FREE;
+end;
+
+-- dirty lines leave through the victim-buffer entry the fill reserved
+procedure evict(line: LineId; data: Data);
+begin
+  assert victim.state = VB_FREE "victim buffer entry was not reserved";
+  victim.state := VB_DATA;
+  victim.line := line;
+  victim.data := data;
+end;
+
+startstate
+begin
+  undefine requests;
+  for r: ReqId do requests[r].state := REQ_DONE; endfor;
+  issued := 0;
+  writes := 0;
+  write_budget := 0;
+  for l: LineId do
+    for h: Half do truth[l][h] := 0; memory[l][h] := 0; endfor;
+  endfor;
+  undefine ways;
+  for w: WayId do ways[w].valid := false; endfor;
+  for m: MshrId do
+    free_mshr(m);
+    undefine read_request[m];
+    read_request[m].valid := false;
+    undefine read_response[m];
+    read_response[m].valid := false;
+  endfor;
+  undefine fill;
+  fill.valid := false;
+  undefine wbq;
+  wbq.valid := false;
+  undefine victim;
+  victim.state := VB_FREE;
+  undefine write_request;
+  write_request.valid := false;
+  write_response := false;
+  finished := false;
+end;
+
+-- ports
+
+ruleset p: PortId; l: LineId do
+  rule "issue read"
+    issued < NUM_REQS
+  ==>
+  begin
+    requests[issued].state := REQ_QUEUED;
+    requests[issued].port := p;
+    requests[issued].line := l;
+    requests[issued].write := false;
+    issued := issued + 1;
+  end;
+endruleset;
+
+ruleset p: PortId; l: LineId; low_half: boolean; high_half: boolean do
+  rule "issue write"
+    issued < NUM_REQS & write_budget < MAX_WRITES & (low_half | high_half)
+  ==>
+  begin
+    requests[issued].state := REQ_QUEUED;
+    requests[issued].port := p;
+    requests[issued].line := l;
+    requests[issued].write := true;
+    requests[issued].mask[0] := low_half;
+    requests[issued].mask[1] := high_half;
+    issued := issued + 1;
+    write_budget := write_budget + 1;
+  end;
+endruleset;
+
+-- tag pipeline, one operation at a time
+
+ruleset r: ReqId do
+  rule "admit request"
+    requests[r].state = REQ_QUEUED & !older_queued(r) & free_mshrs() > 0
+    & !(fill.valid & fill.line = requests[r].line)
+  ==>
+  var line: LineId; hit: boolean; hit_way: WayId; found: boolean; found_mshr: MshrId;
+      new_mshr: MshrId; is_write: boolean;
+  begin
+    line := requests[r].line;
+    is_write := requests[r].write;
+    hit := false;
+    for w: WayId do
+      if ways[w].valid & ways[w].line = line then hit := true; hit_way := w; endif;
+    endfor;
+    found := false;
+    for m: MshrId do
+      if mshrs[m].state != MSHR_FREE & mshrs[m].line = line then
+        found := true; found_mshr := m;
+      endif;
+    endfor;
+
+    if hit then
+      if requests[r].write then
+        apply_write(r, ways[hit_way].data);
+        ways[hit_way].dirty := true;
+      else
+        requests[r].low := truth[line];
+        check_read(r, ways[hit_way].data);
+      endif;
+    elsif found then
+      if requests[r].write then
+        apply_write(r, mshrs[found_mshr].data);
+        for h: Half do
+          if requests[r].mask[h] then mshrs[found_mshr].written[h] := true; endif;
+        endfor;
+        mshrs[found_mshr].dirty := true;
+      else
+        requests[r].low := truth[line];
+        requests[r].state := REQ_WAITING;
+        mshrs[found_mshr].targets[r] := true;
+      endif;
+    else
+      for m: MshrId do
+        if mshrs[m].state = MSHR_FREE then new_mshr := m; endif;
+      endfor;
+      mshrs[new_mshr].state := MSHR_HAZARD;
+      mshrs[new_mshr].line := line;
+      mshrs[new_mshr].dirty := false;
+      for t: ReqId do mshrs[new_mshr].targets[t] := false; endfor;
+      for h: Half do mshrs[new_mshr].written[h] := false; endfor;
+      if requests[r].write then
+        apply_write(r, mshrs[new_mshr].data);
+        for h: Half do
+          if requests[r].mask[h] then mshrs[new_mshr].written[h] := true; endif;
+        endfor;
+        mshrs[new_mshr].dirty := true;
+        -- a full-line write does not fetch
+        if mshrs[new_mshr].written[0] & mshrs[new_mshr].written[1] then
+          mshrs[new_mshr].state := MSHR_COMPLETE;
+        endif;
+      else
+        requests[r].low := truth[line];
+        requests[r].state := REQ_WAITING;
+        mshrs[new_mshr].targets[r] := true;
+      endif;
+    endif;
+
+    if is_write then retire(r); endif;
+  end;
+endruleset;
+
+-- MSHRs
+
+ruleset m: MshrId do
+  rule "issue memory read"
+    mshrs[m].state = MSHR_HAZARD & !write_back_pending(mshrs[m].line)
+  ==>
+  begin
+    assert !read_request[m].valid & !read_response[m].valid "MSHR reuses a busy read ID";
+    read_request[m].valid := true;
+    read_request[m].line := mshrs[m].line;
+    mshrs[m].state := MSHR_READ;
+  end;
+
+  rule "receive memory data"
+    read_response[m].valid
+  ==>
+  begin
+    assert mshrs[m].state = MSHR_READ "read data for an MSHR that did not ask";
+    for h: Half do
+      if !mshrs[m].written[h] then mshrs[m].data[h] := read_response[m].data[h]; endif;
+    endfor;
+    mshrs[m].state := MSHR_COMPLETE;
+    undefine read_response[m];
+    read_response[m].valid := false;
+  end;
+
+  rule "serve targets"
+    mshrs[m].state = MSHR_COMPLETE & exists t: ReqId do mshrs[m].targets[t] endexists
+  ==>
+  begin
+    for t: ReqId do
+      if mshrs[m].targets[t] then
+        check_read(t, mshrs[m].data);
+        mshrs[m].targets[t] := false;
+      endif;
+    endfor;
+  end;
+
+  rule "move to fill buffer"
+    mshrs[m].state = MSHR_COMPLETE & !fill.valid
+    & forall t: ReqId do !mshrs[m].targets[t] endforall
+  ==>
+  begin
+    fill.valid := true;
+    fill.line := mshrs[m].line;
+    fill.data := mshrs[m].data;
+    fill.dirty := mshrs[m].dirty;
+    free_mshr(m);
+  end;
+endruleset;
+
+-- fills reserve the victim-buffer entry at admission and place in any way
+
+ruleset w: WayId do
+  rule "fill placed"
+    fill.valid & victim.state = VB_FREE
+  ==>
+  begin
+    if ways[w].valid & ways[w].dirty then
+      evict(ways[w].line, ways[w].data);
+    endif;
+    ways[w].valid := true;
+    ways[w].line := fill.line;
+    ways[w].data := fill.data;
+    ways[w].dirty := fill.dirty;
+    undefine fill;
+    fill.valid := false;
+  end;
+endruleset;
+
+rule "fill not placed"
+  fill.valid & victim.state = VB_FREE & !wbq.valid
+==>
+begin
+  if fill.dirty then
+    if NOT_PLACED_TO_VICTIM then
+      evict(fill.line, fill.data);
+    else
+      wbq := fill;
+    endif;
+  endif;
+  undefine fill;
+  fill.valid := false;
+end;
+
+-- write-back unit
+
+rule "accept write-back queue"
+  wbq.valid & victim.state = VB_FREE
+==>
+begin
+  evict(wbq.line, wbq.data);
+  undefine wbq;
+  wbq.valid := false;
+end;
+
+rule "send victim"
+  victim.state = VB_DATA
+==>
+begin
+  assert !write_request.valid & !write_response "victim entry reused before its B";
+  write_request.valid := true;
+  write_request.line := victim.line;
+  write_request.data := victim.data;
+  victim.state := VB_ACK;
+end;
+
+rule "receive B"
+  write_response
+==>
+begin
+  assert victim.state = VB_ACK "B for a victim-buffer entry that did not write";
+  write_response := false;
+  undefine victim;
+  victim.state := VB_FREE;
+end;
+
+-- memory, read and write channels unordered
+
+ruleset m: MshrId do
+  rule "memory read"
+    read_request[m].valid
+  ==>
+  begin
+    read_response[m].valid := true;
+    read_response[m].data := memory[read_request[m].line];
+    undefine read_request[m];
+    read_request[m].valid := false;
+  end;
+endruleset;
+
+rule "memory write"
+  write_request.valid
+==>
+begin
+  memory[write_request.line] := write_request.data;
+  undefine write_request;
+  write_request.valid := false;
+  write_response := true;
+end;
+
+rule "idle"
+  issued = NUM_REQS
+  & forall r: ReqId do requests[r].state = REQ_DONE endforall
+  & forall m: MshrId do mshrs[m].state = MSHR_FREE endforall
+  & !fill.valid & !wbq.valid & victim.state = VB_FREE
+==>
+begin
+  finished := !finished;
+end;
+
+-- ownership
+
+invariant "one owner per line"
+  forall l: LineId do
+    (forall w: WayId do !(ways[w].valid & ways[w].line = l) endforall
+     | (forall m: MshrId do !(mshrs[m].state != MSHR_FREE & mshrs[m].line = l) endforall
+        & !(fill.valid & fill.line = l)
+        & forall w: WayId do forall v: WayId do
+            !(w != v & ways[w].valid & ways[v].valid & ways[w].line = l & ways[v].line = l)
+          endforall endforall))
+    & forall m: MshrId do forall n: MshrId do
+        !(m != n & mshrs[m].state != MSHR_FREE & mshrs[n].state != MSHR_FREE
+          & mshrs[m].line = l & mshrs[n].line = l)
+      endforall endforall
+    & forall m: MshrId do !(mshrs[m].state != MSHR_FREE & mshrs[m].line = l
+                            & fill.valid & fill.line = l) endforall
+  endforall;
+
+-- data
+
+invariant "owner holds the newest data"
+  forall l: LineId do
+    forall w: WayId do
+      (ways[w].valid & ways[w].line = l)
+      -> (ways[w].data[0] = truth[l][0] & ways[w].data[1] = truth[l][1])
+    endforall
+    & ((fill.valid & fill.line = l) -> (fill.data[0] = truth[l][0] & fill.data[1] = truth[l][1]))
+    & forall m: MshrId do
+        (mshrs[m].state != MSHR_FREE & mshrs[m].line = l)
+        -> forall h: Half do
+             ((mshrs[m].state = MSHR_COMPLETE | mshrs[m].written[h])
+              -> mshrs[m].data[h] = truth[l][h])
+           endforall
+      endforall
+  endforall;
+
+invariant "clean copies match memory"
+  forall w: WayId do
+    (ways[w].valid & !ways[w].dirty)
+    -> (memory[ways[w].line][0] = ways[w].data[0] & memory[ways[w].line][1] = ways[w].data[1])
+  endforall;
+
+invariant "memory is current when nothing holds the line"
+  forall l: LineId do
+    (forall w: WayId do !(ways[w].valid & ways[w].line = l) endforall
+     & forall m: MshrId do !(mshrs[m].state != MSHR_FREE & mshrs[m].line = l) endforall
+     & !(fill.valid & fill.line = l)
+     & !(wbq.valid & wbq.line = l)
+     & !(victim.state != VB_FREE & victim.line = l))
+    -> (memory[l][0] = truth[l][0] & memory[l][1] = truth[l][1])
+  endforall;
+
+function owned(l: LineId): boolean;
+begin
+  for w: WayId do
+    if ways[w].valid & ways[w].line = l then return true; endif;
+  endfor;
+  for m: MshrId do
+    if mshrs[m].state != MSHR_FREE & mshrs[m].line = l then return true; endif;
+  endfor;
+  return fill.valid & fill.line = l;
+end;
+
+invariant "dirty data waiting for write-back is current"
+  ((wbq.valid & !owned(wbq.line))
+   -> (wbq.data[0] = truth[wbq.line][0] & wbq.data[1] = truth[wbq.line][1]))
+  & ((victim.state != VB_FREE & !owned(victim.line) & !(wbq.valid & wbq.line = victim.line))
+     -> (victim.data[0] = truth[victim.line][0] & victim.data[1] = truth[victim.line][1]));
+
+-- order
+
+invariant "one port's requests pass the tag pipeline in issue order"
+  forall r: ReqId do forall s: ReqId do
+    (r < s & s < issued & requests[r].state = REQ_QUEUED & requests[s].state != REQ_QUEUED)
+    -> requests[r].port != requests[s].port
+  endforall endforall;
