@@ -40,7 +40,7 @@ Parameters
      - read targets per bank shared by its MSHRs
    * - ``VB_ENTRIES``
      - 16
-     - victim-buffer entries per bank
+     - victim-buffer entries per bank, at least 4
    * - ``RSPQ_DEPTH``
      - 16
      - bank response queue depth
@@ -283,9 +283,9 @@ The bank is the exclusive-or of the sixteen 2-bit fields of ``S``::
 With ``SET_W = log2(NUM_SETS)`` the set index is ``S[2 +: SET_W]`` and the
 stored tag is ``S[31 : 2+SET_W]`` (20 bits at the full size). Bank, set and
 tag give back the whole address because
-``S[1:0] = bank ^ S[3:2] ^ ... ^ S[31:30]``. Consecutive superblocks fall in
-different banks, and a stride of any power of two superblocks visits all four
-banks.
+``S[1:0] = bank ^ S[3:2] ^ ... ^ S[31:30]``. The four superblocks of an
+aligned group of four fall in four different banks, and a stride of any power of
+two superblocks visits all four banks.
 
 Banks 0 and 1 send their misses and write-backs to master port 0, banks 2 and 3
 to master port 1.
@@ -309,7 +309,8 @@ boundary are not legal AXI4 and are not checked; they are split by line as
 usual.
 
 Write strobes are honoured byte by byte. A write line request with no strobe
-set is still performed as a write of zero bytes and acknowledged.
+set is still performed as a write of zero bytes, marks the line dirty like any
+other write and is acknowledged.
 
 AxLOCK is treated as a normal access and answered OKAY, never EXOKAY. AxCACHE
 and AxPROT are ignored: every access is cacheable.
@@ -396,8 +397,11 @@ free, either outcome is correct and the testbench accepts both.
        when the command reports completion. Otherwise the order is free.
        Maintenance commands are not built
    * - a request racing a partition-mask change
-     - the mask is sampled when the line's fill passes the tag pipeline. The
-       change never loses or duplicates data
+     - the mask of the requesting port is sampled when a miss passes the tag
+       pipeline, and an empty mask means the line will not be placed. The mask
+       is sampled again when the fill passes the tag pipeline, and an empty
+       mask then also leaves the line unplaced. The change never loses or
+       duplicates data
 
 Latency and bandwidth
 ---------------------
