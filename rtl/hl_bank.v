@@ -97,8 +97,8 @@ module hl_bank #(
   localparam [RSP_CNT_W:0] RSP_LIMIT = RSPQ_DEPTH;
   localparam [VB_CNT_W:0] VB_LIMIT = VB_ENTRIES;
   localparam [VB_CNT_W:0] FILL_CREDITS = 4;
+  localparam [3:0] DQ_ROOM = 6;
 
-  // ---------------------------------------------------------------------------
   // unit wiring
 
   wire tag_init_done;
@@ -129,6 +129,7 @@ module hl_bank #(
   wire [`HL_IDX_W-1:0] dop_index;
   wire dop_poison;
   wire dq_ready;
+  wire [3:0] dop_backlog;
 
   wire drsp_valid;
   wire [`HL_PORT_W-1:0] drsp_port;
@@ -223,11 +224,11 @@ module hl_bank #(
   wire errq_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // ---------------------------------------------------------------------------
   // reservations
 
   reg [4:0] port_op_sr;
   reg [3:0] tag_write_sr;
+  reg [7:0] dop_sr;
   reg [4:0] scrub_sr;
   reg [SET_W-1:0] scrub_set_sr[0:4];
   reg last_valid_reg;
@@ -254,17 +255,31 @@ module hl_bank #(
   wire wbq_credit = vb_credit_reg != {(VB_CNT_W + 1) {1'b0}};
   wire fill_credit = vb_credit_reg >= FILL_CREDITS + {{VB_CNT_W{1'b0}}, mshr_wbq_valid};
   wire skip = tag_write_sr[3];
+
+  // data operations that the data array has not counted yet: up to two per fill and one per
+  // request or data scrub in cycles 1 to 4, and the decided ones still waiting to issue
+  wire [3:0] dop_pending = {2'b00, dop_sr[1:0]} + {2'b00, dop_sr[3:2]} + {2'b00, dop_sr[5:4]}
+      + {2'b00, dop_sr[7:6]} + dop_backlog;
+  wire dq_one = dq_ready && dop_pending + 4'd1 <= DQ_ROOM;
+  wire dq_two = dq_ready && dop_pending + 4'd2 <= DQ_ROOM;
   wire wbq_take = mshr_wbq_valid && wbq_ready && wbq_credit;
 
-  // ---------------------------------------------------------------------------
   // admission: internal operations, fills, then ports by qos
 
   wire [SET_W-1:0] fill_set = fill_line_addr[`HL_LINE_IDX_W+2+:SET_W];
   wire open_slot = tag_init_done && !skip;
-  wire iq_go = open_slot && iq_valid && (iq_kind != `HL_OP_SCRUB_DATA || dq_ready);
-  wire fill_go = open_slot && !iq_go && fill_valid && fill_credit && dq_ready
+  wire iq_go = open_slot && iq_valid && (iq_kind != `HL_OP_SCRUB_DATA || dq_one);
+
+  // a fill never follows an operation on its set in the next cycle, because placement costs are
+  // formed in cycle 3, before the older decision can be forwarded
+  wire fill_go = open_slot && !iq_go && fill_valid && fill_credit && dq_two
       && !(last_valid_reg && last_set_reg == fill_set);
-  wire port_open = open_slot && !iq_go && !fill_go && dq_ready && rsp_ok && mshr_ok && target_ok;
+
+  // maintenance operations are not built, so their source never requests
+  wire maint_valid = 1'b0;
+  wire maint_go = open_slot && !iq_go && !fill_go && maint_valid;
+  wire port_open = open_slot && !iq_go && !fill_go && !maint_go && dq_one && rsp_ok && mshr_ok
+      && target_ok;
 
   reg [WAIT_W-1:0] wait_reg[0:`HL_NUM_PORTS-1];
   reg [PRIO_W*`HL_NUM_PORTS-1:0] prio;
@@ -354,12 +369,26 @@ module hl_bank #(
     end
   end
 
+  // data operations an admitted operation may issue
+  reg [1:0] adm_dops;
+  always @* begin
+    adm_dops = 2'd0;
+    if (adm_valid) begin
+      case (adm_kind)
+        `HL_OP_READ, `HL_OP_WRITE, `HL_OP_SCRUB_DATA: adm_dops = 2'd1;
+        `HL_OP_FILL: adm_dops = 2'd2;
+        default: adm_dops = 2'd0;
+      endcase
+    end
+  end
+
   // reservation and slot state
   integer k;
   always @(posedge clk) begin
     if (!rst_n) begin
       port_op_sr <= 5'd0;
       tag_write_sr <= 4'd0;
+      dop_sr <= 8'd0;
       scrub_sr <= 5'd0;
       last_valid_reg <= 1'b0;
       rsp_reserved_reg <= {(RSP_CNT_W + 1) {1'b0}};
@@ -367,6 +396,7 @@ module hl_bank #(
     end else begin
       port_op_sr <= {port_op_sr[3:0], port_go};
       tag_write_sr <= {tag_write_sr[2:0], adm_valid && adm_kind != `HL_OP_READ};
+      dop_sr <= {dop_sr[5:0], adm_dops};
       scrub_sr <= {scrub_sr[3:0], iq_go && iq_kind == `HL_OP_SCRUB_TAG};
       last_valid_reg <= adm_valid;
       rsp_reserved_reg <= rsp_reserved_reg + {{RSP_CNT_W{1'b0}}, port_go}
@@ -383,7 +413,6 @@ module hl_bank #(
     end
   end
 
-  // ---------------------------------------------------------------------------
   // tag pipeline
 
   hl_tag #(
@@ -423,6 +452,7 @@ module hl_bank #(
       .dop_port(dop_port),
       .dop_index(dop_index),
       .dop_poison(dop_poison),
+      .dop_backlog(dop_backlog),
       .mq_valid(mq_valid),
       .mq_write(mq_write),
       .mq_line_addr(mq_line_addr),
@@ -462,7 +492,6 @@ module hl_bank #(
   assign init_done = tag_init_done;
   assign inj_done  = tag_inj_done || data_inj_done;
 
-  // ---------------------------------------------------------------------------
   // data array
 
   hl_data #(
@@ -506,7 +535,6 @@ module hl_bank #(
       .way_sleep({NUM_WAYS{1'b0}})
   );
 
-  // ---------------------------------------------------------------------------
   // misses and fill buffer
 
   hl_mshr #(
@@ -571,7 +599,6 @@ module hl_bank #(
   assign wbq_valid = mshr_wbq_valid && wbq_credit;
   assign mshr_wbq_ready = wbq_ready && wbq_credit;
 
-  // ---------------------------------------------------------------------------
   // response queue
 
   wire [RSP_W-1:0] c5_rsp = mp_rsp_valid ? {mp_rsp_port, mp_rsp_index, mp_rsp_data, mp_rsp_error}
@@ -610,7 +637,6 @@ module hl_bank #(
   assign rsp_valid = !rspq_empty;
   assign {rsp_port, rsp_index, rsp_data, rsp_error} = rspq_head;
 
-  // ---------------------------------------------------------------------------
   // internal operations
 
   reg scrub_in_flight;
@@ -628,6 +654,7 @@ module hl_bank #(
   wire tag_report = terr_valid && !iq_scrub_queued && !scrub_in_flight;
 
   hl_bank_iq #(
+      .BANK_ID(BANK_ID),
       .NUM_SETS(NUM_SETS),
       .NUM_WAYS(NUM_WAYS),
       .DEPTH(IQ_DEPTH),
@@ -667,7 +694,6 @@ module hl_bank #(
       .rec_mismatch(rec_mismatch)
   );
 
-  // ---------------------------------------------------------------------------
   // error reports
 
   reg [`HL_SET_LOG_W-1:0] terr_set_wide;

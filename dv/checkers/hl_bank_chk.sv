@@ -1,0 +1,141 @@
+`include "hl_defs.vh"
+
+module hl_bank_chk #(
+    parameter RSPQ_DEPTH = 16,
+    parameter VB_ENTRIES = 16,
+    parameter RSP_CNT_W  = $clog2(RSPQ_DEPTH + 1),
+    parameter VB_CNT_W   = $clog2(VB_ENTRIES + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+    input logic [`HL_NUM_PORTS-1:0] req_valid,
+    input logic [`HL_NUM_PORTS-1:0] req_ready,
+    input logic rsp_valid,
+    input logic rsp_ready,
+    input logic [`HL_PORT_W+`HL_IDX_W+`HL_LINE_W:0] rsp_payload,
+    input logic iq_go,
+    input logic fill_go,
+    input logic port_go,
+    input logic adm_valid,
+    input logic skip,
+    input logic [RSP_CNT_W:0] rsp_reserved,
+    input logic [RSP_CNT_W-1:0] rspq_count,
+    input logic [VB_CNT_W:0] vb_credit,
+    input logic [2:0] in_flight,
+    input logic mp_rsp_valid,
+    input logic res_release,
+    input logic rspq_overflow,
+    input logic errq_overflow,
+    input logic iq_overflow,
+    input logic rec_overflow,
+    input logic rec_mismatch,
+    input logic wbq_valid,
+    input logic wbq_credit,
+    input logic [`HL_NUM_PORTS-1:0] eligible,
+    input logic [(`HL_QOS_W+1)*`HL_NUM_PORTS-1:0] prio
+);
+
+  // the granted port has the highest priority among eligible ports, promotion included
+  logic qos_order;
+  always_comb begin
+    qos_order = 1'b1;
+    for (int g = 0; g < `HL_NUM_PORTS; g++) begin
+      for (int o = 0; o < `HL_NUM_PORTS; o++) begin
+        if (req_ready[g] && eligible[o]
+            && prio[o*(`HL_QOS_W+1)+:`HL_QOS_W+1] > prio[g*(`HL_QOS_W+1)+:`HL_QOS_W+1]) begin
+          qos_order = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_qos_order :
+  assert property (@(posedge clk) disable iff (!rst_n) qos_order);
+
+  // one operation per cycle from one source
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({iq_go, fill_go, port_go}));
+
+  a_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(req_ready));
+
+  a_ready_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_ready & ~req_valid) == '0);
+
+  a_no_port_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> req_ready == '0);
+
+  a_skip_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) skip |-> !adm_valid);
+
+  // reservation counters stay inside their sizes
+  a_rsp_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_reserved + rspq_count <= RSPQ_DEPTH);
+
+  a_vb_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) vb_credit <= VB_ENTRIES);
+
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 5);
+
+  a_mp_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) mp_rsp_valid |-> res_release);
+
+  a_wbq_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) wbq_valid |-> wbq_credit);
+
+  // queues
+  a_rspq :
+  assert property (@(posedge clk) disable iff (!rst_n) !rspq_overflow);
+
+  a_errq :
+  assert property (@(posedge clk) disable iff (!rst_n) !errq_overflow);
+
+  a_iq :
+  assert property (@(posedge clk) disable iff (!rst_n) !iq_overflow);
+
+  a_records :
+  assert property (@(posedge clk) disable iff (!rst_n) !rec_overflow && !rec_mismatch);
+
+  a_rsp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && !rsp_ready |=> rsp_valid && $stable(
+      rsp_payload
+  ));
+
+endmodule
+
+bind hl_bank hl_bank_chk #(
+    .RSPQ_DEPTH(RSPQ_DEPTH),
+    .VB_ENTRIES(VB_ENTRIES)
+) u_bank_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .req_valid(req_valid),
+    .req_ready(req_ready),
+    .rsp_valid(rsp_valid),
+    .rsp_ready(rsp_ready),
+    .rsp_payload({rsp_port, rsp_index, rsp_data, rsp_error}),
+    .iq_go(iq_go),
+    .fill_go(fill_go),
+    .port_go(port_go),
+    .adm_valid(adm_valid),
+    .skip(skip),
+    .rsp_reserved(rsp_reserved_reg),
+    .rspq_count(rspq_count),
+    .vb_credit(vb_credit_reg),
+    .in_flight(in_flight),
+    .mp_rsp_valid(mp_rsp_valid),
+    .res_release(res_release),
+    .rspq_overflow(rspq_overflow),
+    .errq_overflow(errq_overflow),
+    .iq_overflow(iq_overflow),
+    .rec_overflow(rec_overflow),
+    .rec_mismatch(rec_mismatch),
+    .wbq_valid(wbq_valid),
+    .wbq_credit(wbq_credit),
+    .eligible(eligible),
+    .prio(prio)
+);

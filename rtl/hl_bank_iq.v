@@ -1,0 +1,297 @@
+`include "hl_defs.vh"
+
+module hl_bank_iq #(
+    parameter BANK_ID = 0,
+    parameter NUM_SETS = 1024,
+    parameter NUM_WAYS = 16,
+    parameter DEPTH = 8,
+    parameter REC_DEPTH = 24,
+    parameter RETIRED = 8,
+    parameter SET_W = $clog2(NUM_SETS),
+    parameter WAY_W = $clog2(NUM_WAYS)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // tag scrub from the decision
+    input wire scrub_valid,
+    input wire [SET_W-1:0] scrub_set,
+    output reg scrub_queued,
+
+    // data reads with a response, in decision order
+    input wire rec_push,
+    input wire [SET_W-1:0] rec_set,
+    input wire [WAY_W-1:0] rec_way,
+    input wire rec_pop,
+
+    // data written by a decision
+    input wire dw_valid,
+    input wire [SET_W-1:0] dw_set,
+    input wire [WAY_W-1:0] dw_way,
+    input wire [`HL_LINES_PER_SB-1:0] dw_lines,
+
+    // data array errors
+    input wire ecc_valid,
+    input wire ecc_uncorrectable,
+    input wire [`HL_DOP_W-1:0] ecc_kind,
+    input wire [SET_W-1:0] ecc_set,
+    input wire [WAY_W-1:0] ecc_way,
+    input wire [1:0] ecc_macro,
+    input wire [`HL_LINE_ADDR_W-1:0] ecc_line_addr,
+
+    // queue head toward admission
+    output wire head_valid,
+    output wire [`HL_OP_W-1:0] head_kind,
+    output wire [SET_W-1:0] head_set,
+    output wire [WAY_W-1:0] head_way,
+    output wire [1:0] head_macro,
+    output wire [`HL_LINE_ADDR_W-1:0] head_line_addr,
+    output wire [`HL_LINES_PER_SB-1:0] head_lines,
+    input wire pop,
+
+    // checker view
+    output wire overflow,
+    output wire rec_overflow,
+    output wire rec_mismatch
+);
+
+  localparam LINES = `HL_LINES_PER_SB;
+  localparam integer BANK_INDEX = BANK_ID;
+  localparam [1:0] BANK_BITS = BANK_INDEX[1:0];
+  localparam PTR_W = $clog2(DEPTH);
+  localparam CNT_W = $clog2(DEPTH + 1);
+  localparam REC_PTR_W = $clog2(REC_DEPTH);
+  localparam REC_CNT_W = $clog2(REC_DEPTH + 1);
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam [PTR_W-1:0] LAST = LAST_INDEX[PTR_W-1:0];
+
+  // records of data reads with a response, kept past the response
+
+  // error events of an operation can trail its response, so an answered record stays until an
+  // error event of a younger operation passes it or RETIRED younger answers have come
+  reg [SET_W-1:0] rec_set_reg[0:REC_DEPTH-1];
+  reg [WAY_W-1:0] rec_way_reg[0:REC_DEPTH-1];
+  reg [LINES-1:0] rec_cancel_reg[0:REC_DEPTH-1];
+  reg [REC_PTR_W-1:0] rec_old_reg;
+  reg [REC_CNT_W-1:0] rec_total_reg;
+  reg [REC_CNT_W-1:0] rec_open_reg;
+
+  function [REC_PTR_W-1:0] rec_slot;
+    input [REC_PTR_W-1:0] base;
+    input integer step;
+    integer sum;
+    begin
+      sum = {{(32 - REC_PTR_W) {1'b0}}, base} + step;
+      if (sum >= REC_DEPTH) begin
+        sum = sum - REC_DEPTH;
+      end
+      rec_slot = sum[REC_PTR_W-1:0];
+    end
+  endfunction
+
+  wire ecc_read = ecc_kind == `HL_DOP_READ || ecc_kind == `HL_DOP_WRITE;
+  wire [REC_PTR_W-1:0] rec_tail = rec_slot(rec_old_reg, {{(32 - REC_CNT_W) {1'b0}}, rec_total_reg});
+  wire rec_answer = rec_pop && rec_open_reg != {REC_CNT_W{1'b0}};
+
+  // oldest record of the failing set and way
+  reg rec_found;
+  reg [REC_CNT_W-1:0] rec_age;
+  reg [REC_PTR_W-1:0] rec_match;
+  integer k;
+  always @* begin
+    rec_found = 1'b0;
+    rec_age   = {REC_CNT_W{1'b0}};
+    rec_match = rec_old_reg;
+    for (k = 0; k < REC_DEPTH; k = k + 1) begin
+      if (!rec_found && k < rec_total_reg && rec_set_reg[rec_slot(
+              rec_old_reg, k
+          )] == ecc_set && rec_way_reg[rec_slot(
+              rec_old_reg, k
+          )] == ecc_way) begin
+        rec_found = 1'b1;
+        rec_age   = k[REC_CNT_W-1:0];
+        rec_match = rec_slot(rec_old_reg, k);
+      end
+    end
+  end
+
+  wire rec_passed = ecc_valid && ecc_read && rec_found;
+  wire [REC_CNT_W-1:0] rec_drop = rec_passed ? rec_age : {REC_CNT_W{1'b0}};
+  wire [REC_CNT_W-1:0] rec_retired = rec_total_reg - rec_open_reg - rec_drop
+      + {{(REC_CNT_W - 1) {1'b0}}, rec_answer};
+  wire rec_expire = rec_retired > RETIRED[REC_CNT_W-1:0];
+
+  integer r;
+  always @(posedge clk) begin
+    for (r = 0; r < REC_DEPTH; r = r + 1) begin
+      if (dw_valid && rec_set_reg[r] == dw_set && rec_way_reg[r] == dw_way) begin
+        rec_cancel_reg[r] <= rec_cancel_reg[r] | dw_lines;
+      end
+    end
+
+    // a decision never cancels its own record
+    if (rec_push) begin
+      rec_set_reg[rec_tail] <= rec_set;
+      rec_way_reg[rec_tail] <= rec_way;
+      rec_cancel_reg[rec_tail] <= {LINES{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_old_reg   <= {REC_PTR_W{1'b0}};
+      rec_total_reg <= {REC_CNT_W{1'b0}};
+      rec_open_reg  <= {REC_CNT_W{1'b0}};
+    end else begin
+      rec_old_reg <= rec_slot(
+          rec_old_reg, {{(32 - REC_CNT_W) {1'b0}}, rec_drop} + {31'd0, rec_expire}
+      );
+      rec_total_reg <= rec_total_reg - rec_drop - {{(REC_CNT_W - 1) {1'b0}}, rec_expire}
+          + {{(REC_CNT_W - 1) {1'b0}}, rec_push};
+      rec_open_reg <= rec_open_reg - {{(REC_CNT_W - 1) {1'b0}}, rec_answer}
+          + {{(REC_CNT_W - 1) {1'b0}}, rec_push};
+    end
+  end
+
+  assign rec_overflow = rec_push && !rec_expire && rec_drop == {REC_CNT_W{1'b0}}
+      && rec_total_reg == REC_DEPTH[REC_CNT_W-1:0];
+
+  wire [LINES-1:0] head_cancel = (rec_found ? rec_cancel_reg[rec_match] : {LINES{1'b0}})
+      | ((dw_valid && dw_set == ecc_set && dw_way == ecc_way) ? dw_lines : {LINES{1'b0}});
+
+  // operations from errors, one poison per failing operation
+
+  reg last_valid_reg;
+  reg [SET_W-1:0] last_set_reg;
+  reg [WAY_W-1:0] last_way_reg;
+  reg [`HL_LINE_ADDR_W-1:0] last_line_reg;
+
+  wire repeat_event = last_valid_reg && last_set_reg == ecc_set && last_way_reg == ecc_way
+      && last_line_reg == ecc_line_addr;
+  wire poison_op = ecc_valid && ecc_uncorrectable && ecc_read && !repeat_event;
+  wire scrub_data_op = ecc_valid && !ecc_uncorrectable && ecc_kind !=
+  `HL_DOP_SCRUB
+  && ecc_kind != `HL_DOP_VICTIM;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid_reg <= 1'b0;
+    end else if (ecc_valid) begin
+      last_valid_reg <= ecc_uncorrectable && ecc_read;
+    end
+    last_set_reg  <= ecc_set;
+    last_way_reg  <= ecc_way;
+    last_line_reg <= ecc_line_addr;
+  end
+
+  assign rec_mismatch = ecc_valid && ecc_uncorrectable && ecc_read && !rec_found;
+
+  // operation queue
+
+  reg [DEPTH-1:0] busy_reg;
+  reg [`HL_OP_W-1:0] kind_reg[0:DEPTH-1];
+  reg [SET_W-1:0] set_reg[0:DEPTH-1];
+  reg [WAY_W-1:0] way_reg[0:DEPTH-1];
+  reg [1:0] macro_reg[0:DEPTH-1];
+  reg [`HL_LINE_ADDR_W-1:0] line_reg[0:DEPTH-1];
+  reg [LINES-1:0] lines_reg[0:DEPTH-1];
+  reg [PTR_W-1:0] head_reg;
+  reg [PTR_W-1:0] tail_reg;
+  reg [CNT_W-1:0] count_reg;
+
+  wire push_scrub = scrub_valid;
+
+  // a tag scrub names its set by the first line of superblock tag 0 in that set and bank, so
+  // its record carries the set like every other record
+  reg [`HL_SB_ADDR_W-1:0] scrub_sb;
+  integer f;
+  always @* begin
+    scrub_sb = {`HL_SB_ADDR_W{1'b0}};
+    scrub_sb[2+:SET_W] = scrub_set;
+    for (f = 1; f < `HL_SB_ADDR_W / 2; f = f + 1) begin
+      scrub_sb[1:0] = scrub_sb[1:0] ^ scrub_sb[2*f+:2];
+    end
+    scrub_sb[1:0] = scrub_sb[1:0] ^ BANK_BITS;
+  end
+  wire [`HL_LINE_ADDR_W-1:0] scrub_line = {scrub_sb, {`HL_LINE_IDX_W{1'b0}}};
+  wire push_ecc = poison_op || scrub_data_op;
+  wire do_pop = pop && count_reg != {CNT_W{1'b0}};
+  wire [PTR_W-1:0] tail_next = tail_reg == LAST ? {PTR_W{1'b0}} : tail_reg + 1'b1;
+  wire [PTR_W-1:0] ecc_slot = push_scrub ? tail_next : tail_reg;
+  wire [PTR_W-1:0] tail_after = push_ecc ? (ecc_slot == LAST ? {PTR_W{1'b0}} : ecc_slot + 1'b1)
+      : ecc_slot;
+
+  integer q;
+  always @(posedge clk) begin
+    for (q = 0; q < DEPTH; q = q + 1) begin
+      if (dw_valid && set_reg[q] == dw_set && way_reg[q] == dw_way) begin
+        lines_reg[q] <= lines_reg[q] & ~dw_lines;
+      end
+    end
+    if (push_scrub) begin
+      kind_reg[tail_reg]  <= `HL_OP_SCRUB_TAG;
+      set_reg[tail_reg]   <= scrub_set;
+      way_reg[tail_reg]   <= {WAY_W{1'b0}};
+      macro_reg[tail_reg] <= 2'd0;
+      line_reg[tail_reg]  <= scrub_line;
+      lines_reg[tail_reg] <= {LINES{1'b0}};
+    end
+    if (push_ecc) begin
+      kind_reg[ecc_slot]  <= poison_op ? `HL_OP_POISON : `HL_OP_SCRUB_DATA;
+      set_reg[ecc_slot]   <= ecc_set;
+      way_reg[ecc_slot]   <= ecc_way;
+      macro_reg[ecc_slot] <= ecc_macro;
+      line_reg[ecc_slot]  <= ecc_line_addr;
+      lines_reg[ecc_slot] <= poison_op ? ~head_cancel : {LINES{1'b0}};
+    end
+  end
+
+  integer b;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg  <= {DEPTH{1'b0}};
+      head_reg  <= {PTR_W{1'b0}};
+      tail_reg  <= {PTR_W{1'b0}};
+      count_reg <= {CNT_W{1'b0}};
+    end else begin
+      for (b = 0; b < DEPTH; b = b + 1) begin
+        if (do_pop && head_reg == b[PTR_W-1:0]) begin
+          busy_reg[b] <= 1'b0;
+        end
+        if ((push_scrub && tail_reg == b[PTR_W-1:0]) || (push_ecc && ecc_slot == b[PTR_W-1:0]))
+        begin
+          busy_reg[b] <= 1'b1;
+        end
+      end
+      tail_reg <= tail_after;
+      if (do_pop) begin
+        head_reg <= head_reg == LAST ? {PTR_W{1'b0}} : head_reg + 1'b1;
+      end
+      count_reg <= count_reg + {{(CNT_W - 1) {1'b0}}, push_scrub}
+          + {{(CNT_W - 1) {1'b0}}, push_ecc} - {{(CNT_W - 1) {1'b0}}, do_pop};
+    end
+  end
+
+  assign overflow = ({1'b0, count_reg} + {{CNT_W{1'b0}}, push_scrub}
+      + {{CNT_W{1'b0}}, push_ecc} - {{CNT_W{1'b0}}, do_pop}) > DEPTH[CNT_W:0];
+
+  // pending tag scrub of a set
+  integer p;
+  always @* begin
+    scrub_queued = 1'b0;
+    for (p = 0; p < DEPTH; p = p + 1) begin
+      if (busy_reg[p] && kind_reg[p] == `HL_OP_SCRUB_TAG && set_reg[p] == scrub_set) begin
+        scrub_queued = 1'b1;
+      end
+    end
+  end
+
+  assign head_valid = count_reg != {CNT_W{1'b0}};
+  assign head_kind = kind_reg[head_reg];
+  assign head_set = set_reg[head_reg];
+  assign head_way = way_reg[head_reg];
+  assign head_macro = macro_reg[head_reg];
+  assign head_line_addr = line_reg[head_reg];
+  assign head_lines = lines_reg[head_reg];
+
+endmodule
