@@ -79,13 +79,13 @@ Cycle numbers count from the admission cycle of an operation.
      - tag RAMs and the RRPV row read at the set
    * - 2
      - tag data
-     - RAM outputs registered
+     - RAM outputs and the SECDED syndrome of each way registered
    * - 3
      - check
-     - SECDED syndrome per way, tag compare, placement cost per candidate
+     - correct, tag compare, placement cost per candidate
    * - 4
      - decide
-     - correct, hit way and line state, placement minimum, decision
+     - hit way and line state, placement minimum, decision
    * - 5
      - write
      - tag write, RRPV write, data operation issued, MSHR stage
@@ -105,7 +105,9 @@ fill buffer, maintenance operations, and port requests by AxQOS with round robin
 among equals and promotion after ``QOS_WAIT_LIMIT`` cycles. A port request is
 admitted only when it can reserve one MSHR, one read target and one place in the
 response queue, and when the data-operation queue has room. A fill reserves four
-victim-buffer entries. Reservations not used are returned at the decision. A
+victim-buffer entries. Reservations not used are returned at the decision.
+A fill is never admitted in the cycle after any operation on its set, because
+that operation's RRPV write would change costs the fill has already used. A
 request whose line is in the fill buffer is held, and so is any later request
 to that line, so the hold is age-ordered.
 
@@ -172,11 +174,12 @@ choice and the aging can be computed in parallel.
 Errors
 ======
 
-Tag entries are checked in cycle 3 and corrected in cycle 4, so a single-bit
-error never changes a decision. The corrected entry is written back by a scrub
+Tag entries are checked in cycle 2 and corrected in cycle 3, so a single-bit
+error never changes a decision or a placement cost. The corrected entry is written back by a scrub
 operation that reads the set again. A double-bit error in any way of the set
 fails the request with SLVERR without performing it, and a scrub operation
-invalidates the faulty ways.
+invalidates the faulty ways. A fill that meets such an error is not placed, so
+its line is written back whole when dirty and dropped when clean.
 
 Data macros are checked in ``hl_data``. A single-bit error is corrected in the
 returned data and a scrub operation reads the macro again and rewrites it if it
