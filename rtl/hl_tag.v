@@ -577,7 +577,7 @@ module hl_tag #(
     wide_way = 4'd0;
     wide_way[WAY_W-1:0] = n_way;
     wide_alloc = 16'd0;
-    wide_alloc[NUM_WAYS-1:0] = alloc_mask4_reg;
+    wide_alloc[NUM_WAYS-1:0] = port_op4 ? port_mask4 : alloc_mask4_reg;
     wide_invalidate = 16'd0;
     wide_invalidate[NUM_WAYS-1:0] = n_invalidate;
   end
