@@ -1,0 +1,14 @@
+-f rtl/hl_top.f
+-f rtl/macros.f
++incdir+rtl
++incdir+dv/tb
++incdir+dv/tests
+dv/tb/hl_tb_pkg.sv
+dv/tb/hl_tb_axi_port.sv
+dv/tb/hl_tb_mem.sv
+dv/tb/hl_tb_apb.sv
+dv/tb/tb.sv
+dv/checkers/hl_axi_chk.sv
+dv/checkers/hl_apb_chk.sv
+dv/checkers/hl_oplog.sv
+dv/checkers/hl_oplog_bind.sv

@@ -1,0 +1,1131 @@
+// address helpers
+function automatic addr_t line_at(int bank, int set, int tag, int line_index = 0);
+  return make_addr(bank, set, 64'(tag) + 64'h100, line_index);
+endfunction
+
+function automatic bit [31:0] params_value();
+  return 32'($clog2(NUM_SETS)) | (32'(NUM_WAYS - 1) << 8) | (32'(NUM_MSHRS - 1) << 16);
+endfunction
+
+function automatic bit [31:0] way_mask();
+  return NUM_WAYS >= 16 ? 32'h0000ffff : (32'h1 << NUM_WAYS) - 1;
+endfunction
+
+// reset values of the register map
+task automatic check_reset_values();
+  reg_expect(REG_ID, 32'h484c4c43);
+  reg_expect(REG_VERSION, 32'h00010000);
+  reg_expect(REG_CTRL, 32'h0000000c);
+  reg_expect(REG_SIG_SRC, 32'h0);
+  reg_expect(REG_PARAMS, params_value());
+  for (int p = 0; p < PORTS; p++) reg_expect(REG_PART_MASK + 12'(4 * p), way_mask());
+  reg_expect(REG_IRQ_STATUS, 32'h0);
+  reg_expect(REG_IRQ_ENABLE, 32'h0);
+  reg_expect(REG_ERR_STATUS, 32'h0);
+  reg_expect(REG_ERR_INFO, 32'h0);
+  reg_expect(REG_ERR_SET, 32'h0);
+  reg_expect(REG_ERR_ADDR_LO, 32'h0);
+  reg_expect(REG_ERR_ADDR_HI, 32'h0);
+  reg_expect(REG_ERR_CORRECTED, 32'h0);
+  reg_expect(REG_ERR_UNCORRECTABLE, 32'h0);
+  reg_expect(REG_INJ_CTRL, 32'h0);
+  reg_expect(REG_INJ_MASK_LO, 32'h0);
+  reg_expect(REG_INJ_MASK_HI, 32'h0);
+  for (int b = 0; b < BANKS; b++) for (int k = 0; k < 7; k++) reg_expect(cnt_addr(b, k), 32'h0);
+endtask
+
+task automatic test_regs();
+  bit error;
+  bit [31:0] data;
+  bit [11:0] unmapped[$];
+  start();
+  reg_expect(REG_STATUS, 32'h1, 32'h1);
+  check_reset_values();
+
+  // read-only registers ignore writes
+  reg_write(REG_ID, 32'h0);
+  reg_write(REG_VERSION, 32'h0);
+  reg_write(REG_STATUS, 32'h0);
+  reg_write(REG_PARAMS, 32'h0);
+  reg_write(REG_ERR_INFO, 32'hffffffff);
+  reg_write(REG_ERR_SET, 32'hffffffff);
+  reg_write(REG_ERR_ADDR_LO, 32'hffffffff);
+  reg_write(REG_ERR_ADDR_HI, 32'hffffffff);
+  reg_expect(REG_ID, 32'h484c4c43);
+  reg_expect(REG_VERSION, 32'h00010000);
+  reg_expect(REG_STATUS, 32'h1, 32'h1);
+  reg_expect(REG_PARAMS, params_value());
+  reg_expect(REG_ERR_INFO, 32'h0);
+  reg_expect(REG_ERR_SET, 32'h0);
+  reg_expect(REG_ERR_ADDR_LO, 32'h0);
+  reg_expect(REG_ERR_ADDR_HI, 32'h0);
+
+  // read-write fields
+  reg_write(REG_CTRL, 32'h5);
+  reg_expect(REG_CTRL, 32'h5, 32'hf);
+  reg_write(REG_CTRL, 32'hc);
+  reg_expect(REG_CTRL, 32'hc, 32'hf);
+  reg_write(REG_SIG_SRC, 32'ha);
+  reg_expect(REG_SIG_SRC, 32'ha, 32'hf);
+  reg_write(REG_SIG_SRC, 32'h5);
+  reg_expect(REG_SIG_SRC, 32'h5, 32'hf);
+  reg_write(REG_SIG_SRC, 32'h0);
+  for (int p = 0; p < PORTS; p++) begin
+    reg_write(REG_PART_MASK + 12'(4 * p), 32'hffff_ffff);
+    reg_expect(REG_PART_MASK + 12'(4 * p), way_mask());
+    reg_write(REG_PART_MASK + 12'(4 * p), 32'h0000_0005 << p);
+    reg_expect(REG_PART_MASK + 12'(4 * p), (32'h5 << p) & way_mask());
+    reg_write(REG_PART_MASK + 12'(4 * p), 32'h0000_ffff);
+  end
+  reg_write(REG_IRQ_ENABLE, 32'hf);
+  reg_expect(REG_IRQ_ENABLE, 32'hf, 32'hf);
+  if (irq) fail("irq high with IRQ_STATUS clear");
+  reg_write(REG_IRQ_ENABLE, 32'h0);
+  reg_write(REG_INJ_MASK_LO, 32'hdead_beef);
+  reg_write(REG_INJ_MASK_HI, 32'h1234_5678);
+  reg_expect(REG_INJ_MASK_LO, 32'hdead_beef);
+  reg_expect(REG_INJ_MASK_HI, 32'h1234_5678);
+  reg_write(REG_INJ_MASK_LO, 32'h0);
+  reg_write(REG_INJ_MASK_HI, 32'h0);
+  reg_write(REG_INJ_CTRL, 32'h32);
+  reg_expect(REG_INJ_CTRL, 32'h32, 32'h33);
+  reg_write(REG_INJ_CTRL, 32'h0);
+  for (int b = 0; b < BANKS; b++) begin
+    for (int k = 0; k < 7; k++) begin
+      reg_write(cnt_addr(b, k), 32'h1000_0000 * b + 32'h0101 * k + 32'h5a);
+    end
+  end
+  for (int b = 0; b < BANKS; b++) begin
+    for (int k = 0; k < 7; k++) begin
+      reg_expect(cnt_addr(b, k), 32'h1000_0000 * b + 32'h0101 * k + 32'h5a);
+      reg_write(cnt_addr(b, k), 32'h0);
+    end
+  end
+
+  // byte strobes
+  reg_write(cnt_addr(1, 2), 32'h1122_3344);
+  u_apb.write_strobe(cnt_addr(1, 2), 32'haabb_ccdd, 4'b0101, error);
+  if (error) fail("PSLVERR on a strobed write");
+  reg_expect(cnt_addr(1, 2), 32'h11bb_33dd);
+  u_apb.write_strobe(cnt_addr(1, 2), 32'h0, 4'b0000, error);
+  reg_expect(cnt_addr(1, 2), 32'h11bb_33dd);
+  reg_write(cnt_addr(1, 2), 32'h0);
+
+  // write-one-to-clear and clear-on-write registers with nothing pending
+  reg_write(REG_IRQ_STATUS, 32'hf);
+  reg_expect(REG_IRQ_STATUS, 32'h0);
+  reg_write(REG_ERR_STATUS, 32'h3);
+  reg_expect(REG_ERR_STATUS, 32'h0);
+  reg_write(REG_ERR_CORRECTED, 32'h1234);
+  reg_expect(REG_ERR_CORRECTED, 32'h0);
+  reg_write(REG_ERR_UNCORRECTABLE, 32'h1234);
+  reg_expect(REG_ERR_UNCORRECTABLE, 32'h0);
+
+  // address bits 1:0 are ignored
+  u_apb.read(REG_ID | 12'h3, data, error);
+  if (error || data != 32'h484c4c43)
+    fail($sformatf("ID at 003 reads %08h, error %0d", data, error));
+
+  // unmapped addresses
+  unmapped = '{
+      12'h018,
+      12'h01c,
+      12'h030,
+      12'h03c,
+      12'h048,
+      12'h04c,
+      12'h06c,
+      12'h07c,
+      12'h080,
+      12'h0fc,
+      12'h11c,
+      12'h13c,
+      12'h17c,
+      12'h180,
+      12'h200,
+      12'h800,
+      12'hffc
+  };
+  foreach (unmapped[i]) begin
+    u_apb.read(unmapped[i], data, error);
+    if (!error) fail($sformatf("no PSLVERR on read of unmapped %03h", unmapped[i]));
+    if (data != 0) fail($sformatf("unmapped %03h reads %08h", unmapped[i], data));
+    u_apb.write(unmapped[i], 32'hffff_ffff, error);
+    if (!error) fail($sformatf("no PSLVERR on write of unmapped %03h", unmapped[i]));
+  end
+  check_reset_values();
+endtask
+
+// reset alone
+task automatic test_reset();
+  bit [31:0] data;
+  bit error;
+  longint first_one;
+  longint last_zero;
+  bit found;
+
+  // set some registers, then check that reset restores them
+  apply_reset();
+  wait_init();
+  reg_write(REG_SIG_SRC, 32'hf);
+  reg_write(REG_PART_MASK, 32'h1);
+  reg_write(REG_IRQ_ENABLE, 32'hf);
+  reg_write(cnt_addr(2, 3), 32'h77);
+
+  for (int round = 0; round < 2; round++) begin
+    rst_n <= 1'b0;
+    @(posedge clk);
+    reset_traffic();
+    for (int i = 0; i < 12; i++) begin
+      @(posedge clk);
+      if (s_axi_awready !== 0 || s_axi_wready !== 0 || s_axi_bvalid !== 0 ||
+          s_axi_arready !== 0 || s_axi_rvalid !== 0)
+        fail("slave valid or ready high in reset");
+      if (m_axi_awvalid !== 0 || m_axi_wvalid !== 0 || m_axi_bready !== 0 ||
+          m_axi_arvalid !== 0 || m_axi_rready !== 0)
+        fail("master valid or ready high in reset");
+      if (irq !== 1'b0) fail("irq not low in reset");
+      if (s_apb_pready === 1'bx) fail("PREADY unknown in reset");
+    end
+
+    // the register port works from the first cycle after reset
+    rst_n <= 1'b1;
+    release_cycle = cycle + 1;
+    u_apb.read(REG_ID, data, error);
+    if (error || data != 32'h484c4c43)
+      fail($sformatf("first APB read after reset: ID %08h, error %0d", data, error));
+
+    // INIT_DONE within NUM_SETS + 16 cycles and 1 from then on
+    first_one = -1;
+    last_zero = -1;
+    while (cycle - release_cycle < NUM_SETS + 200) begin
+      u_apb.read(REG_STATUS, data, error);
+      if (data[0]) begin
+        if (first_one < 0) first_one = cycle - release_cycle;
+      end else begin
+        last_zero = cycle - release_cycle;
+        if (first_one >= 0) fail("STATUS.INIT_DONE went back to 0");
+      end
+      if (first_one >= 0 && cycle - release_cycle > NUM_SETS + 40) break;
+    end
+    if (first_one < 0) fail("STATUS.INIT_DONE never set");
+    if (last_zero > NUM_SETS + 16)
+      fail($sformatf(
+           "STATUS.INIT_DONE still 0 %0d cycles after reset, limit %0d", last_zero, NUM_SETS + 16));
+    $display("MEASURE init_done_cycles %0d limit %0d (round %0d)", first_one, NUM_SETS + 16, round);
+    check_reset_values();
+  end
+endtask
+
+// an access in the first cycle after reset, and in the first cycle the ports must be open
+task automatic first_access(bit at_release);
+  txn reads[PORTS];
+  txn writes[PORTS];
+  addr_t address;
+  rst_n <= 1'b0;
+  @(posedge clk);
+  reset_traffic();
+  tick(8);
+  if (!at_release) begin
+    rst_n <= 1'b1;
+    release_cycle = cycle + 1;
+    tick(NUM_SETS + 16);
+  end
+  for (int p = 0; p < PORTS; p++) begin
+    address   = line_at(p, 1, 7 + p);
+    writes[p] = write_burst(p, 8'h1, address, 1, 5, BURST_INCR, 1);
+    reads[p]  = read_burst(p, 8'h2, line_at(p, 2, 3), 3, 4, BURST_INCR);
+  end
+  if (at_release) begin
+    rst_n <= 1'b1;
+    release_cycle = cycle + 1;
+  end
+  wait_idle();
+
+  // the banks clear one set per cycle, so nothing may be accepted earlier
+  for (int p = 0; p < PORTS; p++) begin
+    if (reads[p].issue_time - release_cycle < NUM_SETS || writes[p].issue_time - release_cycle < NUM_SETS)
+      fail($sformatf(
+           "port %0d accepted a burst %0d cycles after reset, before the tags were clear",
+           p,
+           reads[p].issue_time - release_cycle
+           ));
+    if (at_release)
+      $display(
+          "MEASURE first_accept_cycles port %0d AR %0d AW %0d",
+          p,
+          reads[p].issue_time - release_cycle,
+          writes[p].issue_time - release_cycle
+      );
+  end
+  for (int p = 0; p < PORTS; p++) read_line_sync((p + 1) % PORTS, line_at(p, 1, 7 + p));
+endtask
+
+task automatic test_first_access();
+  first_access(1);
+  first_access(0);
+  final_readback();
+endtask
+
+// bursts of every type and size through every port
+task automatic test_bursts();
+  addr_t base;
+  addr_t address;
+  int lens[$];
+  txn t;
+  start();
+  for (int p = 0; p < PORTS; p++) begin
+    base = 40'h01_0000_0000 + 40'(p) * 40'h10_0000;
+    for (int size = 0; size <= 5; size++) begin
+      // INCR with unaligned starts
+      lens = '{0, 1, 2, 3, 7, 15, 16, 31};
+      if (size == 3 || size == 4) lens.push_back(255);
+      if (size == 5) lens.push_back(127);
+      foreach (lens[i]) begin
+        address = base + 40'(size) * 40'h2000 + 40'(i) * 40'h400 + 40'((i * 13 + size) % 64);
+        if (((address & 40'hfff) + ((lens[i] + 1) << size)) > 40'h1000) address &= ~40'hfff;
+        t = write_burst(p, 8'(i % 3), address, lens[i], size, BURST_INCR, i % 2);
+        t = read_burst(p, 8'(i % 3), address, lens[i], size, BURST_INCR);
+        t = read_burst(p, 8'(4 + i % 2), address + 40'h8_0000, lens[i], size, BURST_INCR);
+        wait_queue(p, 6);
+      end
+
+      // WRAP of 2, 4, 8 and 16 beats
+      for (int beats = 2; beats <= 16; beats *= 2) begin
+        address = base + 40'h2_0000 + 40'(size) * 40'h1000 + 40'(beats) * 40'h40 +
+            (40'(beats * 7) << size);
+        address &= ~((40'(1) << size) - 1);
+        t = write_burst(p, 8'h7, address, beats - 1, size, BURST_WRAP, 1);
+        t = read_burst(p, 8'h7, address, beats - 1, size, BURST_WRAP);
+        t = read_burst(p, 8'h8, address + 40'h8_0000, beats - 1, size, BURST_WRAP);
+        wait_queue(p, 6);
+      end
+
+      // FIXED, later beats overwrite earlier ones
+      for (int len = 0; len < 16; len += 5) begin
+        address = base + 40'h3_0000 + 40'(size) * 40'h800 + 40'(len) * 40'h40 + 40'(len % 64);
+        t = write_burst(p, 8'h9, address, len, size, BURST_FIXED, 1);
+        t = read_burst(p, 8'h9, address, len, size, BURST_FIXED);
+        t = read_burst(p, 8'ha, address + 40'h8_0000, len, size, BURST_FIXED);
+        wait_queue(p, 6);
+      end
+    end
+  end
+  wait_idle();
+
+  // no strobe set is still a write of zero bytes, acknowledged
+  t = write_burst(0, 8'h3, base, 1, 5, BURST_INCR, 2);
+  wait_txn(t);
+  final_readback();
+endtask
+
+// same-ID ordering across banks and with interleaved IDs
+task automatic test_order();
+  addr_t base;
+  txn t;
+  start();
+  base = 40'h02_0000_0000;
+
+  // one ID, bursts of 1 KiB that cross four superblocks and so four banks
+  for (int round = 0; round < 4; round++) begin
+    for (int p = 0; p < PORTS; p++) begin
+      for (int i = 0; i < 6; i++) begin
+        t = read_burst(p, 8'h5, base + 40'(p) * 40'h4000 + 40'(i + round) * 40'h400, 31, 5,
+                       BURST_INCR);
+      end
+      // warm lines followed by cold lines under one ID
+      t = read_burst(p, 8'h5, base + 40'(p) * 40'h4000 + 40'h40, 0, 5, BURST_INCR);
+      t = read_burst(p, 8'h5, base + 40'(p) * 40'h4000 + 40'h8_0000, 7, 5, BURST_INCR);
+      t = read_burst(p, 8'h5, base + 40'(p) * 40'h4000 + 40'h80, 0, 5, BURST_INCR);
+    end
+    wait_idle();
+  end
+
+  // interleaved IDs, mixed hits and misses
+  for (int p = 0; p < PORTS; p++) begin
+    for (int i = 0; i < 24; i++) begin
+      t = read_burst(
+          p,
+          8'(i % 4),
+          base + 40'(p) * 40'h4000 + 40'(i) * 40'h140 + ((i % 3 == 0) ? 40'h10_0000 : 40'h0),
+          7,
+          5,
+          BURST_INCR
+      );
+    end
+  end
+  wait_idle();
+
+  // writes: one ID across banks, and several IDs to the same bytes
+  for (int p = 0; p < PORTS; p++) begin
+    for (int i = 0; i < 8; i++) begin
+      t = write_burst(p, 8'h3, base + 40'(p) * 40'h4000 + 40'(i) * 40'h100, 31, 5, BURST_INCR, 1);
+    end
+    for (int i = 0; i < 8; i++) begin
+      t = write_burst(p, 8'(i), base + 40'(p) * 40'h4000 + 40'h20, 0, 3, BURST_INCR, 0);
+    end
+  end
+  wait_idle();
+  final_readback();
+endtask
+
+// hits and partial writes at every byte alignment
+task automatic test_partial();
+  addr_t line;
+  txn t;
+  start();
+  for (int p = 0; p < PORTS; p++) begin
+    line = line_at(p, 3, 20 + p);
+    read_line_sync(p, line);
+
+    // narrow writes at every byte offset and size
+    for (int size = 0; size <= 5; size++) begin
+      for (int offset = 0; offset < 64; offset++) begin
+        t = write_burst(p, 8'(offset % 4), line + 40'(offset), 0, size, BURST_INCR, 0);
+        if (offset % 8 == 7) t = read_burst(p, 8'h4, line, 1, 5, BURST_INCR);
+        wait_queue(p, 4);
+      end
+      wait_idle();
+      read_line_sync(p, line);
+    end
+
+    // random strobes on full beats
+    for (int i = 0; i < 32; i++) begin
+      t = write_burst(p, 8'h1, line, 1, 5, BURST_INCR, 1);
+      t = read_burst(p, 8'h1, line + 40'(i % 64), 0, i % 6, BURST_INCR);
+    end
+    wait_idle();
+
+    // partial write misses at every alignment
+    for (int offset = 0; offset < 64; offset++) begin
+      t = write_burst(
+          p,
+          8'h2,
+          line_at(
+              p, 4 + offset % 8, 40 + offset
+          ) + 40'(offset),
+          0,
+          offset % 6,
+          BURST_INCR,
+          0
+      );
+      wait_queue(p, 4);
+    end
+  end
+  final_readback();
+endtask
+
+// more lines than a set holds
+task automatic test_evict();
+  txn t;
+  start();
+  for (int b = 0; b < BANKS; b++) begin
+    for (int i = 0; i < 3 * NUM_WAYS; i++) begin
+      t = write_line((b + i) % PORTS, line_at(b, 5, 100 + i, i % 4), 1);
+      if (i % 3 == 0) t = read_line((b + i + 1) % PORTS, line_at(b, 5, 100 + i / 2, i % 4));
+    end
+    // lines of one superblock in one set
+    for (int i = 0; i < 4; i++) t = write_line(b, line_at(b, 6, 300, i), 0);
+    for (int i = 0; i < 4; i++) t = read_line((b + 1) % PORTS, line_at(b, 6, 300, i));
+  end
+  wait_idle();
+  // a second pass evicts the first, clean and dirty
+  for (int b = 0; b < BANKS; b++) begin
+    for (int i = 0; i < 2 * NUM_WAYS; i++) t = read_line(b, line_at(b, 5, 500 + i, i % 4));
+    for (int i = 0; i < 2 * NUM_WAYS; i++) t = read_line(b, line_at(b, 6, 600 + i, 0));
+  end
+  final_readback();
+endtask
+
+// misses, secondary misses and merged writes
+task automatic test_miss();
+  txn t;
+  addr_t line;
+  start();
+  for (int b = 0; b < BANKS; b++) begin
+    // secondary read misses from every port
+    line = line_at(b, 7, 40);
+    for (int p = 0; p < PORTS; p++) t = read_line(p, line);
+    wait_idle();
+
+    // writes merged into a read miss, from other ports
+    line = line_at(b, 7, 41);
+    t = read_line(0, line);
+    t = write_burst(1, 8'h1, line + 40'h4, 0, 2, BURST_INCR, 0);
+    t = write_burst(2, 8'h1, line + 40'h20, 0, 5, BURST_INCR, 1);
+    t = read_line(3, line);
+    wait_idle();
+    read_line_sync(b, line);
+
+    // full-line write miss, no fetch needed
+    line = line_at(b, 8, 42);
+    write_line_sync(b, line, 0);
+    read_line_sync((b + 1) % PORTS, line);
+
+    // partial write miss
+    line = line_at(b, 8, 43);
+    write_line_sync(b, line, 1);
+    read_line_sync((b + 2) % PORTS, line);
+
+    // two partial writes to one cold line, then a read
+    line = line_at(b, 9, 44);
+    t = write_burst(b, 8'h1, line, 0, 3, BURST_INCR, 0);
+    t = write_burst((b + 1) % PORTS, 8'h1, line + 40'h30, 0, 3, BURST_INCR, 0);
+    wait_idle();
+    read_line_sync((b + 3) % PORTS, line);
+  end
+  final_readback();
+endtask
+
+// resources full: MSHRs, fill buffer and victim buffer
+task automatic test_full();
+  txn t;
+  start();
+
+  // more misses to one bank than it has MSHRs, with slow memory
+  mem_cfg[0].latency = 200;
+  mem_cfg[1].latency = 200;
+  for (int i = 0; i < 4 * NUM_MSHRS; i++) begin
+    t = read_line(i % PORTS, line_at(0, i % NUM_SETS, 700 + i, i % 4));
+    t = read_line(i % PORTS, line_at(2, i % NUM_SETS, 700 + i, i % 4));
+  end
+  wait_idle();
+
+  // a burst of fills into one set behind stalled write-backs
+  mem_cfg[0].latency = 64;
+  mem_cfg[1].latency = 64;
+  for (int i = 0; i < 4 * NUM_WAYS; i++)
+    t = write_line(i % PORTS, line_at(1, 2, 800 + i, i % 4), 0);
+  wait_idle();
+
+  // victim buffer full: B held while dirty lines are evicted
+  mem_cfg[0].hold_b = 1;
+  mem_cfg[1].hold_b = 1;
+  fork
+    for (int i = 0; i < 8 * NUM_WAYS * NUM_SETS; i++) begin
+      t = write_line(i % PORTS, line_at(i % BANKS, (i / BANKS) % NUM_SETS, 900 + i, i % 4), 1);
+      wait_queue(i % PORTS, 4);
+    end
+    begin
+      tick(3000);
+      $display("MEASURE write_backs_waiting_for_b %0d %0d (victim buffer %0d per bank)",
+               mem_writes_open[0], mem_writes_open[1], VB_ENTRIES);
+      if (mem_writes_open[0] + mem_writes_open[1] == 0) fail("no write-back waited for B");
+      mem_cfg[0].hold_b = 0;
+      mem_cfg[1].hold_b = 0;
+    end
+  join
+  wait_idle();
+  final_readback();
+endtask
+
+// random traffic
+bit traffic_stop;
+
+task automatic port_traffic(int port, int count, addr_t base, int lines, int write_percent,
+                            int max_len);
+  txn t;
+  for (int i = 0; i < count && !traffic_stop; i++) begin
+    int burst;
+    int size;
+    int len;
+    addr_t address;
+    int pick;
+    pick = $urandom % 100;
+    burst = pick < 70 ? BURST_INCR : pick < 85 ? BURST_WRAP : BURST_FIXED;
+    size = $urandom % 6;
+    address = base + 40'($urandom % lines) * 64 + 40'($urandom % 64);
+    if (burst == BURST_WRAP) begin
+      len = (2 << ($urandom % 4)) - 1;
+      address &= ~((40'(1) << size) - 1);
+    end else if (burst == BURST_FIXED) begin
+      len = $urandom % 16;
+    end else begin
+      len = ($urandom % 8 == 0) ? $urandom % max_len : $urandom % 8;
+      while (len > 0 && ((address & 40'hfff) + ((len + 1) << size)) > 40'h1000) len = len / 2;
+      if (((address & 40'hfff) + ((len + 1) << size)) > 40'h1000) address &= ~40'hfff;
+    end
+    if ($urandom % 100 < write_percent)
+      t = write_burst(port, 8'($urandom % 4), address, len, size, burst, $urandom % 2);
+    else t = read_burst(port, 8'($urandom % 4), address, len, size, burst);
+    t.qos  = 4'($urandom);
+    t.lock = ($urandom % 8) == 0;
+    wait_queue(port, 4);
+  end
+endtask
+
+task automatic random_traffic(int count, addr_t base, int lines, int write_percent, int max_len);
+  fork
+    port_traffic(0, count, base, lines, write_percent, max_len);
+    port_traffic(1, count, base, lines, write_percent, max_len);
+    port_traffic(2, count, base, lines, write_percent, max_len);
+    port_traffic(3, count, base, lines, write_percent, max_len);
+  join
+  wait_idle();
+endtask
+
+function automatic void random_backpressure(int percent);
+  for (int p = 0; p < PORTS; p++) begin
+    port_cfg[p].r_ready_pct = percent + $urandom % (100 - percent);
+    port_cfg[p].b_ready_pct = percent + $urandom % (100 - percent);
+    port_cfg[p].valid_pct   = 70 + $urandom % 31;
+  end
+endfunction
+
+function automatic void memory_backpressure(int percent);
+  for (int m = 0; m < MASTERS; m++) begin
+    mem_cfg[m].ar_ready_pct = percent;
+    mem_cfg[m].r_valid_pct = percent;
+    mem_cfg[m].aw_ready_pct = percent;
+    mem_cfg[m].w_ready_pct = percent;
+    mem_cfg[m].b_valid_pct = percent;
+    mem_cfg[m].jitter = 64;
+  end
+endfunction
+
+task automatic test_random();
+  int count;
+  int lines;
+  if (!$value$plusargs("count=%d", count)) count = 300;
+  lines = 8 * NUM_SETS * NUM_WAYS;
+  start();
+  reg_write(REG_SIG_SRC, $urandom % 16);
+  random_backpressure(50);
+  memory_backpressure(60 + $urandom % 41);
+  random_traffic(count / 2, 40'h03_0000_0000, lines, 40, 32);
+  random_traffic(count / 2, 40'h03_0000_0000, 16, 50, 8);
+  final_readback();
+endtask
+
+// master backpressure on every channel
+task automatic test_backpressure();
+  start();
+  memory_backpressure(25);
+  random_traffic(150, 40'h04_0000_0000, 16 * NUM_SETS * NUM_WAYS, 50, 16);
+  memory_backpressure(100);
+  mem_cfg[0].ar_ready_pct = 10;
+  mem_cfg[1].w_ready_pct  = 10;
+  random_traffic(100, 40'h04_0000_0000, 16 * NUM_SETS * NUM_WAYS, 50, 16);
+  memory_backpressure(100);
+  mem_cfg[0].b_valid_pct  = 10;
+  mem_cfg[1].r_valid_pct  = 10;
+  mem_cfg[1].aw_ready_pct = 10;
+  random_traffic(100, 40'h04_0000_0000, 16 * NUM_SETS * NUM_WAYS, 50, 16);
+  final_readback();
+endtask
+
+// reset asserted in mid-traffic, with hits or with misses
+task automatic reset_under_traffic(int lines);
+  start();
+  random_backpressure(70);
+  for (int round = 0; round < 3; round++) begin
+    fork
+      random_traffic(200, 40'h05_0000_0000, lines, 50, 16);
+      begin
+        tick(300 + $urandom % 500);
+        traffic_stop = 1;
+        apply_reset(4 + round);
+      end
+    join
+    traffic_stop = 0;
+    wait_init();
+    // the block must come back empty and working
+    random_traffic(40, 40'h05_0000_0000, lines, 50, 8);
+  end
+  final_readback();
+endtask
+
+task automatic test_reset_traffic();
+  reset_under_traffic(2 * NUM_WAYS);
+endtask
+
+task automatic test_reset_miss();
+  mem_cfg[0].latency = 120;
+  mem_cfg[1].latency = 120;
+  reset_under_traffic(64 * NUM_SETS * NUM_WAYS);
+endtask
+
+// master read and write errors
+task automatic test_mem_error();
+  int errors_seen;
+  txn t;
+  addr_t line;
+  bit [31:0] data;
+  poison_allowed = 1;
+  start();
+  reg_write(REG_IRQ_ENABLE, 32'hf);
+
+  // read miss answered with an error
+  line = line_at(1, 3, 50);
+  r_error_lines[line[39:6]] = 1;
+  t = read_line(0, line, EXPECT_SLVERR);
+  wait_txn(t);
+  t = read_burst(1, 8'h3, line + 40'h10, 3, 3, BURST_INCR, EXPECT_SLVERR);
+  wait_txn(t);
+  expect_error_log(ERR_MEM_READ, 1, line, 1);
+  expect_irq(2);
+  reg_read(REG_ERR_UNCORRECTABLE, data);
+  if (data == 0) fail("ERR_UNCORRECTABLE did not count the memory read error");
+  r_error_lines.delete();
+  read_line_sync(2, line);
+  clear_errors();
+  tick(4);
+  if (irq) fail("irq still high after IRQ_STATUS was cleared");
+
+  // a write merged into a failing miss is acknowledged and the line stays poisoned
+  line = line_at(2, 4, 51);
+  r_error_lines[line[39:6]] = 1;
+  errors_seen = mem_r_errors;
+  t = write_burst(0, 8'h1, line + 40'h8, 0, 3, BURST_INCR, 0, EXPECT_OKAY);
+  wait_txn(t);
+  for (int i = 0; i < 1000 && mem_r_errors == errors_seen; i++) tick(1);
+  if (mem_r_errors == errors_seen) fail("the write miss fetched nothing");
+  r_error_lines.delete();
+  t = read_line(1, line, EXPECT_SLVERR);
+  wait_txn(t);
+  expect_error_log(ERR_MEM_READ, 2, line, 1);
+  clear_errors();
+
+  // write-back answered with an error: logged, no slave response
+  line = line_at(3, 5, 52);
+  b_error_lines[line[39:6]] = 1;
+  write_line_sync(0, line, 0);
+  for (int i = 0; i < 2 * NUM_WAYS; i++) read_line_sync(1, line_at(3, 5, 60 + i, i % 4));
+  expect_error_log(ERR_MEM_WRITE, 3, line, 1);
+  expect_irq(3);
+  b_error_lines.delete();
+  clear_errors();
+
+  // random errors on both channels
+  mem_cfg[0].r_error_pct = 5;
+  mem_cfg[1].r_error_pct = 5;
+  mem_cfg[0].b_error_pct = 5;
+  mem_cfg[1].b_error_pct = 5;
+  for (int p = 0; p < PORTS; p++) begin
+    for (int i = 0; i < 40; i++) begin
+      t = read_line(p, line_at((p + i) % BANKS, i % NUM_SETS, 200 + i), EXPECT_ANY);
+      t = write_line(p, line_at((p + i + 1) % BANKS, i % NUM_SETS, 300 + i), 1, EXPECT_ANY);
+      t.check_data = 0;
+    end
+  end
+  wait_idle();
+  reg_read(REG_ERR_STATUS, data);
+  if (mem_r_errors + mem_b_errors > 0 && !data[0]) fail("memory errors left no log entry");
+endtask
+
+// a port with an empty partition mask
+task automatic test_part_mask();
+  txn t;
+  bit [31:0] misses_before;
+  bit [31:0] misses_after;
+  start();
+  reg_write(REG_PART_MASK + 12'h4, 32'h0);
+  for (int i = 0; i < 16; i++) begin
+    t = write_line(1, line_at(i % BANKS, i % NUM_SETS, 70 + i), i % 2);
+    t = read_line(1, line_at(i % BANKS, i % NUM_SETS, 90 + i));
+  end
+  wait_idle();
+  for (int i = 0; i < 16; i++) begin
+    t = read_line(1, line_at(i % BANKS, i % NUM_SETS, 70 + i));
+    t = read_line(0, line_at(i % BANKS, i % NUM_SETS, 70 + i));
+  end
+  wait_idle();
+
+  // port 1 never allocates, so a repeated read misses again
+  read_line_sync(1, line_at(0, 1, 120));
+  read_counter(0, CNT_READ_MISS, misses_before);
+  read_line_sync(1, line_at(0, 1, 120));
+  read_counter(0, CNT_READ_MISS, misses_after);
+  if (misses_after != misses_before + 1)
+    fail($sformatf("read misses went from %0d to %0d", misses_before, misses_after));
+  random_traffic(60, 40'h06_0000_0000, 4 * NUM_SETS * NUM_WAYS, 50, 8);
+  final_readback();
+endtask
+
+// error injection
+task automatic ecc_case(input bit target, input int bank, input int bits, input int error_type,
+                        input int resp, output addr_t line);
+  txn t;
+  bit [31:0] data;
+  bit found;
+  line = line_at(bank, 2 + bits, 140 + 2 * target + bits);
+  inject(target, bank, bits == 1 ? 64'h1 : 64'h3);
+  read_line_sync(bank, line);
+  reg_poll(REG_INJ_CTRL, 32'h1, 32'h0, 200, found);
+  if (!found) fail("INJ_CTRL.ARM not cleared after the fill");
+  t = read_line((bank + 1) % PORTS, line, resp);
+  wait_txn(t);
+  expect_error_log(error_type, bank, line, target);
+  reg_read(REG_ERR_SET, data);
+  if (data[9:0] != set_of(line))
+    fail($sformatf("ERR_SET %0d, expected %0d", data[9:0], set_of(line)));
+  expect_irq(bits == 1 ? 0 : 1);
+  reg_read(bits == 1 ? REG_ERR_CORRECTED : REG_ERR_UNCORRECTABLE, data);
+  if (data == 0) fail("error counter did not count");
+  clear_errors();
+  tick(200);
+endtask
+
+task automatic test_ecc();
+  txn t;
+  addr_t line;
+  poison_allowed = 1;
+  start();
+  reg_write(REG_IRQ_ENABLE, 32'hf);
+  for (int bank = 0; bank < BANKS; bank += 3) begin
+    ecc_case(0, bank, 1, ERR_TAG_CORRECTED, EXPECT_OKAY, line);
+    ecc_case(1, bank, 1, ERR_DATA_CORRECTED, EXPECT_OKAY, line);
+    ecc_case(0, bank, 2, ERR_TAG_UNCORRECTABLE, EXPECT_SLVERR, line);
+    // the faulty ways are invalidated, so the line comes back from memory
+    read_line_sync(bank, line);
+    ecc_case(1, bank, 2, ERR_DATA_UNCORRECTABLE, EXPECT_SLVERR, line);
+    // a poisoned line keeps answering SLVERR
+    t = read_line(bank, line, EXPECT_SLVERR);
+    wait_txn(t);
+    tick(200);
+    clear_errors();
+  end
+
+  // a write into a set with an uncorrectable tag is not performed
+  for (int bank = 1; bank < BANKS; bank += 2) begin
+    line = line_at(bank, 6, 146);
+    inject(0, bank, 64'h3);
+    read_line_sync(bank, line);
+    t = write_burst((bank + 1) % PORTS, 8'h2, line + 40'h21, 0, 1, BURST_INCR, 0, EXPECT_SLVERR);
+    wait_txn(t);
+    expect_error_log(ERR_TAG_UNCORRECTABLE, bank, line, 0);
+    tick(200);
+    clear_errors();
+    read_line_sync(bank, line);
+  end
+
+  // a second error while the log is valid sets OVERFLOW
+  inject(1, 1, 64'h1);
+  read_line_sync(1, line_at(1, 9, 150));
+  read_line_sync(1, line_at(1, 9, 150));
+  inject(1, 1, 64'h1);
+  read_line_sync(1, line_at(1, 10, 151));
+  read_line_sync(1, line_at(1, 10, 151));
+  reg_expect(REG_ERR_STATUS, 32'h3, 32'h3);
+  clear_errors();
+endtask
+
+// partial write over a double-bit data error
+task automatic test_ecc_partial();
+  addr_t line;
+  txn t;
+  bit [31:0] data;
+  poison_allowed = 1;
+  start();
+  for (int bank = 0; bank < BANKS; bank++) begin
+    line = line_at(bank, 3, 160 + bank);
+    inject(1, bank, 64'h3);
+    read_line_sync(0, line);
+    t = write_burst(1, 8'h1, line + 40'h11, 0, 2, BURST_INCR, 0, EXPECT_SLVERR);
+    wait_txn(t);
+    t = read_line(2, line, EXPECT_SLVERR);
+    wait_txn(t);
+    expect_error_log(ERR_DATA_UNCORRECTABLE, bank, line, 1);
+    clear_errors();
+    // only a full-line write clears the poison
+    write_line_sync(3, line, 0);
+    read_line_sync(0, line);
+  end
+
+  // a dirty line whose data fails at the victim read leaves with WUSER set
+  line = line_at(2, 5, 168);
+  write_line_sync(0, line, 0);
+  tick(300);
+  inject(1, 2, 64'h3);
+  write_line_sync(1, line, 0);
+  // the write hit left the line at RRPV 0, so it takes many fills to age it out
+  for (int i = 0; i < 24 * NUM_WAYS; i++) read_line_sync(2, line_at(2, 5, 169 + i, i % 4));
+  tick(300);
+  if (!poisoned_lines.exists(line[39:6]))
+    fail($sformatf("line %010h was not written back with WUSER set", line));
+  clear_errors();
+endtask
+
+// polling reads on one line while another port writes it
+localparam int POLL_WRITE_BOUND = 1000;
+
+task automatic test_polling();
+  txn t;
+  addr_t line;
+  longint worst;
+  bit stop;
+  start();
+  line = line_at(2, 1, 170);
+  read_line_sync(0, line);
+  worst = 0;
+  stop  = 0;
+  fork
+    while (!stop) begin
+      t = read_line(0, line);
+      t = read_line(2, line);
+      wait_queue(0, 2);
+      tick(1);
+    end
+    begin
+      for (int i = 0; i < 16; i++) begin
+        txn w;
+        tick(50 + $urandom % 100);
+        w = write_burst(1, 8'h1, line + 40'(4 * (i % 16)), 0, 2, BURST_INCR, 0);
+        if (i % 4 == 3) w = write_line(3, line, 1);
+        wait_txn(w);
+        if (w.b_time - w.issue_time > worst) worst = w.b_time - w.issue_time;
+        if (w.b_time - w.issue_time > POLL_WRITE_BOUND)
+          fail($sformatf(
+               "write B took %0d cycles under polling, bound %0d",
+               w.b_time - w.issue_time,
+               POLL_WRITE_BOUND
+               ));
+      end
+      stop = 1;
+    end
+  join
+  wait_idle();
+  $display("MEASURE polled_write_b_cycles %0d bound %0d", worst, POLL_WRITE_BOUND);
+  final_readback();
+endtask
+
+// all four banks hitting for one port with R backpressure
+task automatic test_bank_rbp();
+  txn t;
+  start();
+  for (int b = 0; b < BANKS; b++)
+    for (int i = 0; i < 4; i++) read_line_sync(0, line_at(b, i, 180, i));
+  port_cfg[0].r_ready_pct = 20;
+  port_cfg[0].max_reads   = 32;
+  for (int round = 0; round < 8; round++) begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int i = 0; i < 4; i++)
+      t = read_burst(0, 8'((b + round) % 3), line_at(b, i, 180, i), 1, 5, BURST_INCR);
+    end
+  end
+  wait_idle();
+  port_cfg[0].r_ready_pct = 5;
+  for (int i = 0; i < 64; i++)
+    t = read_burst(0, 8'(i % 5), line_at(i % BANKS, (i / 4) % 4, 180, (i / 4) % 4), 1, 5,
+                   BURST_INCR);
+  wait_idle();
+endtask
+
+// unloaded hit latency
+localparam int HIT_LATENCY_LIMIT = 14;
+
+task automatic test_hit_latency();
+  txn t;
+  longint worst;
+  longint latency;
+  start();
+  worst = 0;
+  for (int p = 0; p < PORTS; p++) begin
+    for (int b = 0; b < BANKS; b++) begin
+      read_line_sync(p, line_at(b, p, 190 + b));
+      tick(100);
+      t = read_burst(p, 8'h0, line_at(b, p, 190 + b), 0, 5, BURST_INCR);
+      wait_txn(t);
+      latency = t.first_time - t.issue_time;
+      if (latency > worst) worst = latency;
+      if (latency > HIT_LATENCY_LIMIT)
+        fail($sformatf(
+             "port %0d bank %0d: read hit took %0d cycles, limit %0d",
+             p,
+             b,
+             latency,
+             HIT_LATENCY_LIMIT
+             ));
+      tick(20);
+    end
+  end
+  $display("MEASURE hit_latency_cycles %0d limit %0d", worst, HIT_LATENCY_LIMIT);
+endtask
+
+// hit bandwidth of four ports
+int busy_beats;
+int busy_cycles;
+bit measuring;
+
+always @(posedge clk) begin
+  if (measuring) begin
+    busy_cycles++;
+    for (int p = 0; p < PORTS; p++) if (s_axi_rvalid[p]) busy_beats++;
+    for (int p = 0; p < PORTS; p++) if (!s_axi_rready[p]) fail("rready low in a bandwidth run");
+  end
+end
+
+task automatic stream_hits(int port, int superblocks, int rounds);
+  txn t;
+  for (int i = 0; i < rounds * superblocks; i++) begin
+    t = read_burst(port, 8'(i % 2), {32'((port * 5 + i) % superblocks) + 32'h2000, 8'h0}, 7, 5,
+                   BURST_INCR);
+    wait_queue(port, 4);
+  end
+endtask
+
+task automatic test_hit_bw();
+  txn  t;
+  int  superblocks;
+  real busy;
+  start();
+  superblocks = NUM_SETS * NUM_WAYS / 2;
+  for (int s = 0; s < superblocks; s++) begin
+    t = read_burst(s % PORTS, 8'h0, {32'(s) + 32'h2000, 8'h0}, 7, 5, BURST_INCR);
+    wait_queue(s % PORTS, 4);
+  end
+  wait_idle();
+  for (int p = 0; p < PORTS; p++) port_cfg[p].max_reads = 32;
+  fork
+    stream_hits(0, superblocks, 8);
+    stream_hits(1, superblocks, 8);
+    stream_hits(2, superblocks, 8);
+    stream_hits(3, superblocks, 8);
+    begin
+      tick(200);
+      measuring = 1;
+      tick(1500);
+      measuring = 0;
+    end
+  join
+  wait_idle();
+  busy = real'(busy_beats) / real'(PORTS * busy_cycles);
+  $display("MEASURE hit_r_busy_fraction %0.3f limit 0.900", busy);
+  if (busy < 0.9) fail($sformatf("R busy %0.3f of cycles, limit 0.900", busy));
+endtask
+
+// miss bandwidth and fill rate
+int memory_beats;
+longint memory_open_sum;
+
+always @(posedge clk) begin
+  if (measuring) begin
+    memory_open_sum += mem_reads_open[0] + mem_reads_open[1];
+    for (int m = 0; m < MASTERS; m++) if (m_axi_rvalid[m] && m_axi_rready[m]) memory_beats++;
+  end
+end
+
+bit stream_stop;
+
+task automatic stream_misses(int port, bit sequential);
+  txn t;
+  for (int i = 0; !stream_stop; i++) begin
+    if (sequential)
+      t = read_burst(
+          port,
+          8'(i % 4),
+          40'h08_0000_0000 + 40'(port) * 40'h100_0000 + 40'(i) * 256,
+          7,
+          5,
+          BURST_INCR
+      );
+    else
+      t = read_burst(
+          port,
+          8'(i % 4),
+          40'h09_0000_0000 + 40'(port) * 40'h100_0000 + 40'($urandom % 65536) * 128,
+          3,
+          5,
+          BURST_INCR
+      );
+    wait_queue(port, 4);
+  end
+endtask
+
+// the window leaves out the ramp at the start and the drain at the end
+localparam int MISS_WARMUP = 400;
+localparam int MISS_WINDOW = 4000;
+
+task automatic miss_run(bit sequential);
+  bit [31:0] fills_before[BANKS];
+  bit [31:0] fills_after[BANKS];
+  longint window_start;
+  longint cycles;
+  start();
+  for (int p = 0; p < PORTS; p++) port_cfg[p].max_reads = 64;
+  stream_stop = 0;
+  fork
+    stream_misses(0, sequential);
+    stream_misses(1, sequential);
+    stream_misses(2, sequential);
+    stream_misses(3, sequential);
+    begin
+      tick(MISS_WARMUP);
+      for (int b = 0; b < BANKS; b++) read_counter(b, CNT_FILL, fills_before[b]);
+      window_start = cycle;
+      measuring = 1;
+      tick(MISS_WINDOW);
+      measuring = 0;
+      for (int b = 0; b < BANKS; b++) read_counter(b, CNT_FILL, fills_after[b]);
+      cycles = cycle - window_start;
+      stream_stop = 1;
+    end
+  join
+  wait_idle();
+  if (!sequential)
+    $display(
+        "MEASURE miss_bytes_per_cycle %0.1f of 128 (memory latency %0d)",
+        real'(memory_beats) * 64.0 / real'(MISS_WINDOW),
+        mem_cfg[0].latency
+    );
+  $display("MEASURE memory_reads_in_flight %0.1f", real'(memory_open_sum) / real'(MISS_WINDOW));
+  for (int b = 0; b < BANKS; b++)
+    $display(
+        "MEASURE fills_per_cycle bank %0d %0.3f",
+        b,
+        real'(fills_after[b] - fills_before[b]) / real'(cycles)
+    );
+endtask
+
+task automatic test_miss_bw();
+  miss_run(0);
+endtask
+
+task automatic test_fill_rate();
+  miss_run(1);
+endtask
+
+// full size smoke run
+task automatic test_smoke();
+  txn t;
+  start();
+  check_reset_values();
+  for (int p = 0; p < PORTS; p++) begin
+    t = write_burst(p, 8'h1, 40'h0a_0000_0000 + 40'(p) * 40'h1000 + 40'h13, 15, 5, BURST_INCR, 1);
+    t = read_burst(p, 8'h1, 40'h0a_0000_0000 + 40'(p) * 40'h1000, 15, 5, BURST_INCR);
+    t = read_burst(p, 8'h2, 40'h0a_1000_0000 + 40'(p) * 40'h1000, 3, 4, BURST_WRAP);
+  end
+  wait_idle();
+  random_traffic(50, 40'h0a_0000_0000, 1024, 50, 16);
+  final_readback();
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "regs": test_regs();
+    "reset": test_reset();
+    "first-access": test_first_access();
+    "bursts": test_bursts();
+    "order": test_order();
+    "partial": test_partial();
+    "evict": test_evict();
+    "miss": test_miss();
+    "full": test_full();
+    "random": test_random();
+    "backpressure": test_backpressure();
+    "reset-traffic": test_reset_traffic();
+    "reset-miss": test_reset_miss();
+    "mem-error": test_mem_error();
+    "part-mask": test_part_mask();
+    "ecc": test_ecc();
+    "ecc-partial": test_ecc_partial();
+    "polling": test_polling();
+    "bank-rbp": test_bank_rbp();
+    "hit-latency": test_hit_latency();
+    "hit-bw": test_hit_bw();
+    "miss-bw": test_miss_bw();
+    "fill-rate": test_fill_rate();
+    "smoke": test_smoke();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask

@@ -1,0 +1,132 @@
+TOP_TB_LIST := dv/tb/tb.f
+TOP_MODEL := dv/model/hl_refmodel.py
+TOP_SMALL := -GNUM_SETS=16 -GNUM_WAYS=4 -GNUM_MSHRS=4
+TOP_STRESS := -GNUM_SETS=2 -GNUM_WAYS=4 -GNUM_MSHRS=2
+TOP_WIDE := -GNUM_SETS=16 -GNUM_WAYS=4 -GNUM_MSHRS=32
+TOP_FULL := -GNUM_SETS=1024 -GNUM_WAYS=16 -GNUM_MSHRS=32
+
+# name, parameters, test, sets, ways, plusargs
+top_test = mkdir -p $(WORK)/$(1) && \
+	$(call sim_test,$(1),$(TOP_TB_LIST),tb $(2) +test=$(3) +oplog=$(WORK)/$(1)/oplog.txt \
+		+shadow=$(WORK)/$(1)/shadow.txt $(6)) && \
+	grep '^MEASURE' $(WORK)/$(1)/sim.log | tee $(WORK)/$(1)/measure.txt; \
+	grep -q '^TEST PASSED' $(WORK)/$(1)/sim.log && \
+	python3 $(TOP_MODEL) --log $(WORK)/$(1)/oplog.txt --shadow $(WORK)/$(1)/shadow.txt \
+		--sets $(4) --ways $(5) > $(WORK)/$(1)/model.log 2>&1
+
+TOP_VERILATOR_DIR := $(WORK)/top_verilator
+
+TOP_TESTS := top_regs top_reset top_first_access top_bursts top_order top_partial top_evict \
+	top_miss top_full top_backpressure top_mem_error top_part_mask top_ecc top_ecc_partial \
+	top_polling top_bank_rbp top_random_1 top_random_2 top_random_3 top_random_4 top_stress_1 \
+	top_stress_2 top_reset_traffic top_reset_miss top_hit_latency top_hit_bw top_miss_bw \
+	top_fill_rate top_smoke top_verilator
+
+TESTS += $(TOP_TESTS)
+
+.PHONY: $(addprefix test-,$(TOP_TESTS))
+
+test-top_regs:
+	@$(call top_test,top_regs,$(TOP_SMALL),regs,16,4)
+
+test-top_reset:
+	@$(call top_test,top_reset,$(TOP_SMALL),reset,16,4)
+
+test-top_first_access:
+	@$(call top_test,top_first_access,$(TOP_SMALL),first-access,16,4)
+
+test-top_bursts:
+	@$(call top_test,top_bursts,$(TOP_SMALL),bursts,16,4)
+
+test-top_order:
+	@$(call top_test,top_order,$(TOP_SMALL),order,16,4)
+
+test-top_partial:
+	@$(call top_test,top_partial,$(TOP_SMALL),partial,16,4)
+
+test-top_evict:
+	@$(call top_test,top_evict,$(TOP_SMALL),evict,16,4)
+
+test-top_miss:
+	@$(call top_test,top_miss,$(TOP_SMALL),miss,16,4)
+
+test-top_full:
+	@$(call top_test,top_full,$(TOP_SMALL),full,16,4)
+
+test-top_backpressure:
+	@$(call top_test,top_backpressure,$(TOP_SMALL),backpressure,16,4)
+
+test-top_mem_error:
+	@$(call top_test,top_mem_error,$(TOP_SMALL),mem-error,16,4)
+
+test-top_part_mask:
+	@$(call top_test,top_part_mask,$(TOP_SMALL),part-mask,16,4)
+
+test-top_ecc:
+	@$(call top_test,top_ecc,$(TOP_SMALL),ecc,16,4)
+
+test-top_ecc_partial:
+	@$(call top_test,top_ecc_partial,$(TOP_SMALL),ecc-partial,16,4)
+
+test-top_polling:
+	@$(call top_test,top_polling,$(TOP_SMALL),polling,16,4)
+
+test-top_bank_rbp:
+	@$(call top_test,top_bank_rbp,$(TOP_SMALL),bank-rbp,16,4)
+
+test-top_random_1:
+	@$(call top_test,top_random_1,$(TOP_SMALL),random,16,4,+seed=1 +count=400)
+
+test-top_random_2:
+	@$(call top_test,top_random_2,$(TOP_SMALL),random,16,4,+seed=2 +count=400)
+
+test-top_random_3:
+	@$(call top_test,top_random_3,$(TOP_SMALL),random,16,4,+seed=3 +count=400)
+
+test-top_random_4:
+	@$(call top_test,top_random_4,$(TOP_SMALL),random,16,4,+seed=4 +count=400)
+
+test-top_stress_1:
+	@$(call top_test,top_stress_1,$(TOP_STRESS),random,2,4,+seed=1 +count=400)
+
+test-top_stress_2:
+	@$(call top_test,top_stress_2,$(TOP_STRESS),random,2,4,+seed=2 +count=400)
+
+test-top_reset_traffic:
+	@$(call top_test,top_reset_traffic,$(TOP_SMALL),reset-traffic,16,4)
+
+test-top_reset_miss:
+	@$(call top_test,top_reset_miss,$(TOP_SMALL),reset-miss,16,4)
+
+test-top_hit_latency:
+	@$(call top_test,top_hit_latency,$(TOP_SMALL),hit-latency,16,4)
+
+test-top_hit_bw:
+	@$(call top_test,top_hit_bw,$(TOP_SMALL),hit-bw,16,4)
+
+test-top_miss_bw:
+	@$(call top_test,top_miss_bw,$(TOP_WIDE),miss-bw,16,4)
+
+test-top_fill_rate:
+	@$(call top_test,top_fill_rate,$(TOP_WIDE),fill-rate,16,4)
+
+test-top_smoke:
+	@$(call top_test,top_smoke,$(TOP_FULL),smoke,1024,16)
+
+# the same testbench in Verilator, built without optimization because the C++ compile
+# of the whole block otherwise takes longer than the test time-out
+test-top_verilator:
+	@mkdir -p $(TOP_VERILATOR_DIR)
+	@verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+		--Mdir $(TOP_VERILATOR_DIR)/obj -o sim -f $(TOP_TB_LIST) --top-module tb $(TOP_SMALL) \
+		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > $(TOP_VERILATOR_DIR)/build.log 2>&1
+	@for name in regs reset first-access random; do \
+		$(TOP_VERILATOR_DIR)/obj/sim +verilator+seed+$(SEED) +test=$$name +seed=$(SEED) +count=100 \
+			+oplog=$(TOP_VERILATOR_DIR)/oplog_$$name.txt \
+			+shadow=$(TOP_VERILATOR_DIR)/shadow_$$name.txt \
+			> $(TOP_VERILATOR_DIR)/$$name.log 2>&1 && \
+		grep -q '^TEST PASSED' $(TOP_VERILATOR_DIR)/$$name.log && \
+		python3 $(TOP_MODEL) --log $(TOP_VERILATOR_DIR)/oplog_$$name.txt \
+			--shadow $(TOP_VERILATOR_DIR)/shadow_$$name.txt --sets 16 --ways 4 \
+			> $(TOP_VERILATOR_DIR)/model_$$name.log 2>&1 || exit 1; \
+	done
