@@ -60,6 +60,44 @@ Shared leaf modules sit behind wrappers: ``hl_ram_sp`` and ``hl_ram_1r1w``
 (flops up to 4,096 bits, ASAP7 macros above), ``hl_clock_gate``,
 ``hl_secded_enc`` and ``hl_secded_dec``, ``hl_fifo`` and ``hl_arb_rr``.
 
+Slave port
+==========
+
+An AR or AW handshake is registered in the port's acceptance queue. In the next
+cycle the burst splitter emits the first line request, and after that one line
+request per cycle, each into the request queue of the bank its line hashes to.
+An unloaded read therefore shows its line request at the head of the bank queue
+two cycles after the AR handshake. AR and AW share the splitter by AxQOS, and
+alternate when equal.
+
+A read line request takes a line of the read reorder buffer before it is
+issued, and its index in the bank request is that line. Lines of one ARID
+return their beats in allocation order. Each line carries a dependency vector
+of the older incomplete lines with its ARID, set at allocation, and its beats
+wait until that vector is clear. A response for a line whose vector is already
+clear bypasses the buffer storage, so its first R beat leaves two cycles after
+the response arrives. A burst longer than the buffer streams through it, since
+lines are freed as their last beat is sent.
+
+Write beats are assembled into line buffers with a byte mask. A line request
+leaves when the burst moves to the next line or ends, and its index is the line
+buffer. A burst holds a tracking entry from its AW until its B, and B is
+returned once every line of the burst has been acknowledged, in AW order among
+bursts with the same AWID. Responses are never refused, because both the reorder
+buffer and the write lines are reserved before their requests leave.
+
+Response path
+=============
+
+Each bank has a response queue. A place is reserved at admission for every port
+request, and returned when the request leaves cycle 5 without a response of its
+own, as a miss does. Responses enter from the data arrays (hits and write
+acknowledgements), from the MSHR stage (merged writes and reads served from the
+fill buffer), from the tag pipeline (tag errors) and from the MSHRs serving
+their read targets, which wait for a free unreserved place. The response
+crossbar gives each port at most one line per cycle, round robin among the banks
+that hold a response for it, and registers it.
+
 Tag pipeline
 ============
 
