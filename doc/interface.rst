@@ -577,6 +577,17 @@ Every error counts in ``ERR_CORRECTED`` or ``ERR_UNCORRECTABLE`` and sets its
 ``IRQ_STATUS`` bit (types 1 and 3 ``ECC_CORRECTED``, 2 and 4
 ``ECC_UNCORRECTABLE``, 5 ``MEM_READ_ERROR``, 6 ``MEM_WRITE_ERROR``).
 
+Memory errors (types 5 and 6) come from the write-back unit of a bank pair and
+log only the address, with ``BANK``, ``WAY``, ``MACRO``, ``SYNDROME`` and
+``ERR_SET`` reading 0. A read that finds an uncorrectable data error logs it
+each time, also when the line is already poisoned. When several errors arrive in
+one cycle, the lowest bank is logged first, then write-back unit 0, then 1, and
+the others set ``OVERFLOW``. An error arriving in the cycle that software clears
+``VALID`` is logged. A new ``IRQ_STATUS`` event wins over a write-1-to-clear of
+the same bit in the same cycle. The error counts follow the log one cycle later.
+A write with no strobe set to ``ERR_CORRECTED`` or ``ERR_UNCORRECTABLE`` clears
+nothing.
+
 Error injection
 ---------------
 
