@@ -22,7 +22,6 @@ module hl_fifo #(
   localparam integer DEPTH_INDEX = DEPTH;
   localparam [COUNT_W-1:0] COUNT_FULL = DEPTH_INDEX[COUNT_W-1:0];
 
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
   reg [PTR_W-1:0] rd_ptr_reg;
   reg [PTR_W-1:0] wr_ptr_reg;
   reg [COUNT_W-1:0] count_reg;
@@ -31,9 +30,22 @@ module hl_fifo #(
   wire do_pop = pop && !empty;
   wire do_push = push && (!full || pop);
 
-  always @(posedge clk) begin
-    if (do_push) mem[wr_ptr_reg] <= push_data;
-  end
+  // one register per entry and a flat copy for the head select
+  wire [DEPTH*WIDTH-1:0] entries;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin : g_entry
+      localparam [PTR_W-1:0] SLOT_ID = slot;
+      reg [WIDTH-1:0] entry_reg;
+
+      always @(posedge clk) begin
+        if (do_push && wr_ptr_reg == SLOT_ID) entry_reg <= push_data;
+      end
+
+      assign entries[slot*WIDTH+:WIDTH] = entry_reg;
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -48,15 +60,21 @@ module hl_fifo #(
     end
   end
 
-  // head by compare, so the read never passes the last entry
+  // head select, by compare when the depth is no power of two
   reg [WIDTH-1:0] head;
-  integer index;
-  always @(*) begin
-    head = mem[0];
-    for (index = 1; index < DEPTH; index = index + 1) begin
-      if (rd_ptr_reg == index[PTR_W-1:0]) head = mem[index];
+  generate
+    if (DEPTH == (1 << PTR_W)) begin : g_index
+      always @(*) head = entries[rd_ptr_reg*WIDTH+:WIDTH];
+    end else begin : g_compare
+      integer index;
+      always @(*) begin
+        head = entries[WIDTH-1:0];
+        for (index = 1; index < DEPTH; index = index + 1) begin
+          if (rd_ptr_reg == index[PTR_W-1:0]) head = entries[index*WIDTH+:WIDTH];
+        end
+      end
     end
-  end
+  endgenerate
 
   assign pop_data = head;
   assign full = count_reg == COUNT_FULL;

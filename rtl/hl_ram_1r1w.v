@@ -72,19 +72,20 @@ module hl_ram_1r1w #(
         if (wr_en && !sleep) mem[wr_addr] <= wr_data;
       end
 
-      reg [WIDTH-1:0] word;
-
-      // read by compare, so no read passes the last word
-      integer index;
-      always @(*) begin
-        word = mem[0];
-        for (index = 1; index < DEPTH; index = index + 1) begin
-          if (rd_addr == index[ADDR_W-1:0]) word = mem[index];
+      // read by compare when the depth is no power of two, so no read passes the last word
+      if (DEPTH == (1 << ADDR_W)) begin : g_index
+        always @(posedge clk) begin
+          if (rd_en && !sleep) rd_data_reg <= mem[rd_addr];
         end
-      end
-
-      always @(posedge clk) begin
-        if (rd_en && !sleep) rd_data_reg <= word;
+      end else begin : g_compare
+        integer index;
+        always @(posedge clk) begin
+          if (rd_en && !sleep) begin
+            for (index = 0; index < DEPTH; index = index + 1) begin
+              if (rd_addr == index[ADDR_W-1:0]) rd_data_reg <= mem[index];
+            end
+          end
+        end
       end
 
       assign rd_data = rd_data_reg;

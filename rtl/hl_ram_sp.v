@@ -84,21 +84,24 @@ module hl_ram_sp #(
     if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
-      reg [WIDTH-1:0] word;
-
-      // read by compare, so no read passes the last word
-      integer index;
-      always @(*) begin
-        word = mem[0];
-        for (index = 1; index < DEPTH; index = index + 1) begin
-          if (addr == index[ADDR_W-1:0]) word = mem[index];
-        end
-      end
 
       always @(posedge clk) begin
-        if (en && !sleep) begin
-          if (we) mem[addr] <= wdata;
-          else rdata_reg <= word;
+        if (en && we && !sleep) mem[addr] <= wdata;
+      end
+
+      // read by compare when the depth is no power of two, so no read passes the last word
+      if (DEPTH == (1 << ADDR_W)) begin : g_index
+        always @(posedge clk) begin
+          if (en && !we && !sleep) rdata_reg <= mem[addr];
+        end
+      end else begin : g_compare
+        integer index;
+        always @(posedge clk) begin
+          if (en && !we && !sleep) begin
+            for (index = 0; index < DEPTH; index = index + 1) begin
+              if (addr == index[ADDR_W-1:0]) rdata_reg <= mem[index];
+            end
+          end
         end
       end
 

@@ -12,7 +12,8 @@ module hl_secded_dec #(
 
   localparam CHECK_W = `HL_SECDED_CHECK_W(DATA_W);
   localparam HAMMING_W = CHECK_W - 1;
-  localparam [HAMMING_W-1:0] LAST_POSITION = DATA_W + HAMMING_W;
+  localparam integer CODE_LENGTH = DATA_W + HAMMING_W;
+  localparam [HAMMING_W-1:0] LAST_POSITION = CODE_LENGTH[HAMMING_W-1:0];
 
   function integer data_position;
     input integer index;

@@ -1,7 +1,9 @@
 module ram_case #(
-    parameter DEPTH  = 16,
-    parameter WIDTH  = 16,
-    parameter CYCLES = 3000
+    parameter DEPTH = 16,
+    parameter WIDTH = 16,
+    parameter CYCLES = 3000,
+    parameter SP_MACRO = -1,
+    parameter DUAL_MACRO = -1
 ) (
     input wire clk,
     output reg done,
@@ -49,6 +51,23 @@ module ram_case #(
       .wr_data(wr_data),
       .sleep  (sleep)
   );
+
+  // macro kind chosen by each wrapper, -1 for flops
+  integer sp_kind;
+  integer dual_kind;
+
+  generate
+    if (SP_MACRO >= 0) begin : g_sp_kind
+      initial sp_kind = u_sp.g_macros.MACRO;
+    end else begin : g_sp_flops
+      initial sp_kind = -1;
+    end
+    if (DUAL_MACRO >= 0) begin : g_dual_kind
+      initial dual_kind = u_1r1w.g_macros.MACRO;
+    end else begin : g_dual_flops
+      initial dual_kind = -1;
+    end
+  endgenerate
 
   // reference models
   reg [WIDTH-1:0] sp_model[0:DEPTH-1];
@@ -154,6 +173,11 @@ module ram_case #(
     wr_en = 1'b0;
     @(negedge clk);
     @(negedge clk);
+    if (sp_kind != SP_MACRO || dual_kind != DUAL_MACRO) begin
+      errors = errors + 1;
+      $display("ram %0dx%0d: macro kinds %0d and %0d, expected %0d and %0d", DEPTH, WIDTH, sp_kind,
+               dual_kind, SP_MACRO, DUAL_MACRO);
+    end
     if (!sp_expect_valid || !dual_expect_valid) begin
       errors = errors + 1;
       $display("ram %0dx%0d: no read was checked", DEPTH, WIDTH);

@@ -37,10 +37,12 @@ module tb;
       .errors(errors[2])
   );
 
-  // macros
+  // macros, kinds as listed in the wrappers' tables
   ram_case #(
       .DEPTH(1024),
-      .WIDTH(137)
+      .WIDTH(137),
+      .SP_MACRO(8),
+      .DUAL_MACRO(0)
   ) u_case_1024x137 (
       .clk(clk),
       .done(done[3]),
@@ -49,7 +51,9 @@ module tb;
 
   ram_case #(
       .DEPTH(64),
-      .WIDTH(137)
+      .WIDTH(137),
+      .SP_MACRO(6),
+      .DUAL_MACRO(2)
   ) u_case_64x137 (
       .clk(clk),
       .done(done[4]),
@@ -58,7 +62,9 @@ module tb;
 
   ram_case #(
       .DEPTH(300),
-      .WIDTH(40)
+      .WIDTH(40),
+      .SP_MACRO(8),
+      .DUAL_MACRO(2)
   ) u_case_300x40 (
       .clk(clk),
       .done(done[5]),
@@ -67,7 +73,9 @@ module tb;
 
   ram_case #(
       .DEPTH(128),
-      .WIDTH(46)
+      .WIDTH(46),
+      .SP_MACRO(6),
+      .DUAL_MACRO(0)
   ) u_case_128x46 (
       .clk(clk),
       .done(done[6]),

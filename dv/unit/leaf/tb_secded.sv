@@ -1,11 +1,22 @@
 module tb;
 
+  wire done_8;
   wire done_46;
   wire done_55;
   wire done_128;
+  wire done_247;
+  integer errors_8;
   integer errors_46;
   integer errors_55;
   integer errors_128;
+  integer errors_247;
+
+  secded_case #(
+      .DATA_W(8)
+  ) u_case_8 (
+      .done  (done_8),
+      .errors(errors_8)
+  );
 
   secded_case #(
       .DATA_W(46)
@@ -28,10 +39,17 @@ module tb;
       .errors(errors_128)
   );
 
+  secded_case #(
+      .DATA_W(247)
+  ) u_case_247 (
+      .done  (done_247),
+      .errors(errors_247)
+  );
+
   initial begin
     #1;
-    wait (done_46 && done_55 && done_128);
-    if (errors_46 + errors_55 + errors_128 != 0) $error("TEST FAILED");
+    wait (done_8 && done_46 && done_55 && done_128 && done_247);
+    if (errors_8 + errors_46 + errors_55 + errors_128 + errors_247 != 0) $error("TEST FAILED");
     else $display("TEST PASSED");
     $finish;
   end
