@@ -1,0 +1,11 @@
+SIM_TOOL := poppy
+ELAB_TOOL := gatesyn
+SYNTH_TOOL := gatesyn
+TOOL_NAMES := $(SIM_TOOL) $(ELAB_TOOL)
+
+sim_cmd = poppy sim -f $(1) --top $(2) --seed $(3)
+
+elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches --blackbox $(CLOCK_GATE_MODULE) \
+	$(foreach model,$(3),--blackbox $(notdir $(basename $(model))) --ours $(model)) -f $(2)
+
+synth_cmd = gatesyn tools/synth.tcl
