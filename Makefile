@@ -1,0 +1,126 @@
+include tools/tools.mk
+
+BUILD := build
+RESULTS := $(BUILD)/tests
+JOBS ?= $(shell nproc)
+SEED ?= 1
+TEST_TIMEOUT ?= 900
+
+TOP := hl_top
+RTL_LIST := rtl/hl_top.f
+MACRO_LIST := rtl/macros.f
+MACRO_MODELS := $(shell cat $(MACRO_LIST))
+LINT_CONFIG := rtl/lint/hl_top.vlt
+SMALL_PARAMS := NUM_SETS=2 NUM_WAYS=4 NUM_MSHRS=2
+CLOCK_GATE_MODULE := hl_clock_gate
+
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+STD_LIBS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+	OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz, \
+	$(LIB_DIR)/asap7sc7p5t_$(group))
+MACRO_LIBS := $(foreach model,$(MACRO_MODELS),$(LIB_DIR)/$(notdir $(basename $(model))).lib)
+DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_MEMORY_MAX_BITS ?= 4096
+WORK := $(BUILD)/work
+TEST_MAKE = env -u MAKEFLAGS -u MFLAGS $(MAKE)
+
+TESTS :=
+KNOWN_FAIL :=
+
+sim_test = mkdir -p $(WORK)/$(1) && \
+	$(call sim_cmd,$(2),$(3),$(SEED)) > $(WORK)/$(1)/sim.log 2>&1 && \
+	grep -q '^TEST PASSED' $(WORK)/$(1)/sim.log
+
+verilator_test = mkdir -p $(WORK)/$(1) && \
+	verilator --binary --timing -j 1 -Wno-fatal --Mdir $(WORK)/$(1)/obj -o sim \
+		-f $(2) --top-module $(3) > $(WORK)/$(1)/build.log 2>&1 && \
+	$(WORK)/$(1)/obj/sim +verilator+seed+$(SEED) > $(WORK)/$(1)/sim.log 2>&1 && \
+	grep -q '^TEST PASSED' $(WORK)/$(1)/sim.log
+
+LEAF_FRAGMENT := dv/unit/leaf/leaf.mk
+include $(LEAF_FRAGMENT)
+include $(filter-out $(LEAF_FRAGMENT),$(sort $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk)))
+
+help:
+	@echo 'make lint test elab'
+	@echo 'a fragment dv/*.mk, dv/*/*.mk or dv/*/*/*.mk adds NAME to TESTS and defines test-NAME,'
+	@echo 'which exits non-zero when the test fails; a test with a known issue is added to KNOWN_FAIL too'
+	@echo 'sim_test and verilator_test pass when the log has a line starting with TEST PASSED'
+	@echo 'make test JOBS=N SEED=N; make synth; make mutants'
+
+.PHONY: help all lint lint-list lint-verilator lint-slang test elab synth mutants tool-names
+
+all: lint test elab
+
+# lint
+
+lint: lint-list lint-verilator lint-slang
+
+lint-list:
+	@missing=$$(for file in rtl/hl_*.v; do grep -qx "$$file" $(RTL_LIST) || echo $$file; done); \
+	if [ -n "$$missing" ]; then echo "not in $(RTL_LIST): $$missing"; exit 1; fi
+
+lint-verilator:
+	verilator --lint-only -Wall $(LINT_CONFIG) -f $(RTL_LIST) -f $(MACRO_LIST) --top-module $(TOP)
+	verilator --lint-only -Wall $(LINT_CONFIG) -f $(RTL_LIST) -f $(MACRO_LIST) --top-module $(TOP) \
+		$(addprefix -G,$(SMALL_PARAMS))
+
+lint-slang:
+	slang -Werror -f $(RTL_LIST) -f $(MACRO_LIST) --top $(TOP)
+	slang -Werror -f $(RTL_LIST) -f $(MACRO_LIST) --top $(TOP) $(addprefix -G ,$(SMALL_PARAMS))
+
+# tests and summary
+
+test:
+	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(RESULTS)/,$(addsuffix .result,$(TESTS))) || true
+	@passed=0; failed=0; known=0; \
+	for name in $(TESTS); do \
+		result=$$(cat $(RESULTS)/$$name.result 2>/dev/null || echo missing); \
+		case " $(KNOWN_FAIL) " in *" $$name "*) listed=1 ;; *) listed=0 ;; esac; \
+		if [ "$$result" = pass ]; then passed=$$((passed + 1)); \
+		elif [ $$listed = 1 ]; then known=$$((known + 1)); \
+		else failed=$$((failed + 1)); \
+			[ "$$result" = missing ] && echo "FAIL  $$name (no result)"; fi; \
+	done; \
+	[ -n "$(strip $(TESTS))" ] || { echo "FAIL  no tests listed"; failed=1; }; \
+	summary="$$passed passed, $$failed failed"; \
+	[ $$known -gt 0 ] && summary="$$summary, $$known known issues"; \
+	echo "$$summary"; \
+	[ $$failed -eq 0 ]
+
+$(RESULTS)/%.result:
+	@if timeout -k 10 $(TEST_TIMEOUT) $(TEST_MAKE) --no-print-directory test-$* $(MAKEOVERRIDES) > $(RESULTS)/$*.log 2>&1; then \
+		echo pass > $@; echo "PASS  $*"; \
+	else \
+		echo fail > $@; \
+		case " $(KNOWN_FAIL) " in \
+			*" $* "*) echo "KNOWN $* ($(RESULTS)/$*.log)" ;; \
+			*) echo "FAIL  $* ($(RESULTS)/$*.log)" ;; \
+		esac; \
+	fi
+
+# synthesis read
+
+elab:
+	$(call elab_cmd,$(TOP),$(RTL_LIST),$(MACRO_MODELS))
+
+# synthesis
+
+synth:
+	rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	SYNTH_TOP=$(TOP) SYNTH_OUT=$(SYNTH_DIR) SYNTH_FILES=$(RTL_LIST) SYNTH_SDC=syn/hl_top.sdc \
+		SYNTH_LIBS="$(STD_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" SYNTH_THREADS=$(JOBS) \
+		SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) \
+		$(synth_cmd) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
+	@cat $(SYNTH_DIR)/worst_slack.rpt
+
+# planted faults
+
+mutants:
+	dv/mutants/run.sh dv/mutants/table.tsv
+
+tool-names:
+	@echo verilator slang timeout g++ $(TOOL_NAMES)

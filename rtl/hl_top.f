@@ -1,0 +1,27 @@
++incdir+rtl
+rtl/hl_arb_rr.v
+rtl/hl_bank.v
+rtl/hl_bank_iq.v
+rtl/hl_bank_mpq.v
+rtl/hl_clock_gate.v
+rtl/hl_csr.v
+rtl/hl_data.v
+rtl/hl_data_evq.v
+rtl/hl_fifo.v
+rtl/hl_mshr.v
+rtl/hl_mshr_fb.v
+rtl/hl_mshr_tgt.v
+rtl/hl_port.v
+rtl/hl_port_rd.v
+rtl/hl_port_wr.v
+rtl/hl_ram_1r1w.v
+rtl/hl_ram_sp.v
+rtl/hl_repl.v
+rtl/hl_secded_check.v
+rtl/hl_secded_dec.v
+rtl/hl_secded_enc.v
+rtl/hl_tag.v
+rtl/hl_tag_decide.v
+rtl/hl_top.v
+rtl/hl_wb.v
+rtl/hl_xbar_rsp.v
