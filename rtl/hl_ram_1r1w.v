@@ -16,6 +16,10 @@ module hl_ram_1r1w #(
   localparam FLOP_LIMIT = 4096;
   localparam NUM_MACROS = 3;
 
+  // Every macro also costs its halo, power ring and pin access, so a fixed
+  // area per macro keeps large arrays from tiling into thousands of small ones.
+  localparam integer MACRO_OVERHEAD = 500000;
+
   // macro table: depth, width, area in 0.001 um2
   function integer macro_depth;
     input integer kind;
@@ -48,7 +52,8 @@ module hl_ram_1r1w #(
     input integer kind;
     begin
       tiled_area = ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind)) *
-          ((WIDTH + macro_width(kind) - 1) / macro_width(kind)) * macro_area(kind);
+          ((WIDTH + macro_width(kind) - 1) / macro_width(kind)) *
+          (macro_area(kind) + MACRO_OVERHEAD);
     end
   endfunction
 

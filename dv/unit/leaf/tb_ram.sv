@@ -41,7 +41,7 @@ module tb;
   ram_case #(
       .DEPTH(1024),
       .WIDTH(137),
-      .SP_MACRO(8),
+      .SP_MACRO(4),
       .DUAL_MACRO(0)
   ) u_case_1024x137 (
       .clk(clk),
@@ -52,8 +52,8 @@ module tb;
   ram_case #(
       .DEPTH(64),
       .WIDTH(137),
-      .SP_MACRO(6),
-      .DUAL_MACRO(2)
+      .SP_MACRO(7),
+      .DUAL_MACRO(1)
   ) u_case_64x137 (
       .clk(clk),
       .done(done[4]),
@@ -63,8 +63,8 @@ module tb;
   ram_case #(
       .DEPTH(300),
       .WIDTH(40),
-      .SP_MACRO(8),
-      .DUAL_MACRO(2)
+      .SP_MACRO(2),
+      .DUAL_MACRO(0)
   ) u_case_300x40 (
       .clk(clk),
       .done(done[5]),
