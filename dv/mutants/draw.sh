@@ -1,17 +1,20 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/draw.sh [-n COUNT] [-s SEED] [-t TEST] [-o TABLE] FILE...
+# usage: dv/mutants/draw.sh [-n COUNT] [-s SEED] [-t TEST | -m MAP] [-o TABLE] FILE...
+# MAP lines hold a file pattern (extended regex) and the test that covers those files
 set -euo pipefail
 
 count=10
 seed=1
 test_name=unassigned
+test_map=""
 table=dv/mutants/table.tsv
 
-while getopts "n:s:t:o:" option; do
+while getopts "n:s:t:m:o:" option; do
   case $option in
     n) count=$OPTARG ;;
     s) seed=$OPTARG ;;
     t) test_name=$OPTARG ;;
+    m) test_map=$OPTARG ;;
     o) table=$OPTARG ;;
     *) exit 2 ;;
   esac
@@ -84,6 +87,11 @@ while IFS=$'\t' read -r kind file line applicable text; do
   pattern=${patterns[$index]}
   replacement=${replacements[$index]}
   new=$(PATTERN=$pattern REPLACEMENT=$replacement perl -pe 's/$ENV{PATTERN}/$ENV{REPLACEMENT}/' <<<"$text")
-  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$text" "$new" "$test_name" "new" >>"$table"
+  row_test=$test_name
+  if [ -n "$test_map" ]; then
+    row_test=$(awk -v file="$file" '!/^#/ && NF == 2 && file ~ ("^" $1 "$") { print $2; exit }' "$test_map")
+    [ -n "$row_test" ] || { echo "no test for $file in $test_map" >&2; exit 1; }
+  fi
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$text" "$new" "$row_test" "new" >>"$table"
   echo "$id $file:$line $name ($kind)"
 done <"$work/drawn"
