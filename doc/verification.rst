@@ -30,15 +30,15 @@ shown exactly once, in tag-pipeline order.
      - ``HL_OP_*`` code
    * - ``log_line_addr``
      - 34
-     - line of the request or fill, for scrub and poison a line of the set
-       concerned or 0
+     - line of the request or fill, for scrub and poison a line whose set is
+       the set concerned
    * - ``log_port``, ``log_index``
      - 2, 7
      - port request, or for a fill the port whose partition mask applies
    * - ``log_result``
      - 2
      - ``HL_RESULT_*`` code, fills, scrubs and poison give NONE unless a tag
-       error
+       error, which a fill can also meet
    * - ``log_way``
      - 4
      - hit way, or the way a fill was placed in
@@ -47,7 +47,9 @@ shown exactly once, in tag-pipeline order.
      - the fill was placed
    * - ``log_alloc_mask``
      - 16
-     - effective allocation mask used by a fill
+     - effective allocation mask of the requesting port, for a request as
+       sampled when it passes the tag pipeline and for a fill as used by the
+       fill
    * - ``log_victim_valid``, ``log_victim_sb``
      - 1, 32
      - the fill evicted a way, and its superblock address with the bank bits
@@ -118,6 +120,9 @@ and is not reset.
    * - ``way``
      - always
      - decimal
+   * - ``alloc``
+     - reads and writes
+     - ``log_alloc_mask``, 4 hexadecimal digits
    * - ``placed``, ``alloc``, ``dirty``, ``poison``, ``victim``
      - fills
      - ``log_placed``, ``log_alloc_mask``, ``log_fill_dirty``,
@@ -137,7 +142,7 @@ For example::
 
    reset cycle=0 bank=2 sets=2 ways=4
    op cycle=7 bank=0 op=fill line=0x000000028 port=0 index=0x00 result=none way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=0
-   op cycle=9 bank=0 op=read line=0x000000046 port=0 index=0x00 result=tag_error way=0 inval=0x0002
+   op cycle=9 bank=0 op=read line=0x000000046 port=0 index=0x00 result=tag_error way=0 alloc=0xffff inval=0x0002
 
 A signal that is unknown in simulation is written with ``x`` or ``z`` digits,
 which makes the record unreadable. A reader must refuse a record kind, a field or a value it does not
@@ -201,20 +206,45 @@ specification. It checks the following.
      - ``hit`` exactly when the line is resident, in the way that holds it,
        ``miss`` exactly when it is not
    * - fill
-     - a miss to the line came first and the line is not resident, ``dirty``
-       is set exactly when a write missed on the line or was merged while it
-       was in flight, ``placed`` is 0 exactly when the mask has no way below
-       ``NUM_WAYS``, the way, and the victim superblock, lines and dirty mask
+     - a miss that allocates can be outstanding for the line and the line is
+       not resident, ``dirty`` is set exactly when a write missed on the line
+       or was merged while it was in flight, ``placed`` is 0 exactly when the
+       mask has no way below ``NUM_WAYS``, the way, and the victim superblock,
+       lines and dirty mask
+   * - fill with a tag error
+     - the same miss and ``dirty`` checks, ``placed`` and ``victim`` are 0
    * - scrub and poison
      - result ``none`` unless a tag error
    * - tag error
      - ``inval`` appears only with ``result=tag_error``
 
-A read or write hit sets the line's RRPV to 0, a write hit sets its dirty bit,
-and a full-line write clears its poison bit. A tag error is taken from the log
-as it stands: the operation is not performed and the ways in ``inval`` are
-emptied. A poison operation marks the logged line when it is still resident in
-the logged way.
+A read or write hit sets the line's RRPV to 0, a write hit sets its dirty bit
+even when no strobe is set, and a full-line write clears its poison bit. A tag
+error is taken from the log as it stands: the operation is not performed and
+the ways in ``inval`` are emptied. A fill that meets a tag error ends its miss
+without placing the line, which is written back whole when dirty and dropped
+when clean. A poison operation marks the logged line when it is still resident
+in the logged way, also when the line is already poisoned.
+
+Misses
+------
+
+A miss takes a new MSHR or joins the one outstanding for its line, and the
+first miss decides whether the line is placed. When its ``alloc`` is 0, once
+the bits at or above ``NUM_WAYS`` are dropped, no fill is logged for the MSHR.
+Writes merged into it reach memory when the miss completes, so the model keeps
+their bytes in its image of the line, and the line is not resident afterwards.
+A later miss to the line joins such an MSHR whatever its own mask, and its
+writes also go to memory.
+
+The log does not show an MSHR that is freed without a fill. This happens to a
+miss with an empty mask, and to a read miss whose memory read fails with no
+write merged (with a write merged, the line is filled dirty and poisoned). A
+later miss to the line may then have joined the old MSHR or taken a new one.
+The model keeps both outcomes, accepts a fill and its ``dirty`` flag when
+either allows them, and refuses a fill when no miss that allocates can be
+outstanding. The ``dirty`` check stays exact for a line whose misses all
+allocate.
 
 Data
 ----
@@ -265,9 +295,12 @@ The log holds decisions, not responses, so the model does not check:
   marks beyond the logged one,
 * the ``poison`` flag of a fill, the partition mask (``alloc`` is used as
   logged), and the ``port`` and ``index`` fields,
-* misses still outstanding at the end of the log, including a read miss whose
-  memory read failed and that was never filled,
-* counters, latency and admission order.
+* misses still outstanding at the end of the log, and when a miss that is
+  never filled completes,
+* whether a memory read failed. A line whose miss had an empty mask and whose
+  memory read failed is written back poisoned, but the model keeps the bytes
+  known, so a shadow comparison of such a line can fail,
+* the error log, counters, latency and admission order.
 
 A log with maintenance operations or with fields of the features that are not
 built is refused.
@@ -276,8 +309,9 @@ The model's own tests are ``dv/model/test_refmodel.py`` (``make
 test-refmodel_unit``). They replay the hand-made logs
 ``dv/tests/cases/refmodel_*.oplog``, which cover placement ties, aging that
 changes a victim, dirty victims from write misses and from writes merged into
-a miss, allocation masks, tag errors and poison, and check that a changed way,
-victim, dirty flag or result in those logs is caught.
+a miss, allocation masks, misses with an empty mask, writes with no strobe
+set, tag errors on requests and fills, and poison, and check that a changed
+way, victim, dirty flag or result in those logs is caught.
 
 Protocol models
 ===============
@@ -431,4 +465,8 @@ compression, zero lines and the predictor. ``hl_pipe.m`` also leaves out full-li
 allocation masks, the response queue and data-operation queue reservations,
 the read target limit and AxQOS, which it replaces by a free choice among the
 ports that may be admitted. Same-ID order at the slave ports, which the read
-reorder buffer and the write tracker keep, is outside both models.
+reorder buffer and the write tracker keep, is outside both models. So is a
+miss whose port has an empty partition mask, which passes no fill through the
+tag pipeline and writes its line back whole when writes were merged into it.
+In ``hl_miss.m`` every miss ends in a fill, and only the fill may be left
+unplaced.

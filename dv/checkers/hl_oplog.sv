@@ -143,6 +143,9 @@ module hl_oplog #(
         };
     end
 
+    if (log_op == `HL_OP_READ || log_op == `HL_OP_WRITE)
+      text = {text, $sformatf(" alloc=0x%h", log_alloc_mask)};
+
     if (log_result == `HL_RESULT_TAG_ERROR)
       text = {text, $sformatf(" inval=0x%h", log_invalidate_ways)};
     // bytes outside the mask are don't-care and may be unknown

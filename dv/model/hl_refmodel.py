@@ -17,6 +17,7 @@ RESULTS = ("hit", "miss", "tag_error", "none")
 OP_FIELDS = {"cycle", "bank", "op", "line", "port", "index", "result", "way"}
 FILL_FIELDS = {"placed", "alloc", "dirty", "poison", "victim"}
 VICTIM_FIELDS = {"victim_sb", "victim_lines", "victim_dirty"}
+REQUEST_FIELDS = {"alloc"}
 WRITE_FIELDS = {"wmask", "wdata"}
 ERROR_FIELDS = {"inval"}
 RESET_FIELDS = {"cycle", "bank"}
@@ -103,6 +104,8 @@ def parse_record(text, lineno):
             required |= FILL_FIELDS
             if fields.get("victim") == "1":
                 required |= VICTIM_FIELDS
+        if fields["op"] in ("read", "write"):
+            required |= REQUEST_FIELDS
         if fields["op"] == "write":
             required |= WRITE_FIELDS
         if fields["result"] == "tag_error":
@@ -198,10 +201,26 @@ class Bank:
         self.pending = {}
 
 
-class Pending:
-    def __init__(self):
-        self.dirty = False
-        self.written = 0
+# outcomes of the misses to one line that the log cannot tell apart
+NO_FILL = ("none",)
+
+
+def fill_outcome(dirty, written):
+    return ("fill", dirty, written if dirty else 0)
+
+
+def merge_outcomes(outcomes):
+    # two dirty fills that differ only in the bytes written since the miss keep the common bytes
+    merged = set()
+    written = None
+    for outcome in outcomes:
+        if outcome[0] == "fill" and outcome[1]:
+            written = outcome[2] if written is None else written & outcome[2]
+        else:
+            merged.add(outcome)
+    if written is not None:
+        merged.add(("fill", True, written))
+    return merged
 
 
 class Model:
@@ -216,7 +235,7 @@ class Model:
         self.banks = [Bank(bank, num_sets, num_ways) for bank in range(NUM_BANKS)]
         self.data = {}
         self.known = {}
-        self.stats = dict(records=0, hits=0, misses=0, fills=0, placed=0,
+        self.stats = dict(records=0, hits=0, misses=0, no_alloc_misses=0, fills=0, placed=0,
                           victims=0, dirty_victims=0, tag_errors=0, resets=0)
 
     # line data
@@ -279,9 +298,6 @@ class Model:
         for line_addr in list(self.data):
             if bank_of(line_addr >> 2) == bank.bank_id:
                 self.forget(line_addr)
-        for line_addr, pending in bank.pending.items():
-            if pending.dirty:
-                self.forget(line_addr)
         bank.reset()
 
     def apply_op(self, record):
@@ -298,6 +314,8 @@ class Model:
             raise Mismatch("ways invalidated without a tag error")
         if result == "tag_error":
             self.stats["tag_errors"] += 1
+            if op == "fill":
+                self.drop_fill(bank, record)
             self.invalidate(bank, record)
             return
 
@@ -353,10 +371,7 @@ class Model:
                 raise Mismatch("logged miss, model has line 0x%09x in way %d"
                                % (line_addr, resident))
             self.stats["misses"] += 1
-            pending = bank.pending.setdefault(line_addr, Pending())
-            if write:
-                pending.dirty = True
-                pending.written |= record["wmask"]
+            self.add_miss(bank, record, line_addr)
         else:
             raise Mismatch("%s gives result %s" % (record["op"], result))
 
@@ -364,6 +379,59 @@ class Model:
             if record["wmask"] >> LINE_BYTES or record["wdata"] >> (8 * LINE_BYTES):
                 raise LogError("line %d: write data out of range" % record.lineno)
             self.write_data(line_addr, record["wdata"], record["wmask"])
+
+    def add_miss(self, bank, record, line_addr):
+        write = record["op"] == "write"
+        wmask = record["wmask"] if write else 0
+        if record["alloc"] >> 16:
+            raise LogError("line %d: allocation mask wider than 16 bits" % record.lineno)
+        allocates = record["alloc"] & ((1 << self.num_ways) - 1) != 0
+        if not allocates:
+            self.stats["no_alloc_misses"] += 1
+        new = fill_outcome(write, wmask) if allocates else NO_FILL
+
+        # the miss joins the outstanding MSHR of the line, or finds it gone and takes a new one
+        outcomes = bank.pending.get(line_addr)
+        if outcomes is None:
+            bank.pending[line_addr] = {new}
+            return
+        following = set()
+        for outcome in outcomes:
+            if outcome == NO_FILL:
+                following |= {NO_FILL, new}
+            elif outcome[1]:
+                following.add(fill_outcome(True, outcome[2] | wmask))
+            else:
+                # a clean miss whose memory read failed leaves without a fill
+                following |= {fill_outcome(write, wmask), new}
+        bank.pending[line_addr] = merge_outcomes(following)
+
+    def take_fill(self, bank, record, line_addr):
+        outcomes = bank.pending.get(line_addr)
+        if outcomes is None:
+            raise Mismatch("fill of line 0x%09x without an outstanding miss" % line_addr)
+        if line_addr in bank.resident:
+            raise Mismatch("fill of line 0x%09x already resident in way %d"
+                           % (line_addr, bank.resident[line_addr]))
+        fills = {outcome[1]: outcome for outcome in outcomes if outcome != NO_FILL}
+        if not fills:
+            raise Mismatch("fill of line 0x%09x whose miss had an empty allocation mask"
+                           % line_addr)
+        dirty = bool(record["dirty"])
+        if dirty not in fills:
+            raise Mismatch("fill dirty %d, model expects %d" % (dirty, not dirty))
+        del bank.pending[line_addr]
+        if record["poison"]:
+            self.forget(line_addr, keep=fills[dirty][2])
+
+    def drop_fill(self, bank, record):
+        # a fill that meets an uncorrectable tag error is written back whole or dropped
+        line_addr, _, _, _ = self.split(record)
+        self.stats["fills"] += 1
+        self.take_fill(bank, record, line_addr)
+        if record["placed"] or record["victim"]:
+            raise Mismatch("fill with a tag error, logged placed %d victim %d"
+                           % (record["placed"], record["victim"]))
 
     def placement(self, bank, set_index, mask):
         ways = bank.ways[set_index]
@@ -388,17 +456,7 @@ class Model:
             raise Mismatch("fill gives result %s, expected none" % record["result"])
         self.stats["fills"] += 1
 
-        pending = bank.pending.get(line_addr)
-        if pending is None:
-            raise Mismatch("fill of line 0x%09x without an outstanding miss" % line_addr)
-        if line_addr in bank.resident:
-            raise Mismatch("fill of line 0x%09x already resident in way %d"
-                           % (line_addr, bank.resident[line_addr]))
-        if record["dirty"] != int(pending.dirty):
-            raise Mismatch("fill dirty %d, model expects %d" % (record["dirty"], pending.dirty))
-        del bank.pending[line_addr]
-        if record["poison"]:
-            self.forget(line_addr, keep=pending.written)
+        self.take_fill(bank, record, line_addr)
 
         mask = record["alloc"]
         if mask >> 16:

@@ -9,7 +9,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import hl_refmodel as ref
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
-CASE_LOGS = ("refmodel_placement.oplog", "refmodel_dirty.oplog", "refmodel_errors.oplog")
+CASE_LOGS = ("refmodel_placement.oplog", "refmodel_dirty.oplog", "refmodel_errors.oplog",
+             "refmodel_no_alloc.oplog")
 
 
 def case_text(name):
@@ -197,12 +198,14 @@ class WrongDecisions(LogFiles):
     def test_fill_without_miss(self):
         text = case_text("refmodel_placement.oplog")
         text = self.replace_line(
-            text, "op cycle=13 bank=0 op=read line=0x088 port=3 index=0x00 result=miss way=0\n", "")
+            text, "op cycle=13 bank=0 op=read line=0x088 port=3 index=0x00 result=miss way=0 "
+                  "alloc=0xffff\n", "")
         with self.assertRaisesRegex(ref.Mismatch, "without an outstanding miss"):
             self.replay(text)
 
     def test_wrong_bank(self):
-        text = "op cycle=1 bank=1 op=read line=0x028 port=0 index=0x00 result=miss way=0\n"
+        text = ("op cycle=1 bank=1 op=read line=0x028 port=0 index=0x00 result=miss way=0 "
+                "alloc=0xffff\n")
         with self.assertRaisesRegex(ref.Mismatch, "folds to bank 0"):
             self.replay(text)
 
@@ -210,12 +213,136 @@ class WrongDecisions(LogFiles):
         text = case_text("refmodel_errors.oplog")
         text += ("op cycle=900 bank=2 op=scrub_tag line=0x000000010 port=0 index=0x00 "
                  "result=tag_error way=0 inval=0x0002\n")
-        text += "op cycle=901 bank=2 op=read line=0x034 port=1 index=0x00 result=miss way=0\n"
+        text += ("op cycle=901 bank=2 op=read line=0x034 port=1 index=0x00 result=miss way=0 "
+                 "alloc=0xffff\n")
         self.replay(text)
 
     def test_invalidate_without_error(self):
-        text = "op cycle=1 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0 inval=0x1\n"
+        text = ("op cycle=1 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0 "
+                "alloc=0xffff inval=0x1\n")
         with self.assertRaises(ref.LogError):
+            self.replay(text)
+
+
+class NoAllocation(LogFiles):
+    def expect_mismatch(self, old, new, pattern):
+        text = self.replace_line(case_text("refmodel_no_alloc.oplog"), old, new)
+        with self.assertRaisesRegex(ref.Mismatch, pattern):
+            self.replay(text)
+
+    def test_case_stats(self):
+        model = self.replay(case_text("refmodel_no_alloc.oplog"))
+        self.assertEqual(model.stats["no_alloc_misses"], 5)
+        self.assertEqual(model.stats["placed"], 5)
+
+    def test_no_fill_after_empty_mask(self):
+        text = self.replace_line(
+            case_text("refmodel_no_alloc.oplog"),
+            "op cycle=475 bank=0 op=read line=0x028 port=0 index=0x09 result=miss way=0 "
+            "alloc=0x000f\n", "")
+        text += ("op cycle=600 bank=0 op=fill line=0x028 port=1 index=0x00 result=none way=3 "
+                 "placed=1 alloc=0x000f dirty=0 poison=0 victim=0\n")
+        with self.assertRaisesRegex(ref.Mismatch, "empty allocation mask"):
+            self.replay(text)
+
+    def test_line_not_placed(self):
+        self.expect_mismatch(
+            "line=0x028 port=1 index=0x01 result=miss way=0",
+            "line=0x028 port=1 index=0x01 result=hit way=0",
+            "not resident")
+
+    def test_joined_write_dirties_fill(self):
+        self.expect_mismatch(
+            "line=0x06c port=0 index=0x02 result=none way=0 placed=1 alloc=0x000f dirty=1",
+            "line=0x06c port=0 index=0x02 result=none way=0 placed=1 alloc=0x000f dirty=0",
+            "fill dirty 0, model expects 1")
+
+    def test_write_without_mshr_reaches_memory(self):
+        self.expect_mismatch(
+            "line=0x046 port=0 index=0x03 result=none way=1 placed=1 alloc=0x000f dirty=0",
+            "line=0x046 port=0 index=0x03 result=none way=1 placed=1 alloc=0x000f dirty=1",
+            "fill dirty 1, model expects 0")
+
+    def test_write_data_kept(self):
+        model = self.replay(case_text("refmodel_no_alloc.oplog"))
+        data, known = model.line_data(0x046)
+        self.assertEqual(known, ref.FULL_MASK)
+        self.assertEqual((data >> 32) & 0xFFFFFFFF, 0x5A5A5A5A)
+        data, known = model.line_data(0x0A0)
+        self.assertEqual(known, ref.FULL_MASK)
+        self.assertEqual(data >> 504, 0x77)
+
+    def test_empty_strobe_dirties(self):
+        self.expect_mismatch(
+            "line=0x088 port=0 index=0x42 result=none way=2 placed=1 alloc=0x000f dirty=1",
+            "line=0x088 port=0 index=0x42 result=none way=2 placed=1 alloc=0x000f dirty=0",
+            "fill dirty 0, model expects 1")
+
+    def test_tag_error_fill_not_placed(self):
+        self.expect_mismatch(
+            "result=tag_error way=0 placed=0 alloc=0x000f dirty=1",
+            "result=tag_error way=0 placed=1 alloc=0x000f dirty=1",
+            "fill with a tag error")
+
+    def test_tag_error_fill_keeps_dirty_check(self):
+        self.expect_mismatch(
+            "result=tag_error way=0 placed=0 alloc=0x000f dirty=1",
+            "result=tag_error way=0 placed=0 alloc=0x000f dirty=0",
+            "fill dirty 0, model expects 1")
+
+    def test_tag_error_fill_closes_miss(self):
+        self.expect_mismatch(
+            "line=0x0a0 port=0 index=0x05 result=miss way=0",
+            "line=0x0a0 port=0 index=0x05 result=hit way=0",
+            "not resident")
+        text = self.replace_line(
+            case_text("refmodel_no_alloc.oplog"),
+            "op cycle=400 bank=0 op=read line=0x0a0 port=0 index=0x05 result=miss way=0 "
+            "alloc=0x000f\n", "")
+        with self.assertRaisesRegex(ref.Mismatch, "without an outstanding miss"):
+            self.replay(text)
+
+    def test_scrub_uses_set_only(self):
+        self.expect_mismatch(
+            "op=scrub_tag line=0x000000020",
+            "op=scrub_tag line=0x000000030",
+            "model has line 0x000000046")
+
+    def test_later_miss_may_take_new_mshr(self):
+        # the empty-mask MSHR may still be open, so the write may join it or a new one
+        text = ("op cycle=10 bank=0 op=read line=0x028 port=1 index=0x00 result=miss way=0 "
+                "alloc=0x0000\n"
+                "op cycle=11 bank=0 op=write line=0x028 port=0 index=0x40 result=miss way=0 "
+                "alloc=0x000f wmask=0x1 wdata=0x1\n"
+                "op cycle=12 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0 "
+                "alloc=0x000f\n")
+        fill = ("op cycle=80 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+                "placed=1 alloc=0x000f dirty=%d poison=0 victim=0\n")
+        for dirty in (0, 1):
+            with self.subTest(dirty=dirty):
+                self.replay(text + fill % dirty)
+
+    def test_read_after_empty_mask_fills_clean(self):
+        text = ("op cycle=10 bank=0 op=write line=0x028 port=1 index=0x40 result=miss way=0 "
+                "alloc=0x0000 wmask=0x1 wdata=0x1\n"
+                "op cycle=12 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0 "
+                "alloc=0x000f\n"
+                "op cycle=80 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+                "placed=1 alloc=0x000f dirty=1 poison=0 victim=0\n")
+        with self.assertRaisesRegex(ref.Mismatch, "fill dirty 1, model expects 0"):
+            self.replay(text)
+
+    def test_mask_above_ways_is_empty(self):
+        text = ("op cycle=10 bank=0 op=read line=0x028 port=1 index=0x00 result=miss way=0 "
+                "alloc=0x00f0\n"
+                "op cycle=80 bank=0 op=fill line=0x028 port=1 index=0x00 result=none way=0 "
+                "placed=0 alloc=0x00f0 dirty=0 poison=0 victim=0\n")
+        with self.assertRaisesRegex(ref.Mismatch, "empty allocation mask"):
+            self.replay(text)
+
+    def test_request_needs_mask(self):
+        text = "op cycle=1 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0\n"
+        with self.assertRaisesRegex(ref.LogError, "missing alloc"):
             self.replay(text)
 
 
@@ -223,9 +350,11 @@ class Reset(LogFiles):
     def test_reset_empties_bank(self):
         text = case_text("refmodel_placement.oplog")
         text += "reset cycle=500 bank=0\n"
-        text += "op cycle=600 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0\n"
+        text += ("op cycle=600 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0 "
+                 "alloc=0xffff\n")
         self.replay(text)
-        text += "op cycle=601 bank=0 op=read line=0x06c port=0 index=0x00 result=hit way=2\n"
+        text += ("op cycle=601 bank=0 op=read line=0x06c port=0 index=0x00 result=hit way=2 "
+                 "alloc=0xffff\n")
         with self.assertRaisesRegex(ref.Mismatch, "not resident"):
             self.replay(text)
 
@@ -246,17 +375,20 @@ class Parsing(LogFiles):
 
     def test_unknown_field(self):
         self.expect_log_error(
-            "op cycle=1 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0 class=1\n",
+            "op cycle=1 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0 "
+            "alloc=0xffff class=1\n",
             "unexpected class")
 
     def test_missing_field(self):
         self.expect_log_error(
-            "op cycle=1 bank=0 op=write line=0x028 port=0 index=0x00 result=miss way=0\n",
+            "op cycle=1 bank=0 op=write line=0x028 port=0 index=0x00 result=miss way=0 "
+            "alloc=0xffff\n",
             "missing wdata, wmask")
 
     def test_unknown_value(self):
         self.expect_log_error(
-            "op cycle=1 bank=0 op=read line=0x0xx port=0 index=0x00 result=miss way=0\n",
+            "op cycle=1 bank=0 op=read line=0x0xx port=0 index=0x00 result=miss way=0 "
+            "alloc=0xffff\n",
             "no number")
 
     def test_maintenance_not_built(self):
@@ -266,14 +398,18 @@ class Parsing(LogFiles):
 
     def test_cycle_order(self):
         self.expect_log_error(
-            "op cycle=5 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0\n"
-            "op cycle=4 bank=2 op=read line=0x01c port=0 index=0x00 result=miss way=0\n",
+            "op cycle=5 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0 "
+            "alloc=0xffff\n"
+            "op cycle=4 bank=2 op=read line=0x01c port=0 index=0x00 result=miss way=0 "
+            "alloc=0xffff\n",
             "after cycle")
 
     def test_one_operation_per_bank_and_cycle(self):
         self.expect_log_error(
-            "op cycle=5 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0\n"
-            "op cycle=5 bank=0 op=read line=0x06c port=0 index=0x00 result=miss way=0\n",
+            "op cycle=5 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0 "
+            "alloc=0xffff\n"
+            "op cycle=5 bank=0 op=read line=0x06c port=0 index=0x00 result=miss way=0 "
+            "alloc=0xffff\n",
             "logs twice")
 
 
