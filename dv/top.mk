@@ -15,12 +15,14 @@ top_test = mkdir -p $(WORK)/$(1) && \
 		--sets $(4) --ways $(5) > $(WORK)/$(1)/model.log 2>&1
 
 TOP_VERILATOR_DIR := $(WORK)/top_verilator
+TOP_ASSERT_DIR := $(WORK)/top_verilator_assert
 
 TOP_TESTS := top_regs top_reset top_first_access top_bursts top_order top_partial top_evict \
 	top_miss top_full top_backpressure top_mem_error top_part_mask top_ecc top_ecc_partial \
 	top_polling top_bank_rbp top_random_1 top_random_2 top_random_3 top_random_4 top_stress_1 \
 	top_stress_2 top_reset_traffic top_reset_miss top_hit_latency top_hit_bw top_miss_bw \
-	top_fill_rate top_smoke top_verilator
+	top_fill_rate top_smoke top_verilator top_victim_poison top_poison_race top_poison_fill \
+	top_poison_partial top_noalloc_hazard top_qos top_verilator_assert
 
 TESTS += $(TOP_TESTS)
 
@@ -113,6 +115,24 @@ test-top_fill_rate:
 test-top_smoke:
 	@$(call top_test,top_smoke,$(TOP_FULL),smoke,1024,16)
 
+test-top_victim_poison:
+	@$(call top_test,top_victim_poison,$(TOP_SMALL),victim-poison,16,4)
+
+test-top_poison_race:
+	@$(call top_test,top_poison_race,$(TOP_SMALL),poison-race,16,4)
+
+test-top_poison_fill:
+	@$(call top_test,top_poison_fill,$(TOP_SMALL),poison-fill,16,4)
+
+test-top_poison_partial:
+	@$(call top_test,top_poison_partial,$(TOP_SMALL),poison-partial,16,4)
+
+test-top_noalloc_hazard:
+	@$(call top_test,top_noalloc_hazard,$(TOP_SMALL),noalloc-hazard,16,4)
+
+test-top_qos:
+	@$(call top_test,top_qos,$(TOP_SMALL),qos,16,4)
+
 # the same testbench in Verilator, built without optimization because the C++ compile
 # of the whole block otherwise takes longer than the test time-out
 test-top_verilator:
@@ -129,4 +149,21 @@ test-top_verilator:
 		python3 $(TOP_MODEL) --log $(TOP_VERILATOR_DIR)/oplog_$$name.txt \
 			--shadow $(TOP_VERILATOR_DIR)/shadow_$$name.txt --sets 16 --ways 4 \
 			> $(TOP_VERILATOR_DIR)/model_$$name.log 2>&1 || exit 1; \
+	done
+
+# the poison tests in Verilator with assertions, in a build folder of their own
+test-top_verilator_assert:
+	@mkdir -p $(TOP_ASSERT_DIR)
+	@verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+		--Mdir $(TOP_ASSERT_DIR)/obj -o sim -f $(TOP_TB_LIST) --top-module tb $(TOP_SMALL) \
+		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > $(TOP_ASSERT_DIR)/build.log 2>&1
+	@for name in victim-poison poison-race; do \
+		$(TOP_ASSERT_DIR)/obj/sim +verilator+seed+$(SEED) +test=$$name +seed=$(SEED) \
+			+oplog=$(TOP_ASSERT_DIR)/oplog_$$name.txt \
+			+shadow=$(TOP_ASSERT_DIR)/shadow_$$name.txt \
+			> $(TOP_ASSERT_DIR)/$$name.log 2>&1 && \
+		grep -q '^TEST PASSED' $(TOP_ASSERT_DIR)/$$name.log && \
+		python3 $(TOP_MODEL) --log $(TOP_ASSERT_DIR)/oplog_$$name.txt \
+			--shadow $(TOP_ASSERT_DIR)/shadow_$$name.txt --sets 16 --ways 4 \
+			> $(TOP_ASSERT_DIR)/model_$$name.log 2>&1 || exit 1; \
 	done

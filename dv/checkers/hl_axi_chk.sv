@@ -321,6 +321,11 @@ module hl_axi_chk (
       a_w_ready_known :
       assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(w_ready))
       else $error("m_axi W ready unknown");
+      a_w_user_known :
+      assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> !$isunknown(
+          m_axi_wuser[m_index]
+      ))
+      else $error("m_axi W poison flag unknown");
 
       wire b_valid = m_axi_bvalid[m_index];
       wire b_ready = m_axi_bready[m_index];

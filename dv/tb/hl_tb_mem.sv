@@ -140,7 +140,7 @@ module hl_tb_mem #(
         mem_reads_open[MASTER]--;
         r_busy = 0;
       end
-      if (!r_busy) begin
+      if (!r_busy && !mem_cfg[MASTER].hold_r) begin
         int index;
         index = pick_due(read_pending);
         if (index >= 0) begin
@@ -209,9 +209,16 @@ module hl_tb_mem #(
       while (aw_pending.size() > 0 && w_pending.size() > 0) begin
         request_t request;
         beat_t beat;
+        mem_write_t record;
         request = aw_pending.pop_front();
         beat = w_pending.pop_front();
         mem_store[request.line] = beat.data;
+        record.master = MASTER;
+        record.line = request.line;
+        record.data = beat.data;
+        record.poison = beat.poison;
+        record.cycle = cycle;
+        mem_write_log.push_back(record);
         if (beat.poison && !poison_allowed)
           fail($sformatf(
                "master %0d W: line %010h written back poisoned", MASTER, {request.line, 6'd0}));

@@ -111,6 +111,7 @@ package hl_tb_pkg;
     int w_ready_pct;
     int b_valid_pct;
     bit hold_b;
+    bit hold_r;
     int r_error_pct;
     int b_error_pct;
   } mem_cfg_t;
@@ -127,6 +128,33 @@ package hl_tb_pkg;
   int mem_reads_open[MASTERS];
   int mem_writes_open[MASTERS];
 
+  // every write-back that landed in memory, in landing order
+  typedef struct {
+    int master;
+    line_addr_t line;
+    line_t data;
+    bit poison;
+    longint cycle;
+  } mem_write_t;
+
+  mem_write_t mem_write_log[$];
+
+  function automatic int count_write_backs(line_addr_t line_address, bit poison_only = 0);
+    int count;
+    count = 0;
+    foreach (mem_write_log[i]) begin
+      if (mem_write_log[i].line == line_address && (!poison_only || mem_write_log[i].poison))
+        count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int last_write_back(line_addr_t line_address);
+    for (int i = mem_write_log.size() - 1; i >= 0; i--)
+    if (mem_write_log[i].line == line_address) return i;
+    return -1;
+  endfunction
+
   function automatic void mem_defaults();
     for (int m = 0; m < MASTERS; m++) begin
       mem_cfg[m].latency = 64;
@@ -137,6 +165,7 @@ package hl_tb_pkg;
       mem_cfg[m].w_ready_pct = 100;
       mem_cfg[m].b_valid_pct = 100;
       mem_cfg[m].hold_b = 0;
+      mem_cfg[m].hold_r = 0;
       mem_cfg[m].r_error_pct = 0;
       mem_cfg[m].b_error_pct = 0;
     end
@@ -253,6 +282,10 @@ package hl_tb_pkg;
 
   candidate_t shadow[addr_t][$];
   bit written_lines[line_addr_t];
+
+  // bytes whose value the shadow cannot predict, such as memory bytes left by a poisoned
+  // write-back. Reads skip them and the dump clears them in known=, until an OKAY write.
+  bit [63:0] unsettled[line_addr_t];
   int checked_bytes;
   int ambiguous_bytes;
 
@@ -315,6 +348,7 @@ package hl_tb_pkg;
   function automatic void sb_write_done(txn t);
     if (t.bresp != RESP_OKAY) return;
     foreach (t.bytes[address]) begin
+      if (unsettled.exists(address[39:6])) unsettled[address[39:6]][address[5:0]] = 1'b0;
       for (int i = 0; i < shadow[address].size(); i++) begin
         if (shadow[address][i].uid != t.uid && write_before(shadow[address][i].uid, t)) begin
           if (shadow[address][i].dead > cycle) shadow[address][i].dead = cycle;
@@ -365,6 +399,9 @@ package hl_tb_pkg;
     for (int lane = first_lane; lane <= last_lane; lane++) begin
       byte_address = address - first_lane + lane;
       value = data[8*lane+:8];
+      if (unsettled.exists(byte_address[39:6])) begin
+        if (unsettled[byte_address[39:6]][byte_address[5:0]]) continue;
+      end
       checked_bytes++;
       if (!shadow.exists(byte_address)) begin
         if (value != mem_byte(byte_address)) begin
@@ -476,6 +513,7 @@ package hl_tb_pkg;
   function automatic void dump_shadow(string path);
     int file;
     line_t data;
+    bit [63:0] known;
     bit ambiguous;
     file = $fopen(path, "w");
     if (file == 0) begin
@@ -484,11 +522,17 @@ package hl_tb_pkg;
     end
     ambiguous_bytes = 0;
     foreach (written_lines[line_address]) begin
+      known = '1;
+      if (unsettled.exists(line_address)) known = ~unsettled[line_address];
       for (int i = 0; i < 64; i++) begin
         data[8*i+:8] = final_byte({line_address, 6'(i)}, ambiguous);
-        if (ambiguous) ambiguous_bytes++;
+        if (ambiguous) begin
+          ambiguous_bytes++;
+          known[i] = 1'b0;
+        end
       end
-      $fdisplay(file, "line=0x%09h data=0x%0128h", line_address, data);
+      if (known == '1) $fdisplay(file, "line=0x%09h data=0x%0128h", line_address, data);
+      else $fdisplay(file, "line=0x%09h data=0x%0128h known=0x%016h", line_address, data, known);
     end
     $fclose(file);
     if (ambiguous_bytes > 0)
@@ -526,6 +570,7 @@ package hl_tb_pkg;
     end
     pending_total = 0;
     shadow.delete();
+    unsettled.delete();
     open_read_issue.delete();
     writes_by_uid.delete();
     for (int m = 0; m < MASTERS; m++) begin

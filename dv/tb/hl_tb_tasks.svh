@@ -182,7 +182,9 @@ task automatic clear_errors();
   reg_write(REG_ERR_UNCORRECTABLE, 32'h0);
 endtask
 
-task automatic expect_error_log(int error_type, int bank, addr_t address, bit check_address);
+// way and macro of -1 are not checked
+task automatic expect_error_log(int error_type, int bank, addr_t address, bit check_address,
+                                int way = -1, int macro = -1);
   bit found;
   bit [31:0] info;
   bit [31:0] address_low;
@@ -197,6 +199,18 @@ task automatic expect_error_log(int error_type, int bank, addr_t address, bit ch
     fail($sformatf("ERR_INFO.TYPE %0d, expected %0d (ERR_INFO %08h)", info[3:0], error_type, info));
   if (error_type <= ERR_DATA_UNCORRECTABLE && info[5:4] != bank)
     fail($sformatf("ERR_INFO.BANK %0d, expected %0d", info[5:4], bank));
+
+  // WAY, MACRO and SYNDROME
+  if (error_type <= ERR_DATA_UNCORRECTABLE && info[24:16] == 0)
+    fail($sformatf("ERR_INFO.SYNDROME is 0 for type %0d (ERR_INFO %08h)", error_type, info));
+  if (error_type >= ERR_MEM_READ && info[24:8] != 0)
+    fail($sformatf("ERR_INFO %08h: WAY, MACRO or SYNDROME set for a memory error", info));
+  if ((error_type == ERR_TAG_CORRECTED || error_type == ERR_TAG_UNCORRECTABLE) && info[13:12] != 0)
+    fail($sformatf("ERR_INFO.MACRO %0d for a tag error", info[13:12]));
+  if (way >= 0 && info[11:8] != way)
+    fail($sformatf("ERR_INFO.WAY %0d, expected %0d", info[11:8], way));
+  if (macro >= 0 && info[13:12] != macro)
+    fail($sformatf("ERR_INFO.MACRO %0d, expected %0d", info[13:12], macro));
   if (check_address) begin
     reg_read(REG_ERR_ADDR_LO, address_low);
     reg_read(REG_ERR_ADDR_HI, address_high);

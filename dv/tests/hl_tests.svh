@@ -1100,6 +1100,582 @@ task automatic test_smoke();
   final_readback();
 endtask
 
+// poison and error helpers
+function automatic line_t read_data_line(txn t);
+  return {t.rdata[1], t.rdata[0]};
+endfunction
+
+function automatic line_t write_data_line(txn t);
+  return {t.wdata[1], t.wdata[0]};
+endfunction
+
+function automatic bit every_beat_slverr(txn t);
+  foreach (t.rresp[i]) if (t.rresp[i] != RESP_SLVERR) return 0;
+  return t.rresp.size() > 0;
+endfunction
+
+// memory now holds a poisoned write-back, so the shadow no longer predicts the bytes that differ
+function automatic void unsettle_from_memory(line_addr_t line_address);
+  bit [63:0] mask;
+  line_t data;
+  bit ambiguous;
+  mask = unsettled.exists(line_address) ? unsettled[line_address] : 64'h0;
+  data = mem_line(line_address);
+  for (int i = 0; i < 64; i++)
+  if (final_byte({line_address, 6'(i)}, ambiguous) != data[8*i+:8] || ambiguous) mask[i] = 1'b1;
+  unsettled[line_address] = mask;
+endfunction
+
+task automatic wait_injected();
+  bit found;
+  reg_poll(REG_INJ_CTRL, 32'h1, 32'h0, 400, found);
+  if (!found) fail("INJ_CTRL.ARM not cleared");
+endtask
+
+task automatic wait_memory_quiet();
+  while (mem_reads_open[0] + mem_reads_open[1] + mem_writes_open[0] + mem_writes_open[1] > 0)
+    tick(1);
+  tick(20);
+endtask
+
+// fills of other superblocks until the line is written back, or a fixed count for a clean line
+task automatic evict_line(int port, addr_t line, int tag_base, int count, bit until_written,
+                          output int record);
+  int previous;
+  previous = count_write_backs(line[39:6]);
+  for (int i = 0; i < count; i++) begin
+    if (until_written && count_write_backs(line[39:6]) > previous) break;
+    read_line_sync(port, line_at(bank_of(line), set_of(line), tag_base + i, i % 4));
+  end
+  for (int i = 0; i < 400 && until_written && count_write_backs(line[39:6]) == previous; i++)
+    tick(1);
+  record = count_write_backs(line[39:6]) > previous ? last_write_back(line[39:6]) : -1;
+endtask
+
+// read of a line that may be poisoned: SLVERR, or OKAY with exactly what memory holds
+task automatic read_maybe_poisoned(int port, addr_t line, output bit slverr);
+  txn t;
+  t = read_line(port, line, EXPECT_ANY);
+  t.check_data = 0;
+  wait_txn(t);
+  slverr = t.had_error;
+  if (t.had_error && !every_beat_slverr(t))
+    fail($sformatf("line %010h: SLVERR on some beats only", line));
+  if (!t.had_error && read_data_line(t) != mem_line(line[39:6]))
+    fail($sformatf("line %010h: OKAY read differs from memory", line));
+endtask
+
+// a dirty line with a double-bit data error that is evicted without being read
+task automatic test_victim_poison();
+  addr_t line;
+  txn t;
+  int record;
+  line_t written;
+  line_t stored;
+  bit [31:0] data;
+  poison_allowed = 1;
+  start();
+  reg_write(REG_IRQ_ENABLE, 32'hf);
+  for (int bank = 0; bank < BANKS; bank++) begin
+    line = line_at(bank, 5, 400 + bank);
+
+    // the flip lands in the fill of the full-line write miss, which takes way 0 of the empty set
+    inject(1, bank, 64'h3);
+    t = write_line(bank, line, 0);
+    wait_txn(t);
+    written = write_data_line(t);
+    wait_injected();
+
+    evict_line((bank + 1) % PORTS, line, 410, 16 * NUM_WAYS, 1, record);
+    if (record < 0) begin
+      fail($sformatf("line %010h was never written back", line));
+      continue;
+    end
+    stored = mem_write_log[record].data;
+    if (!mem_write_log[record].poison)
+      fail($sformatf("line %010h written back with WUSER 0 after a double-bit error", line));
+    note($sformatf(
+         "line %010h written back with WUSER %0d, %0d bits differ from the written data",
+         line,
+         mem_write_log[record].poison,
+         $countones(
+             stored ^ written
+         )
+         ));
+    expect_error_log(ERR_DATA_UNCORRECTABLE, bank, line, 1, 0);
+    reg_expect(REG_ERR_SET, 32'(set_of(line)), 32'h3ff);
+    expect_irq(1);
+    clear_errors();
+
+    // the line now misses and memory answers OKAY with the bytes it stored from the write-back
+    unsettle_from_memory(line[39:6]);
+    t = read_line((bank + 2) % PORTS, line, EXPECT_OKAY);
+    t.check_data = 0;
+    wait_txn(t);
+    if (read_data_line(t) != stored)
+      fail($sformatf("line %010h: read after the write-back differs from memory", line));
+  end
+  final_readback();
+endtask
+
+// a read that meets a double-bit error and a full-line write of the same line, one cycle apart
+// on two ports. The read is SLVERR when it is admitted first, otherwise OKAY with the new bytes.
+task automatic poison_race_write(int bank, int set, int tag, int delay, ref int first_count);
+  addr_t line;
+  txn r;
+  txn w;
+  line = line_at(bank, set, tag);
+  inject(1, bank, 64'h3);
+  read_line_sync(2, line);
+  wait_injected();
+
+  r = read_line(0, line, EXPECT_ANY);
+  r.check_data = 0;
+  tick(delay);
+  w = write_line(1, line, 0, EXPECT_OKAY);
+  wait_txn(r);
+  wait_txn(w);
+  if (r.had_error) begin
+    first_count++;
+    if (!every_beat_slverr(r)) fail($sformatf("line %010h: SLVERR on some beats only", line));
+  end else if (read_data_line(r) != write_data_line(w)) begin
+    fail($sformatf("line %010h: OKAY read with old data after a double-bit error", line));
+  end
+
+  // the poison operation must not mark the newer data
+  read_line_sync(3, line, EXPECT_OKAY);
+  tick(100);
+  read_line_sync(0, line, EXPECT_OKAY);
+  read_line_sync(2, line, EXPECT_OKAY);
+  clear_errors();
+endtask
+
+// the read of L meets a fill of another line of its superblock that evicts L from its way.
+// Every way sits at RRPV 0, so the fill takes the lowest way, which holds L.
+task automatic poison_race_fill(int bank, int set, int tag, int delay);
+  addr_t line;
+  addr_t sibling;
+  txn r;
+  txn f;
+  bit slverr;
+  line = line_at(bank, set, tag, 0);
+  sibling = line_at(bank, set, tag, 1);
+  inject(1, bank, 64'h3);
+  read_line_sync(2, line);
+  wait_injected();
+  for (int way = 1; way < NUM_WAYS; way++) read_line_sync(2, line_at(bank, set, tag + way, 2));
+  for (int way = 1; way < NUM_WAYS; way++) read_line_sync(2, line_at(bank, set, tag + way, 2));
+
+  // memory answers only when released, so the fill time is set by the test
+  mem_cfg[bank/2].latency = 2;
+  mem_cfg[bank/2].jitter = 0;
+  mem_cfg[bank/2].hold_r = 1;
+  f = read_line(3, sibling, EXPECT_OKAY);
+  while (mem_reads_open[bank/2] == 0) tick(1);
+  tick(4);
+  mem_cfg[bank/2].hold_r = 0;
+  tick(delay);
+  r = read_line(0, line, EXPECT_ANY);
+  r.check_data = 0;
+  wait_txn(r);
+  wait_txn(f);
+  mem_defaults();
+  if (r.had_error && !every_beat_slverr(r))
+    fail($sformatf("line %010h: SLVERR on some beats only", line));
+  if (!r.had_error && read_data_line(r) != mem_line(line[39:6]))
+    fail($sformatf("line %010h: OKAY read differs from memory", line));
+
+  // only L may be poisoned, and L was clean, so memory still holds its data
+  tick(100);
+  read_line_sync(1, sibling, EXPECT_OKAY);
+  for (int way = 1; way < NUM_WAYS; way++)
+    read_line_sync(1, line_at(bank, set, tag + way, 2), EXPECT_OKAY);
+  read_maybe_poisoned(1, line, slverr);
+  clear_errors();
+endtask
+
+task automatic test_poison_race();
+  int first_count;
+  int cases;
+  poison_allowed = 1;
+  start();
+  first_count = 0;
+  cases = 0;
+  for (int delay = 0; delay < 16; delay++) begin
+    poison_race_write(delay % BANKS, 1 + delay / BANKS, 420 + delay, delay, first_count);
+    cases++;
+  end
+  $display("MEASURE poison_race_reads_first %0d of %0d", first_count, cases);
+  for (int delay = 0; delay < 24; delay++)
+    poison_race_fill(delay % BANKS, 8 + delay / BANKS, 440 + 8 * delay, delay);
+  wait_memory_quiet();
+  final_readback();
+endtask
+
+// a double-bit error found while misses to the same set are held at memory
+task automatic test_poison_fill();
+  addr_t failing;
+  addr_t clean;
+  addr_t dirty;
+  addr_t spare;
+  addr_t misses[$];
+  txn held[$];
+  txn r;
+  bit slverr;
+  int bank;
+  int set;
+  poison_allowed = 1;
+  start();
+
+  // memory answers only when released, so the fill time is set by the test
+  for (int m = 0; m < MASTERS; m++) begin
+    mem_cfg[m].latency = 2;
+    mem_cfg[m].jitter  = 0;
+  end
+  for (int round = 0; round < 24; round++) begin
+    bank = round % BANKS;
+    set = 1 + (round / BANKS) % (NUM_SETS - 1);
+    failing = line_at(bank, set, 600 + 8 * round, 0);
+    clean = line_at(bank, set, 601 + 8 * round, 0);
+    dirty = line_at(bank, set, 602 + 8 * round, 1);
+    spare = line_at(bank, set, 605 + 8 * round, 2);
+
+    // the failing line takes the last way, so that ties send the fills to the other ways
+    read_line_sync(1, clean);
+    write_line_sync(2, dirty, 0);
+    read_line_sync(1, spare);
+    inject(1, bank, 64'h3);
+    read_line_sync(1, failing);
+    wait_injected();
+
+    // three misses leave one MSHR for the read that finds the error
+    misses = '{
+        line_at(bank, set, 600 + 8 * round, 1 + round % 3),
+        line_at(bank, set, 603 + 8 * round, 2),
+        line_at(bank, set, 604 + 8 * round, 3)
+    };
+    mem_cfg[bank/2].hold_r = 1;
+    held.delete();
+    held.push_back(read_line(0, misses[0]));
+    held.push_back(write_burst(3, 8'h1, misses[1] + 40'h10, 0, 3, BURST_INCR, 0));
+    held.push_back(read_line(2, misses[2]));
+    while (mem_reads_open[bank/2] < 3) tick(1);
+    tick(2);
+    mem_cfg[bank/2].hold_r = 0;
+    tick(round % 12);
+    r = read_line(0, failing, EXPECT_SLVERR);
+    foreach (held[i]) wait_txn(held[i]);
+    wait_txn(r);
+    tick(100);
+
+    // the poison marks the failing line alone
+    read_line_sync(1, clean, EXPECT_OKAY);
+    read_line_sync(2, dirty, EXPECT_OKAY);
+    read_line_sync(2, spare, EXPECT_OKAY);
+    foreach (misses[i]) read_line_sync(3, misses[i], EXPECT_OKAY);
+    read_maybe_poisoned(0, failing, slverr);
+    for (int i = 0; i < mem_write_log.size(); i++)
+    if (mem_write_log[i].poison && mem_write_log[i].line != failing[39:6])
+      fail($sformatf("line %010h written back poisoned", {mem_write_log[i].line, 6'd0}));
+    if (count_write_backs(failing[39:6], 1) > 0) unsettle_from_memory(failing[39:6]);
+    clear_errors();
+  end
+  final_readback();
+endtask
+
+// partial writes meeting poison
+task automatic test_poison_partial();
+  addr_t line;
+  txn t;
+  txn first;
+  txn second;
+  int record;
+  int errors_seen;
+  line_t old_data;
+  line_t stored;
+  bit slverr;
+  poison_allowed = 1;
+  start();
+
+  // partial write miss whose memory read fails: OKAY at the merge, the line stays poisoned
+  line = line_at(1, 3, 700);
+  r_error_lines[line[39:6]] = 1;
+  errors_seen = mem_r_errors;
+  first = write_burst(0, 8'h1, line + 40'h8, 0, 3, BURST_INCR, 0, EXPECT_OKAY);
+  wait_txn(first);
+  for (int i = 0; i < 1000 && mem_r_errors == errors_seen; i++) tick(1);
+  if (mem_r_errors == errors_seen) fail("the partial write miss fetched nothing");
+  r_error_lines.delete();
+  t = read_line(1, line, EXPECT_SLVERR);
+  wait_txn(t);
+  expect_error_log(ERR_MEM_READ, 1, line, 1);
+  clear_errors();
+
+  // partial write hit on that poisoned line: performed, reads stay SLVERR
+  second = write_burst(2, 8'h1, line + 40'h28, 0, 3, BURST_INCR, 0, EXPECT_OKAY);
+  wait_txn(second);
+  t = read_line(3, line, EXPECT_SLVERR);
+  wait_txn(t);
+  evict_line(0, line, 710, 24 * NUM_WAYS, 1, record);
+  if (record < 0) begin
+    fail($sformatf("poisoned dirty line %010h was never written back", line));
+  end else begin
+    stored = mem_write_log[record].data;
+    if (!mem_write_log[record].poison) fail("poisoned line written back with WUSER 0");
+    if (stored[64+:64] != first.wdata[0][64+:64])
+      fail("bytes of the write merged into the failing miss were lost");
+    if (stored[320+:64] != second.wdata[0][64+:64])
+      fail("bytes of the write to the poisoned line were lost");
+    unsettle_from_memory(line[39:6]);
+  end
+  clear_errors();
+
+  // partial write to a line poisoned by a read that found a double-bit error
+  line = line_at(2, 4, 720);
+  inject(1, 2, 64'h3);
+  read_line_sync(0, line);
+  wait_injected();
+  old_data = mem_line(line[39:6]);
+  t = read_line(1, line, EXPECT_SLVERR);
+  wait_txn(t);
+  tick(100);
+  clear_errors();
+  t = write_burst(2, 8'h1, line + 40'h8, 0, 3, BURST_INCR, 0, EXPECT_SLVERR);
+  wait_txn(t);
+  partial_unwritten(line, old_data, 8, 8, 730);
+
+  // partial write over a double-bit error not yet found, clean and dirty
+  line = line_at(3, 5, 740);
+  inject(1, 3, 64'h3);
+  read_line_sync(0, line);
+  wait_injected();
+  old_data = mem_line(line[39:6]);
+  t = write_burst(1, 8'h1, line + 40'h18, 0, 3, BURST_INCR, 0, EXPECT_SLVERR);
+  wait_txn(t);
+  expect_error_log(ERR_DATA_UNCORRECTABLE, 3, line, 1, 0);
+  clear_errors();
+  partial_unwritten(line, old_data, 24, 8, 750);
+
+  line = line_at(0, 6, 760);
+  inject(1, 0, 64'h3);
+  t = write_line(0, line, 0);
+  wait_txn(t);
+  old_data = write_data_line(t);
+  wait_injected();
+  t = write_burst(1, 8'h1, line + 40'h28, 0, 3, BURST_INCR, 0, EXPECT_SLVERR);
+  wait_txn(t);
+  expect_error_log(ERR_DATA_UNCORRECTABLE, 0, line, 1, 0);
+  clear_errors();
+  partial_unwritten(line, old_data, 40, 8, 770);
+  final_readback();
+endtask
+
+// after a refused partial write: reads SLVERR, and once evicted the bytes are the old ones
+task automatic partial_unwritten(addr_t line, line_t old_data, int offset, int count, int tag_base);
+  txn t;
+  int record;
+  line_t after;
+  bit slverr;
+  t = read_line(0, line, EXPECT_SLVERR);
+  wait_txn(t);
+  evict_line(3, line, tag_base, 24 * NUM_WAYS, 1, record);
+  if (record >= 0) begin
+    if (!mem_write_log[record].poison)
+      fail($sformatf("line %010h written back with WUSER 0 after a double-bit error", line));
+    unsettle_from_memory(line[39:6]);
+  end
+  note($sformatf("line %010h %s", line, record >= 0 ? "written back" : "dropped at eviction"));
+  read_maybe_poisoned(2, line, slverr);
+  after = mem_line(line[39:6]);
+  if (slverr) fail($sformatf("line %010h still SLVERR after its eviction", line));
+  if (after[8*offset+:64] != old_data[8*offset+:64])
+    fail($sformatf(
+         "line %010h: bytes %0d to %0d changed by a write answered SLVERR",
+         line,
+         offset,
+         offset + count - 1
+         ));
+  clear_errors();
+endtask
+
+// a port that places nothing, racing its own write-back
+task automatic test_noalloc_hazard();
+  addr_t line;
+  txn w;
+  txn w0;
+  txn r;
+  txn p;
+  int record;
+  start();
+  reg_write(REG_PART_MASK + 12'h4, 32'h0);
+  for (int round = 0; round < 24; round++) begin
+    memory_backpressure(100);
+    mem_cfg[0].jitter = 8;
+    mem_cfg[1].jitter = 8;
+    if (round % 3 == 1) begin
+      mem_cfg[0].w_ready_pct = 10;
+      mem_cfg[1].w_ready_pct = 10;
+    end else if (round % 3 == 2) begin
+      mem_cfg[0].b_valid_pct = 5;
+      mem_cfg[1].b_valid_pct = 5;
+    end
+    line = line_at(round % BANKS, round % NUM_SETS, 800 + round, round % 4);
+
+    // the read and the partial write come right after port 1's B
+    w = write_line(1, line, 0);
+    wait_txn(w);
+    r = read_line(0, line);
+    p = write_burst(0, 8'h2, line + 40'(8 * (round % 8)), 0, 3, BURST_INCR, 0);
+    wait_txn(r);
+    wait_txn(p);
+    read_line_sync(0, line);
+  end
+  memory_backpressure(100);
+  wait_idle();
+  wait_memory_quiet();
+
+  // port 0 rewrites the whole line right after port 1's B, and memory must end with port 0's copy
+  for (int round = 0; round < 16; round++) begin
+    memory_backpressure(100);
+    if (round % 2 == 1) begin
+      mem_cfg[0].w_ready_pct = 10;
+      mem_cfg[1].w_ready_pct = 10;
+      mem_cfg[0].b_valid_pct = 10;
+      mem_cfg[1].b_valid_pct = 10;
+    end
+    line = line_at(round % BANKS, (round + 5) % NUM_SETS, 830 + round, round % 4);
+    w = write_line(1, line, 0);
+    wait_txn(w);
+    w0 = write_line(0, line, 0);
+    wait_txn(w0);
+    evict_line(2, line, 850 + 16 * round, 8 * NUM_WAYS, 0, record);
+    memory_backpressure(100);
+    wait_memory_quiet();
+    if (count_write_backs(line[39:6]) < 2)
+      fail($sformatf("line %010h: %0d write-backs, expected 2", line, count_write_backs(line[39:6])
+           ));
+    if (mem_line(line[39:6]) != write_data_line(w0))
+      fail($sformatf(
+           "line %010h: memory holds %s copy",
+           line,
+           mem_line(
+               line[39:6]
+           ) == write_data_line(
+               w
+           ) ? "the older" : "an unknown"
+           ));
+  end
+  final_readback();
+endtask
+
+// per-bank arbitration by AxQOS and promotion of a waiting port
+localparam int QOS_BATCH = 6;
+localparam int QOS_SKEW = 2;
+localparam int QOS_PROMOTED_BOUND = QOS_WAIT_LIMIT + HIT_LATENCY_LIMIT + RSPQ_DEPTH;
+
+function automatic addr_t qos_line(int i);
+  return line_at(0, i % 8, 900 + i / 32, (i / 8) % 4);
+endfunction
+
+task automatic qos_stream(int port, ref bit stop);
+  txn t;
+  for (int i = 0; !stop; i++) begin
+    t = read_burst(port, 8'(i % 4), qos_line(i % 32) + 40'(32 * (i % 2)), 0, 5, BURST_INCR);
+    t.qos = 4'd15;
+    wait_queue(port, 2);
+  end
+endtask
+
+task automatic test_qos();
+  txn high[$];
+  txn low[$];
+  txn t;
+  longint high_last;
+  longint low_first;
+  longint worst;
+  int late;
+  int served;
+  bit stop;
+  start();
+  for (int i = 0; i < 32; i++) read_line_sync(i % PORTS, qos_line(i));
+  mem_cfg[0].latency = 2;
+  mem_cfg[0].jitter  = 0;
+
+  // both ports wait at bank 0 while a held miss owns every MSHR
+  for (int round = 0; round < 4; round++) begin
+    int high_port;
+    int low_port;
+    high_port = round % 2;
+    low_port = 1 - high_port;
+    mem_cfg[0].hold_r = 1;
+    for (int i = 0; i < NUM_MSHRS; i++)
+    t = read_line(2, line_at(0, 8 + i % 8, 960 + 8 * round + i));
+    while (mem_reads_open[0] < NUM_MSHRS) tick(1);
+    high.delete();
+    low.delete();
+    for (int i = 0; i < QOS_BATCH; i++) begin
+      t = read_burst(high_port, 8'h1, qos_line(i + 8 * round) + 40'h20, 0, 5, BURST_INCR);
+      t.qos = 4'd12;
+      high.push_back(t);
+      t = read_burst(low_port, 8'h1, qos_line((i + 8 * round + 16) % 32) + 40'h20, 0, 5,
+                     BURST_INCR);
+      t.qos = 4'd3;
+      low.push_back(t);
+    end
+    tick(QOS_BATCH + 4);
+    mem_cfg[0].hold_r = 0;
+    wait_idle();
+    high_last = 0;
+    low_first = NEVER;
+    foreach (high[i]) if (high[i].first_time > high_last) high_last = high[i].first_time;
+    foreach (low[i]) if (low[i].first_time < low_first) low_first = low[i].first_time;
+    $display("MEASURE qos_order round %0d high port %0d last R %0d, low port %0d first R %0d",
+             round, high_port, high_last - low[0].issue_time, low_port,
+             low_first - low[0].issue_time);
+    if (low_first + QOS_SKEW < high_last)
+      fail($sformatf(
+           "QoS 3 read on port %0d answered %0d cycles before the last QoS 12 read on port %0d",
+           low_port,
+           high_last - low_first,
+           high_port
+           ));
+  end
+
+  // a QoS 0 port under two QoS 15 streams to the same bank
+  for (int p = 1; p <= 2; p++) port_cfg[p].max_reads = 32;
+  stop   = 0;
+  worst  = 0;
+  served = 0;
+  late   = 0;
+  fork
+    qos_stream(1, stop);
+    qos_stream(2, stop);
+    begin
+      tick(200);
+      for (int i = 0; i < 40; i++) begin
+        t = read_burst(0, 8'h3, qos_line(i % 32), 0, 5, BURST_INCR);
+        t.qos = 4'd0;
+        wait_txn(t);
+        served++;
+        if (t.first_time - t.issue_time > worst) worst = t.first_time - t.issue_time;
+        if (t.first_time - t.issue_time > QOS_PROMOTED_BOUND) late++;
+      end
+      stop = 1;
+    end
+  join
+  wait_idle();
+  $display("MEASURE qos_low_latency_cycles %0d bound %0d (%0d reads)", worst, QOS_PROMOTED_BOUND,
+           served);
+  if (late > 0)
+    fail($sformatf(
+         "%0d of %0d QoS 0 reads took longer than %0d cycles, worst %0d",
+         late,
+         served,
+         QOS_PROMOTED_BOUND,
+         worst
+         ));
+endtask
+
 task automatic run_test(string name);
   case (name)
     "regs": test_regs();
@@ -1126,6 +1702,12 @@ task automatic run_test(string name);
     "miss-bw": test_miss_bw();
     "fill-rate": test_fill_rate();
     "smoke": test_smoke();
+    "victim-poison": test_victim_poison();
+    "poison-race": test_poison_race();
+    "poison-fill": test_poison_fill();
+    "poison-partial": test_poison_partial();
+    "noalloc-hazard": test_noalloc_hazard();
+    "qos": test_qos();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
