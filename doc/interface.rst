@@ -355,6 +355,10 @@ Responses
      - SLVERR on every beat from that line
    * - write merged into a miss whose master read fails
      - OKAY at the merge, the line is kept poisoned
+   * - full-line write to a poisoned line
+     - OKAY, the poison is cleared
+   * - partial write to a poisoned line
+     - OKAY, the bytes are written and the line stays poisoned
    * - memory write-back answered with an error
      - no slave response, logged with an interrupt
 

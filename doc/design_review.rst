@@ -1,0 +1,146 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it, working concrete cases through it. A second review of the plan followed.
+Each finding that held is below, with the case that fails, its severity, the fix
+or the reason for none, and the test or run that covers it. Test names are make
+targets (``make test-NAME``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R1
+     - A dirty line is evicted and its write-back waits for the master W
+       channel. A range clean of its superblock finds nothing in the tags and
+       completes while memory is still stale.
+     - high
+     - A maintenance command completes only when every victim-buffer entry
+       occupied at its last operation has its B response.
+     - not written, maintenance is not built
+   * - R2
+     - A read finds a double-bit error in way A. A fill admitted before the
+       poison operation empties way A and writes a new line there, which the
+       poison operation then marks.
+     - high
+     - Poison and scrub operations outrank fills. The poison operation carries
+       the superblock and line mask it read and marks only those lines still
+       in that way.
+     - ``top_poison_fill``
+   * - R3
+     - Tag writers waiting for older data reads to pass ECC let polling reads
+       starve a write or a fill to the same set, and space sibling fills seven
+       cycles apart.
+     - high
+     - The wait is removed. Every admission hold is age-ordered.
+     - ``top_polling``
+   * - R4
+     - MSHRs held from admission to the fill's tag write carry about 96 B per
+       cycle, not 128.
+     - high
+     - The MSHR is taken at the miss decision and freed into an 8-entry fill
+       buffer when its data is complete.
+     - ``top_miss_bw`` reports the figure
+   * - R5
+     - The four lines of a superblock stream into one set, and a set hold
+       spaces their fills about eight cycles apart.
+     - high
+     - Placement decides in two stages and forwards its result, so same-set
+       fills issue every two cycles.
+     - ``top_fill_rate`` reports the figure
+   * - R6
+     - A partial write extracts a poisoned line and refills it unpoisoned, and
+       a partial in-place write over a double-bit error writes fresh check
+       bits over bad data.
+     - high
+     - Extraction copies the poison bit, an uncorrectable extraction read
+       poisons the refill, an in-place write whose read is uncorrectable does
+       not write, and only a full-line write clears poison.
+     - ``top_poison_partial``, ``top_ecc_partial``
+   * - R7
+     - Four banks return hits for one port at once and the pipeline has
+       nowhere to put them.
+     - medium
+     - Each bank has a response queue with a place reserved at admission.
+     - ``top_bank_rbp``
+   * - R8
+     - A range operation waits while its superblock has an MSHR, and a port
+       with an empty allocation mask keeps one there, so the command never
+       completes.
+     - medium
+     - While a maintenance operation waits on a superblock, new port requests
+       to it are held.
+     - not written, maintenance is not built
+   * - R9
+     - A free 32 B slot costs nothing for a 16 B line, so 4x lines sit in 32 B
+       slots. A way with only zero lines has no class.
+     - medium
+     - Only a free slot of exactly the line's class costs nothing. A way with
+       no data lines takes the class of its first data line.
+     - not written, compression is not built
+   * - R10
+     - Dropped predictor samples, late training and one dueling decision for
+       all banks make victims unpredictable for the reference model.
+     - medium
+     - No sample is dropped, counter writes are logged in operation order,
+       dueling runs per bank and a line's compression choice is taken at its
+       miss.
+     - not written, the predictor and dueling are not built
+   * - R11
+     - The compressor serves fills and write refills at one line per two
+       cycles, so full-rate misses plus refills exceed it.
+     - medium
+     - None, the rate is the requirement's. The limit is stated and lines that
+       are not compressed bypass the compressor.
+     - not written, compression is not built
+   * - S1
+     - A partial write misses, merges into an MSHR and is acknowledged. A clean
+       of the whole cache then finds nothing in the tags for that set and
+       completes before the line is filled dirty, so the acknowledged data is
+       not in memory.
+     - high
+     - A maintenance operation is admitted only when no request in the
+       pipeline, MSHR or fill-buffer entry remains for its superblock or set,
+       and new requests to it are held meanwhile.
+     - not written, maintenance is not built
+   * - S2
+     - A dirty line with an unread double-bit error is evicted. The victim read
+       finds the error after the tag write, so nothing is poisoned and the bad
+       data is written to memory as good.
+     - high
+     - The victim read's uncorrectable flag travels with the data to the
+       write-back unit and sets ``m_axi_wuser``.
+     - ``top_victim_poison``
+   * - S3
+     - A read finds a double-bit error. A full-line write to the same line is
+       admitted one cycle later and rewrites it, and the late poison operation
+       then marks the new data poisoned.
+     - high
+     - Every data write of a line clears that line in queued and in-flight
+       poison records of its set and way.
+     - ``top_poison_race``
+   * - S4
+     - Each allocating read miss takes three cycles of the single-port tag
+       RAMs (lookup, fill lookup, fill write), so a bank sustains a third of a
+       miss per cycle, about 85 B per cycle for four banks against 128.
+     - high
+     - Not fixed in this build. The split of each way's tag RAM into two
+       halves by set-index bit with a forwarded tag write queue is the planned
+       fix.
+     - ``top_miss_bw`` and ``top_fill_rate`` report the figures
+   * - S5
+     - With dueling on misses alone, a working set that fits with or without
+       compression ties, followers stop compressing and read hits enable 3.6
+       macros on average against the limit of 2.5.
+     - medium
+     - Dueling also counts data macros enabled per read hit in both leader
+       groups and keeps compression on when misses tie and the compressing
+       leaders enable fewer macros.
+     - not written, dueling is not built
