@@ -34,7 +34,7 @@ sim_test = mkdir -p $(WORK)/$(1) && \
 	grep -q '^TEST PASSED' $(WORK)/$(1)/sim.log
 
 verilator_test = mkdir -p $(WORK)/$(1) && \
-	verilator --binary --timing -j 1 -Wno-fatal --Mdir $(WORK)/$(1)/obj -o sim \
+	verilator --binary --timing --assert -j 1 -Wno-fatal --Mdir $(WORK)/$(1)/obj -o sim \
 		-f $(2) --top-module $(3) > $(WORK)/$(1)/build.log 2>&1 && \
 	$(WORK)/$(1)/obj/sim +verilator+seed+$(SEED) > $(WORK)/$(1)/sim.log 2>&1 && \
 	grep -q '^TEST PASSED' $(WORK)/$(1)/sim.log
