@@ -60,6 +60,73 @@ Shared leaf modules sit behind wrappers: ``hl_ram_sp`` and ``hl_ram_1r1w``
 (flops up to 4,096 bits, ASAP7 macros above), ``hl_clock_gate``,
 ``hl_secded_enc`` and ``hl_secded_dec``, ``hl_fifo`` and ``hl_arb_rr``.
 
+Interfaces
+==========
+
+Units talk over valid and ready handshakes, or over one-cycle valid events
+where the receiver has reserved room in advance. The signal names are those of
+the module ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Signals
+     - Flow control
+   * - ``hl_port``
+     - ``hl_bank``
+     - ``req_*``: line address, index, write data and byte mask, signature, QoS
+     - valid and ready per bank queue head
+   * - ``hl_bank``
+     - ``hl_xbar_rsp``
+     - ``rsp_*``: port, index, line data, error
+     - valid and ready
+   * - ``hl_xbar_rsp``
+     - ``hl_port``
+     - ``rsp_*``: index, line data, error
+     - event, room reserved by the port
+   * - ``hl_tag``
+     - ``hl_data``
+     - ``dop_*``: kind, set, way, macro mask, data, byte mask, response fields,
+       poison
+     - event, room promised by ``dq_ready``
+   * - ``hl_data``
+     - ``hl_bank``
+     - ``drsp_*`` responses, ``vic_*`` victim data, ``ecc_*`` error events
+     - events, response places reserved at admission
+   * - ``hl_tag``
+     - ``hl_mshr``
+     - ``mq_*`` tag misses in cycle 5, ``fill_done_*``
+     - events, MSHRs and targets reserved at admission
+   * - ``hl_mshr``
+     - ``hl_bank``
+     - ``mp_rsp_*`` responses in cycle 5, ``sv_rsp_*`` served targets,
+       ``fill_*`` fills, ``probe_hit``, ``mshr_free``, ``target_free``
+     - event, valid and ready, valid and take, combinational, registered counts
+   * - ``hl_mshr``
+     - ``hl_wb``
+     - ``mem_rd_*`` reads, ``wbq_*`` whole-line write-backs
+     - valid and ready, ready low while a write-back of the line awaits B
+   * - ``hl_wb``
+     - ``hl_mshr``
+     - ``mem_rsp_*`` read data and error
+     - event
+   * - ``hl_tag``
+     - ``hl_wb``
+     - ``vic_alloc_*`` victim address in the cycle of its tag write, data later
+       from ``hl_data`` in the same order
+     - events, victim-buffer entries reserved at admission and returned by
+       ``vb_release``
+   * - ``hl_csr``
+     - ``hl_bank``
+     - ``part_mask``, ``inj_*``
+     - levels, ``inj_done`` pulse back
+   * - ``hl_bank``, ``hl_wb``
+     - ``hl_csr``
+     - ``ev_*`` counter pulses, ``err_*`` error reports
+     - one report per source per cycle
+
 Slave port
 ==========
 
