@@ -97,7 +97,12 @@ module hl_bank #(
   localparam [RSP_CNT_W:0] RSP_LIMIT = RSPQ_DEPTH;
   localparam [VB_CNT_W:0] VB_LIMIT = VB_ENTRIES;
   localparam [VB_CNT_W:0] FILL_CREDITS = 4;
-  localparam [3:0] DQ_ROOM = 6;
+  localparam DOPQ_DEPTH = 8;
+  localparam DOPQ_CNT_W = $clog2(DOPQ_DEPTH + 1);
+  localparam [4:0] DOPQ_ROOM = DOPQ_DEPTH;
+  localparam DOP_W = `HL_DOP_W + SET_W + WAY_W + `HL_MACROS_PER_WAY + `HL_LINE_W +
+  `HL_MASK_W
+  + `HL_LINE_ADDR_W + 1 + `HL_PORT_W + `HL_IDX_W + 1;
 
   // unit wiring
 
@@ -128,6 +133,18 @@ module hl_bank #(
   wire [`HL_PORT_W-1:0] dop_port;
   wire [`HL_IDX_W-1:0] dop_index;
   wire dop_poison;
+  wire tag_dop_valid;
+  wire [`HL_DOP_W-1:0] tag_dop_kind;
+  wire [SET_W-1:0] tag_dop_set;
+  wire [WAY_W-1:0] tag_dop_way;
+  wire [`HL_MACROS_PER_WAY-1:0] tag_dop_macro_mask;
+  wire [`HL_LINE_W-1:0] tag_dop_wdata;
+  wire [`HL_MASK_W-1:0] tag_dop_wmask;
+  wire [`HL_LINE_ADDR_W-1:0] tag_dop_line_addr;
+  wire tag_dop_respond;
+  wire [`HL_PORT_W-1:0] tag_dop_port;
+  wire [`HL_IDX_W-1:0] tag_dop_index;
+  wire tag_dop_poison;
   wire dq_ready;
   wire [3:0] dop_backlog;
 
@@ -222,12 +239,12 @@ module hl_bank #(
   wire rec_mismatch;
   wire rspq_overflow;
   wire errq_overflow;
+  wire dopq_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // reservations
 
   reg [4:0] port_op_sr;
-  reg [3:0] tag_write_sr;
   reg [7:0] dop_sr;
   reg [4:0] scrub_sr;
   reg [SET_W-1:0] scrub_set_sr[0:4];
@@ -254,25 +271,28 @@ module hl_bank #(
   wire target_ok = {{TGT_CNT_W{1'b0}}, in_flight} < {3'b000, target_free};
   wire wbq_credit = vb_credit_reg != {(VB_CNT_W + 1) {1'b0}};
   wire fill_credit = vb_credit_reg >= FILL_CREDITS + {{VB_CNT_W{1'b0}}, mshr_wbq_valid};
-  wire skip = tag_write_sr[3];
 
-  // data operations that the data array has not counted yet: up to two per fill and one per
-  // request or data scrub in cycles 1 to 4, and the decided ones still waiting to issue
+  // data operations owed to the bank queue: up to two per fill and one per request or data
+  // scrub in cycles 1 to 4, the decided ones still in the tag unit, and those already queued
   wire [3:0] dop_pending = {2'b00, dop_sr[1:0]} + {2'b00, dop_sr[3:2]} + {2'b00, dop_sr[5:4]}
       + {2'b00, dop_sr[7:6]} + dop_backlog;
-  wire dq_one = dq_ready && dop_pending + 4'd1 <= DQ_ROOM;
-  wire dq_two = dq_ready && dop_pending + 4'd2 <= DQ_ROOM;
+  wire [DOPQ_CNT_W-1:0] dopq_count;
+  wire [4:0] dop_owed = {1'b0, dop_pending} + {{(5 - DOPQ_CNT_W) {1'b0}}, dopq_count};
+  wire dq_one = dop_owed + 5'd1 <= DOPQ_ROOM;
+  wire dq_two = dop_owed + 5'd2 <= DOPQ_ROOM;
   wire wbq_take = mshr_wbq_valid && wbq_ready && wbq_credit;
 
   // admission: internal operations, fills, then ports by qos
 
   wire [SET_W-1:0] fill_set = fill_line_addr[`HL_LINE_IDX_W+2+:SET_W];
-  wire open_slot = tag_init_done && !skip;
-  wire iq_go = open_slot && iq_valid && (iq_kind != `HL_OP_SCRUB_DATA || dq_one);
+  wire [1:0] wq_hold;
+  wire open_slot = tag_init_done;
+  wire iq_go = open_slot && iq_valid && !wq_hold[iq_set[0]]
+      && (iq_kind != `HL_OP_SCRUB_DATA || dq_one);
 
   // a fill never follows an operation on its set in the next cycle, because placement costs are
   // formed in cycle 3, before the older decision can be forwarded
-  wire fill_go = open_slot && !iq_go && fill_valid && fill_credit && dq_two
+  wire fill_go = open_slot && !iq_go && fill_valid && !wq_hold[fill_set[0]] && fill_credit && dq_two
       && !(last_valid_reg && last_set_reg == fill_set);
 
   // maintenance operations are not built, so their source never requests
@@ -285,7 +305,15 @@ module hl_bank #(
   reg [PRIO_W*`HL_NUM_PORTS-1:0] prio;
   reg [PRIO_W-1:0] top_prio;
   reg [`HL_NUM_PORTS-1:0] top;
-  wire [`HL_NUM_PORTS-1:0] eligible = req_valid & ~probe_hit;
+  reg [`HL_NUM_PORTS-1:0] port_held;
+  integer e;
+  always @* begin
+    for (e = 0; e < `HL_NUM_PORTS; e = e + 1) begin
+      port_held[e] = wq_hold[req_line_addr[e*`HL_LINE_ADDR_W+`HL_LINE_IDX_W+2]];
+    end
+  end
+
+  wire [`HL_NUM_PORTS-1:0] eligible = req_valid & ~probe_hit & ~port_held;
   wire [`HL_NUM_PORTS-1:0] grant;
   integer p;
   always @* begin
@@ -387,7 +415,6 @@ module hl_bank #(
   always @(posedge clk) begin
     if (!rst_n) begin
       port_op_sr <= 5'd0;
-      tag_write_sr <= 4'd0;
       dop_sr <= 8'd0;
       scrub_sr <= 5'd0;
       last_valid_reg <= 1'b0;
@@ -395,7 +422,6 @@ module hl_bank #(
       vb_credit_reg <= VB_LIMIT;
     end else begin
       port_op_sr <= {port_op_sr[3:0], port_go};
-      tag_write_sr <= {tag_write_sr[2:0], adm_valid && adm_kind != `HL_OP_READ};
       dop_sr <= {dop_sr[5:0], adm_dops};
       scrub_sr <= {scrub_sr[3:0], iq_go && iq_kind == `HL_OP_SCRUB_TAG};
       last_valid_reg <= adm_valid;
@@ -440,18 +466,18 @@ module hl_bank #(
       .adm_macro(adm_macro),
       .adm_lines(adm_lines),
       .part_mask(part_mask),
-      .dop_valid(dop_valid),
-      .dop_kind(dop_kind),
-      .dop_set(dop_set),
-      .dop_way(dop_way),
-      .dop_macro_mask(dop_macro_mask),
-      .dop_wdata(dop_wdata),
-      .dop_wmask(dop_wmask),
-      .dop_line_addr(dop_line_addr),
-      .dop_respond(dop_respond),
-      .dop_port(dop_port),
-      .dop_index(dop_index),
-      .dop_poison(dop_poison),
+      .dop_valid(tag_dop_valid),
+      .dop_kind(tag_dop_kind),
+      .dop_set(tag_dop_set),
+      .dop_way(tag_dop_way),
+      .dop_macro_mask(tag_dop_macro_mask),
+      .dop_wdata(tag_dop_wdata),
+      .dop_wmask(tag_dop_wmask),
+      .dop_line_addr(tag_dop_line_addr),
+      .dop_respond(tag_dop_respond),
+      .dop_port(tag_dop_port),
+      .dop_index(tag_dop_index),
+      .dop_poison(tag_dop_poison),
       .dop_backlog(dop_backlog),
       .mq_valid(mq_valid),
       .mq_write(mq_write),
@@ -486,11 +512,64 @@ module hl_bank #(
       .ev_hit_macros(ev_hit_macros),
       .inj_arm(inj_arm && !inj_target_data),
       .inj_mask(inj_mask),
-      .inj_done(tag_inj_done)
+      .inj_done(tag_inj_done),
+      .wq_hold(wq_hold)
   );
 
   assign init_done = tag_init_done;
   assign inj_done  = tag_inj_done || data_inj_done;
+
+  // data operations wait here while the data array has no room
+
+  // The data queue only takes an operation while it reports room, so the admission
+  // reservations count against this queue and a busy data array never holds a fill.
+  wire [DOP_W-1:0] tag_dop = {
+    tag_dop_kind,
+    tag_dop_set,
+    tag_dop_way,
+    tag_dop_macro_mask,
+    tag_dop_wdata,
+    tag_dop_wmask,
+    tag_dop_line_addr,
+    tag_dop_respond,
+    tag_dop_port,
+    tag_dop_index,
+    tag_dop_poison
+  };
+  wire [DOP_W-1:0] dopq_head;
+  wire dopq_empty;
+  wire dop_bypass = dopq_empty && dq_ready;
+
+  hl_bank_mpq #(
+      .WIDTH (DOP_W),
+      .DEPTH (DOPQ_DEPTH),
+      .PUSHES(1)
+  ) u_dopq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(tag_dop_valid && !dop_bypass),
+      .push_data(tag_dop),
+      .pop(!dopq_empty && dq_ready),
+      .head(dopq_head),
+      .empty(dopq_empty),
+      .count(dopq_count),
+      .overflow(dopq_overflow)
+  );
+
+  assign dop_valid = dq_ready && (!dopq_empty || tag_dop_valid);
+  assign {
+    dop_kind,
+    dop_set,
+    dop_way,
+    dop_macro_mask,
+    dop_wdata,
+    dop_wmask,
+    dop_line_addr,
+    dop_respond,
+    dop_port,
+    dop_index,
+    dop_poison
+  } = dopq_empty ? tag_dop : dopq_head;
 
   // data array
 

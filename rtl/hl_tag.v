@@ -94,7 +94,10 @@ module hl_tag #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`HL_INJ_MASK_W-1:0] inj_mask,
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg inj_done
+    output reg inj_done,
+
+    // admission hold per half of the sets, bit 0 even
+    output reg [1:0] wq_hold
 );
 
   localparam TAG_W = 30 - SET_W;
@@ -107,6 +110,11 @@ module hl_tag #(
   localparam EN_W = NUM_WAYS * ENTRY_W;
   localparam integer LAST_INDEX = NUM_SETS - 1;
   localparam [SET_W-1:0] LAST_SET = LAST_INDEX[SET_W-1:0];
+  localparam WQ_DEPTH = 6;
+  localparam WQ_SLOTS = 2 * WQ_DEPTH;
+  localparam WQ_CNT_W = $clog2(WQ_DEPTH + 1);
+  localparam HALF_DEPTH = NUM_SETS < 4 ? 2 : NUM_SETS / 2;
+  localparam HALF_W = $clog2(HALF_DEPTH);
   localparam DOP_ENTRY_W = 1 + `HL_IDX_W + `HL_PORT_W + 1 + `HL_LINE_ADDR_W +
   `HL_MASK_W
   + `HL_LINE_W + `HL_MACROS_PER_WAY + WAY_W + SET_W + `HL_DOP_W;
@@ -207,10 +215,86 @@ module hl_tag #(
 
   assign init_done = init_done_reg;
 
-  // tag arrays: read in cycle 1, write in cycle 5
+  // tag write queues, one per half of the sets
 
-  reg  inj_used_reg;
-  wire inject = inj_arm && !inj_used_reg && |wr_ways_reg;
+  // each way is split into an even-set and an odd-set RAM, so a write waits in the queue of its
+  // half only while the read of cycle 1 uses that half
+  reg [WQ_CNT_W-1:0] wq_count_reg[0:1];
+  reg [SET_W-1:0] wq_set_reg[0:WQ_SLOTS-1];
+  reg [NUM_WAYS-1:0] wq_ways_reg[0:WQ_SLOTS-1];
+  reg [EN_W-1:0] wq_entry_reg[0:WQ_SLOTS-1];
+
+  wire new_write = |wr_ways_reg;
+  reg [1:0] half_read;
+  reg [1:0] half_write;
+  reg [1:0] half_pop;
+  reg [1:0] half_push;
+  reg [SET_W-1:0] write_set[0:1];
+  reg [NUM_WAYS-1:0] write_ways[0:1];
+  reg [EN_W-1:0] write_entry[0:1];
+  reg [WQ_CNT_W-1:0] push_index[0:1];
+  integer h;
+  always @* begin
+    for (h = 0; h < 2; h = h + 1) begin
+      half_read[h] = valid_reg[1] && set_reg[1][0] == h[0];
+      half_write[h] = !half_read[h] && (wq_count_reg[h] != 0 || new_write && set_reg[5][0] == h[0]);
+      half_pop[h] = half_write[h] && wq_count_reg[h] != 0;
+      half_push[h] = new_write && set_reg[5][0] == h[0] && !(half_write[h] && !half_pop[h]);
+      push_index[h] = wq_count_reg[h] - {{(WQ_CNT_W - 1) {1'b0}}, half_pop[h]};
+      if (wq_count_reg[h] != 0) begin
+        write_set[h]   = wq_set_reg[h*WQ_DEPTH];
+        write_ways[h]  = wq_ways_reg[h*WQ_DEPTH];
+        write_entry[h] = wq_entry_reg[h*WQ_DEPTH];
+      end else begin
+        write_set[h]   = set_reg[5];
+        write_ways[h]  = wr_ways_reg;
+        write_entry[h] = wr_entry_reg;
+      end
+    end
+  end
+
+  integer q;
+  always @(posedge clk) begin
+    for (h = 0; h < 2; h = h + 1) begin
+      for (q = 0; q < WQ_DEPTH; q = q + 1) begin
+        if (half_push[h] && push_index[h] == q[WQ_CNT_W-1:0]) begin
+          wq_set_reg[h*WQ_DEPTH+q]   <= set_reg[5];
+          wq_ways_reg[h*WQ_DEPTH+q]  <= wr_ways_reg;
+          wq_entry_reg[h*WQ_DEPTH+q] <= wr_entry_reg;
+        end else if (half_pop[h] && q < WQ_DEPTH - 1) begin
+          wq_set_reg[h*WQ_DEPTH+q]   <= wq_set_reg[h*WQ_DEPTH+q+1];
+          wq_ways_reg[h*WQ_DEPTH+q]  <= wq_ways_reg[h*WQ_DEPTH+q+1];
+          wq_entry_reg[h*WQ_DEPTH+q] <= wq_entry_reg[h*WQ_DEPTH+q+1];
+        end
+      end
+      if (!rst_n) begin
+        wq_count_reg[h] <= {WQ_CNT_W{1'b0}};
+      end else begin
+        wq_count_reg[h] <= push_index[h] + {{(WQ_CNT_W - 1) {1'b0}}, half_push[h]};
+      end
+    end
+  end
+
+  // queued writes plus the tag writers still in the pipeline, per half
+  reg [3:0] pressure[0:1];
+  integer u;
+  always @* begin
+    for (h = 0; h < 2; h = h + 1) begin
+      pressure[h] = {{(4 - WQ_CNT_W) {1'b0}}, wq_count_reg[h]}
+          + {3'd0, new_write && set_reg[5][0] == h[0]};
+      for (u = 1; u <= 4; u = u + 1) begin
+        pressure[h] = pressure[h]
+            + {3'd0, valid_reg[u] && kind_reg[u] != `HL_OP_READ && set_reg[u][0] == h[0]};
+      end
+      wq_hold[h] = pressure[h] >= WQ_DEPTH;
+    end
+  end
+
+  // tag arrays: read in cycle 1, written from the queues
+
+  reg inj_used_reg;
+  wire inject = inj_arm && !inj_used_reg && |half_write;
+  wire [1:0] inject_half = {inject && !half_write[0], inject && half_write[0]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -226,38 +310,66 @@ module hl_tag #(
     end
   end
 
+  // with two sets the halves keep one set each at the address of bit 0
+  function [HALF_W-1:0] half_addr;
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [SET_W-1:0] set;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      half_addr = set[SET_W-1-:HALF_W];
+    end
+  endfunction
+
+  reg rd_half_reg;
+  always @(posedge clk) begin
+    rd_half_reg <= set_reg[1][0];
+  end
+
   wire [ NUM_WAYS*CODE_W-1:0] rd_code;
   wire [NUM_WAYS*CHECK_W-1:0] rd_syndrome;
 
   genvar g;
+  genvar half;
   generate
     for (g = 0; g < NUM_WAYS; g = g + 1) begin : g_way
-      wire [CODE_W-1:0] wr_code;
-      wire [CODE_W-1:0] ram_wdata;
-      wire ram_write = !init_done_reg || wr_ways_reg[g];
+      wire [CODE_W-1:0] half_rdata[0:1];
 
-      hl_secded_enc #(
-          .DATA_W(ENTRY_W)
-      ) u_enc (
-          .data(wr_entry_reg[g*ENTRY_W+:ENTRY_W]),
-          .code(wr_code)
-      );
+      for (half = 0; half < 2; half = half + 1) begin : g_half
+        wire [CODE_W-1:0] wr_code;
+        wire [CODE_W-1:0] ram_wdata;
+        wire ram_write = !init_done_reg || half_write[half] && write_ways[half][g];
 
-      assign ram_wdata = !init_done_reg ? {CODE_W{1'b0}}
-          : inject ? wr_code ^ inj_mask[CODE_W-1:0] : wr_code;
+        hl_secded_enc #(
+            .DATA_W(ENTRY_W)
+        ) u_enc (
+            .data(write_entry[half][g*ENTRY_W+:ENTRY_W]),
+            .code(wr_code)
+        );
 
-      hl_ram_sp #(
-          .DEPTH(NUM_SETS),
-          .WIDTH(CODE_W)
-      ) u_ram (
-          .clk(clk),
-          .en(ram_write || valid_reg[1]),
-          .we(ram_write),
-          .addr(!init_done_reg ? init_set_reg : wr_ways_reg[g] ? set_reg[5] : set_reg[1]),
-          .wdata(ram_wdata),
-          .rdata(rd_code[g*CODE_W+:CODE_W]),
-          .sleep(1'b0)
-      );
+        assign ram_wdata = !init_done_reg ? {CODE_W{1'b0}}
+            : inject_half[half] ? wr_code ^ inj_mask[CODE_W-1:0] : wr_code;
+
+        hl_ram_sp #(
+            .DEPTH(HALF_DEPTH),
+            .WIDTH(CODE_W)
+        ) u_ram (
+            .clk(clk),
+            .en(ram_write || half_read[half]),
+            .we(ram_write),
+            .addr(!init_done_reg ? half_addr(
+                init_set_reg
+            ) : ram_write ? half_addr(
+                write_set[half]
+            ) : half_addr(
+                set_reg[1]
+            )),
+            .wdata(ram_wdata),
+            .rdata(half_rdata[half]),
+            .sleep(1'b0)
+        );
+      end
+
+      assign rd_code[g*CODE_W+:CODE_W] = rd_half_reg ? half_rdata[1] : half_rdata[0];
 
       hl_secded_check #(
           .DATA_W(ENTRY_W)
@@ -333,11 +445,32 @@ module hl_tag #(
   reg [NUM_WAYS*CHECK_W-1:0] syn3_reg;
   reg [ROW_W-1:0] row3_reg;
 
+  // queued writes of the set that cycle 1 read around, the youngest last
+  reg [NUM_WAYS-1:0] queue_fwd;
+  reg [EN_W-1:0] queue_entry;
+  integer b;
+  always @* begin
+    queue_fwd   = {NUM_WAYS{1'b0}};
+    queue_entry = {EN_W{1'b0}};
+    for (q = 0; q < WQ_SLOTS; q = q + 1) begin
+      for (b = 0; b < NUM_WAYS; b = b + 1) begin
+        if (q % WQ_DEPTH < wq_count_reg[q/WQ_DEPTH] && wq_set_reg[q] == set_reg[2]
+            && wq_ways_reg[q][b]) begin
+          queue_fwd[b] = 1'b1;
+          queue_entry[b*ENTRY_W+:ENTRY_W] = wq_entry_reg[q][b*ENTRY_W+:ENTRY_W];
+        end
+      end
+    end
+  end
+
   integer a;
   always @(posedge clk) begin
     for (a = 0; a < NUM_WAYS; a = a + 1) begin
       if (fwd2 && wr_ways_reg[a]) begin
         code3_reg[a*CODE_W+:CODE_W]  <= {{CHECK_W{1'b0}}, wr_entry_reg[a*ENTRY_W+:ENTRY_W]};
+        syn3_reg[a*CHECK_W+:CHECK_W] <= {CHECK_W{1'b0}};
+      end else if (queue_fwd[a]) begin
+        code3_reg[a*CODE_W+:CODE_W]  <= {{CHECK_W{1'b0}}, queue_entry[a*ENTRY_W+:ENTRY_W]};
         syn3_reg[a*CHECK_W+:CHECK_W] <= {CHECK_W{1'b0}};
       end else begin
         code3_reg[a*CODE_W+:CODE_W]  <= rd_code[a*CODE_W+:CODE_W];
@@ -666,7 +799,7 @@ module hl_tag #(
   // data operation issue, victim read ahead of the fill write
 
   // a fill with a dirty victim decides two data operations in one cycle, so a short queue
-  // spreads them and the skipped slot of every fill drains it
+  // spreads them, and the admission count of owed operations bounds it
 
   wire [DOP_ENTRY_W-1:0] queue_head;
   wire queue_empty;

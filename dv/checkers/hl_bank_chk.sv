@@ -18,7 +18,9 @@ module hl_bank_chk #(
     input logic fill_go,
     input logic port_go,
     input logic adm_valid,
-    input logic skip,
+    input logic [1:0] wq_hold,
+    input logic [`HL_OP_W-1:0] adm_kind,
+    input logic adm_half,
     input logic [RSP_CNT_W:0] rsp_reserved,
     input logic [RSP_CNT_W-1:0] rspq_count,
     input logic [VB_CNT_W:0] vb_credit,
@@ -27,6 +29,7 @@ module hl_bank_chk #(
     input logic res_release,
     input logic rspq_overflow,
     input logic errq_overflow,
+    input logic dopq_overflow,
     input logic iq_overflow,
     input logic rec_overflow,
     input logic rec_mismatch,
@@ -66,8 +69,9 @@ module hl_bank_chk #(
   a_no_port_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> req_ready == '0);
 
-  a_skip_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) skip |-> !adm_valid);
+  // nothing enters a half of the sets whose tag write queue may fill
+  a_write_queue_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_valid |-> !wq_hold[adm_half]);
 
   // reservation counters stay inside their sizes
   a_rsp_reserved :
@@ -91,6 +95,9 @@ module hl_bank_chk #(
 
   a_errq :
   assert property (@(posedge clk) disable iff (!rst_n) !errq_overflow);
+
+  a_dopq :
+  assert property (@(posedge clk) disable iff (!rst_n) !dopq_overflow);
 
   a_iq :
   assert property (@(posedge clk) disable iff (!rst_n) !iq_overflow);
@@ -122,7 +129,9 @@ bind hl_bank hl_bank_chk #(
     .fill_go(fill_go),
     .port_go(port_go),
     .adm_valid(adm_valid),
-    .skip(skip),
+    .wq_hold(wq_hold),
+    .adm_kind(adm_kind),
+    .adm_half(adm_set[0]),
     .rsp_reserved(rsp_reserved_reg),
     .rspq_count(rspq_count),
     .vb_credit(vb_credit_reg),
@@ -131,6 +140,7 @@ bind hl_bank hl_bank_chk #(
     .res_release(res_release),
     .rspq_overflow(rspq_overflow),
     .errq_overflow(errq_overflow),
+    .dopq_overflow(dopq_overflow),
     .iq_overflow(iq_overflow),
     .rec_overflow(rec_overflow),
     .rec_mismatch(rec_mismatch),

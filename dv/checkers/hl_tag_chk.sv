@@ -5,7 +5,9 @@ module hl_tag_chk #(
     parameter NUM_WAYS = 16,
     parameter SET_W = $clog2(NUM_SETS),
     parameter TAG_W = 30 - SET_W,
-    parameter ENTRY_W = TAG_W + `HL_CLASS_W + `HL_LINE_STATE_W
+    parameter ENTRY_W = TAG_W + `HL_CLASS_W + `HL_LINE_STATE_W,
+    parameter WQ_DEPTH = 4,
+    parameter WQ_CNT_W = $clog2(WQ_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,7 +16,11 @@ module hl_tag_chk #(
     input logic valid4,
     input logic valid5,
     input logic log_valid,
-    input logic [NUM_WAYS-1:0] wr_ways_reg,
+    input logic [1:0] half_read,
+    input logic [1:0] half_write,
+    input logic [1:0] half_push,
+    input logic [WQ_CNT_W-1:0] wq_count_even,
+    input logic [WQ_CNT_W-1:0] wq_count_odd,
     input logic [NUM_WAYS-1:0] unc4,
     input logic [NUM_WAYS*ENTRY_W-1:0] state_after,
     input logic dop_a_reg,
@@ -107,9 +113,17 @@ module hl_tag_chk #(
   a_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight >= 0 && in_flight <= 5);
 
-  // the single tag port is never wanted twice
+  // each half RAM is read or written, never both
   a_port_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !(valid1 && |wr_ways_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) (half_read & half_write) == 2'b00);
+
+  a_read_half :
+  assert property (@(posedge clk) disable iff (!rst_n) valid1 |-> $onehot(half_read));
+
+  // a write is queued only where there is room
+  a_write_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(half_push[0] && wq_count_even == WQ_DEPTH) && !(half_push[1] && wq_count_odd == WQ_DEPTH));
 
   a_dop_queue :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow);
@@ -128,7 +142,8 @@ endmodule
 
 bind hl_tag hl_tag_chk #(
     .NUM_SETS(NUM_SETS),
-    .NUM_WAYS(NUM_WAYS)
+    .NUM_WAYS(NUM_WAYS),
+    .WQ_DEPTH(WQ_DEPTH)
 ) u_tag_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -137,7 +152,11 @@ bind hl_tag hl_tag_chk #(
     .valid4(valid_reg[4]),
     .valid5(valid_reg[5]),
     .log_valid(log_valid),
-    .wr_ways_reg(wr_ways_reg),
+    .half_read(half_read),
+    .half_write(half_write),
+    .half_push(half_push),
+    .wq_count_even(wq_count_reg[0]),
+    .wq_count_odd(wq_count_reg[1]),
     .unc4(unc4),
     .state_after(n_wr_entry),
     .dop_a_reg(dop_a_reg),
