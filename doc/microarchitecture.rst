@@ -195,12 +195,21 @@ Cycle numbers count from the admission cycle of an operation.
      - write
      - tag write, RRPV write, data operation issued, MSHR stage
 
-A tag write in cycle 5 takes the RAM port from the read of the operation
-admitted four cycles later, so admission leaves cycle ``t + 4`` empty whenever
-the operation admitted in cycle ``t`` may write tags (writes, fills, scrubs,
-poison and maintenance operations). Reads never write tags. Every tag and RRPV
-write decided in cycle 4 is forwarded to the younger operations in cycles 1 to
-4 of the same set, so none decides on a stale copy.
+Each way's tags are two single-port RAMs, one for the even and one for the
+odd sets, each ``NUM_SETS / 2`` deep. A tag write decided in cycle 4 and
+registered in cycle 5 goes to a write queue of six entries for its half. In
+every cycle, a half that the cycle-1 lookup does not read writes its oldest
+queued entry, and a cycle-5 write to a half with an empty queue and no lookup
+goes straight to the RAM. Writes to one half are performed in decision order.
+A lookup therefore never waits for a write, and a tag write costs no admission
+slot.
+
+A lookup can read the RAM before a queued write of its set has drained. In
+cycle 2 every queued write of the operation's set is merged way by way, the
+youngest winning, and the cycle-5 write takes priority over the queue. Every
+tag and RRPV write decided in cycle 4 is also forwarded to the younger
+operations in cycles 1 to 4 of the same set, so none decides on a stale copy.
+A forwarded entry carries no error.
 
 Admission
 =========
@@ -209,8 +218,18 @@ Sources are served in this order: poison and scrub operations, fills from the
 fill buffer, maintenance operations, and port requests by AxQOS with round robin
 among equals and promotion after ``QOS_WAIT_LIMIT`` cycles. A port request is
 admitted only when it can reserve one MSHR, one read target and one place in the
-response queue, and when the data-operation queue has room. A fill reserves four
-victim-buffer entries. Reservations not used are returned at the decision.
+response queue, and a place in the bank's data-operation queue. That queue
+holds eight operations, passes them to the data arrays while ``dq_ready`` is
+high and is bypassed when empty. Admission counts against it the operations
+reserved in cycles 1 to 4, the tag pipeline's backlog and the queue itself. A
+fill reserves four victim-buffer entries and two data operations. Reservations
+not used are returned at the decision.
+
+No write is ever dropped from a tag write queue. For each half, admission
+counts the queued writes, the cycle-5 write to that half and the operations in
+cycles 1 to 4 that may write it. When that count reaches six, no operation on
+that half is admitted, reads included, so the half gets cycles without a lookup
+and its queue drains.
 A fill is never admitted in the cycle after any operation on its set, because
 that operation's RRPV write would change costs the fill has already used. A
 request whose line is in the fill buffer is held, and so is any later request
