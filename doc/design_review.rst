@@ -131,9 +131,9 @@ targets (``make test-NAME``).
        RAMs (lookup, fill lookup, fill write), so a bank sustains a third of a
        miss per cycle, about 85 B per cycle for four banks against 128.
      - high
-     - Not fixed in this build. The split of each way's tag RAM into two
-       halves by set-index bit with a forwarded tag write queue is the planned
-       fix.
+     - Each way's tag RAM is split into even and odd sets, and tag writes wait
+       in a forwarded queue for a cycle in which their half is not read, so a
+       tag write no longer costs an admission slot.
      - ``top_miss_bw`` and ``top_fill_rate`` report the figures
    * - S5
      - With dueling on misses alone, a working set that fits with or without
