@@ -12,3 +12,10 @@ dv/checkers/hl_axi_chk.sv
 dv/checkers/hl_apb_chk.sv
 dv/checkers/hl_oplog.sv
 dv/checkers/hl_oplog_bind.sv
+dv/checkers/hl_port_chk.sv
+dv/checkers/hl_csr_chk.sv
+dv/checkers/hl_bank_chk.sv
+dv/checkers/hl_tag_chk.sv
+dv/checkers/hl_data_chk.sv
+dv/checkers/hl_mshr_chk.sv
+dv/checkers/hl_wb_chk.sv
