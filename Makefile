@@ -22,7 +22,10 @@ STD_LIBS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_2201
 MACRO_LIBS := $(foreach model,$(MACRO_MODELS),$(LIB_DIR)/$(notdir $(basename $(model))).lib)
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_DIR := $(BUILD)/synth
-SYNTH_MEMORY_MAX_BITS ?= 4096
+# The tag write queues and the bank's multi-push queues are flop arrays of up to
+# about 9 kbit, because they are read at several entries per cycle, which no RAM
+# macro offers. Every other array goes through the RAM wrappers.
+SYNTH_MEMORY_MAX_BITS ?= 16384
 WORK := $(BUILD)/work
 TEST_MAKE = env -u MAKEFLAGS -u MFLAGS $(MAKE)
 
