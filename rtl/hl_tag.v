@@ -607,6 +607,10 @@ module hl_tag #(
   wire [`HL_SYNDROME_W-1:0] n_syndrome;
   wire [`HL_ADDR_W-1:0] n_terr_addr;
 
+  // continuous form of the cancel, so simulation follows the data-write event too
+  wire cancel4_hit = dw_valid && dw_way == way_reg[4] && set_reg[5] == set_reg[4];
+  wire [LINES-1:0] lines4 = lines_reg[4] & ~(cancel4_hit ? dw_lines : {LINES{1'b0}});
+
   hl_tag_decide #(
       .BANK_ID (BANK_ID),
       .NUM_SETS(NUM_SETS),
@@ -624,7 +628,7 @@ module hl_tag #(
       .fill_poison(fill_poison_reg[4]),
       .way(way_reg[4]),
       .macro(macro_reg[4]),
-      .lines(lines_reg[4] & ~cancel(set_reg[4], way_reg[4])),
+      .lines(lines4),
       .entry(entry4),
       .match(match4),
       .corr(corr4),
