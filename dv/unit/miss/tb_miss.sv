@@ -755,6 +755,28 @@ module tb;
     end
   end
 
+  // Victim data has no ready, so a queued line must leave a free entry for a victim of the same
+  // cycle and is otherwise taken whenever an entry is free.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int k = 0; k < 2; k++) begin
+        int free = 0;
+        bit expected;
+        for (int u = 0; u < VB_ENTRIES; u++) if (!u_wb.valid_reg[k*VB_ENTRIES+u]) free++;
+        expected = !vic_data_valid[k] && free >= (vic_alloc_valid[k] ? 2 : 1);
+        if (wbq_ready[k] != expected)
+          fail($sformatf(
+               "bank %0d wbq_ready %0d with %0d free entries, victim %0d, victim data %0d",
+               k,
+               wbq_ready[k],
+               free,
+               vic_alloc_valid[k],
+               vic_data_valid[k]
+               ));
+      end
+    end
+  end
+
   // A reset in traffic loses the cache contents, dirty lines included, so the reference
   // restarts from memory.
   task automatic reset_models();

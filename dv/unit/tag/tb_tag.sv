@@ -23,6 +23,7 @@ module tb;
   localparam [2:0] OP_READ = `HL_OP_READ;
   localparam [2:0] OP_WRITE = `HL_OP_WRITE;
   localparam [2:0] OP_FILL = `HL_OP_FILL;
+  localparam [2:0] OP_POISON = `HL_OP_POISON;
   localparam [2:0] RRPV_INSERT = 3'd6;
   localparam [2:0] RRPV_HIT = 3'd0;
   localparam [2:0] DOP_READ = `HL_DOP_READ;
@@ -186,6 +187,8 @@ module tb;
     bit [2:0] fill_id;
     bit fill_dirty;
     bit fill_poison;
+    int poison_way;
+    bit [3:0] poison_lines;
     int after;
     int expect_way;
     int expect_victim;
@@ -278,6 +281,7 @@ module tb;
   int n_forwarded = 0;
   int n_dops = 0;
   int n_error_requests = 0;
+  int n_poisons = 0;
   int n_placed = 0;
   int n_unplaced_dirty = 0;
   int n_unplaced_vic_alloc = 0;
@@ -457,6 +461,12 @@ module tb;
         ev_expected[op.kind==OP_READ?`HL_EV_READ_MISS : `HL_EV_WRITE_MISS]++;
         if (e.no_alloc) n_no_alloc++;
       end
+    end else if (op.kind == OP_POISON) begin
+      e.result = `HL_RESULT_NONE;
+      e.way = op.poison_way;
+      n_poisons++;
+      if (m_valid[set][op.poison_way] != '0 && m_sb[set][op.poison_way] == op.line[33:2])
+        m_poison[set][op.poison_way] |= op.poison_lines & m_valid[set][op.poison_way];
     end else begin
       bit [15:0] mask = port_mask(op.port) & WAY_MASK;
       e.result = `HL_RESULT_NONE;
@@ -588,11 +598,23 @@ module tb;
     return 1'b1;
   endfunction
 
+  // a data write decided while a poison operation is in flight cancels its lines, which the
+  // model does not follow, so poison waits until its set has seen no write or fill for 7 cycles
+  function automatic bit poison_quiet(bit [33:0] line);
+    for (int back = 1; back < 8; back++) begin
+      int past = slot(back);
+      bit same_set = set_of(hist_line[past]) == set_of(line);
+      if (was(back) && hist_kind[past] != OP_READ && same_set) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic bit legal(op_t op);
     if (cycle - last_admit < longint'(op.after)) return 1'b0;
     if (was(4) && writes_tags(hist_kind[slot(4)])) return 1'b0;
     if (op.kind == OP_FILL && was(1) && set_of(hist_line[slot(1)]) == set_of(op.line)) return 1'b0;
     if (op.kind == OP_FILL && !fill_line_free(op.line)) return 1'b0;
+    if (op.kind == OP_POISON && !poison_quiet(op.line)) return 1'b0;
     return dop_room(op.kind);
   endfunction
 
@@ -628,6 +650,8 @@ module tb;
     op.fill_id = '0;
     op.fill_dirty = 1'b0;
     op.fill_poison = 1'b0;
+    op.poison_way = 0;
+    op.poison_lines = '0;
     op.after = 1;
     op.expect_way = -1;
     op.expect_victim = -1;
@@ -644,7 +668,13 @@ module tb;
     bit [1:0] port = 2'($urandom());
     if (pick < 40) op = make_op(OP_READ, random_line(), port);
     else if (pick < 65) op = make_op(OP_WRITE, random_line(), port);
-    else begin
+    else if (pick < 70) begin
+      op = make_op(OP_POISON, random_line(), 2'd0);
+      op.index = '0;
+      op.poison_way = find_way(op.line);
+      if (op.poison_way < 0) op.poison_way = $urandom_range(NUM_WAYS - 1);
+      op.poison_lines = 4'($urandom_range(1, 15));
+    end else begin
       bit found = 1'b0;
       for (int i = 0; i < 8 && !found; i++) begin
         op = make_op(OP_FILL, random_line(), port);
@@ -687,6 +717,8 @@ module tb;
     adm_fill_id <= op.fill_id;
     adm_fill_dirty <= op.fill_dirty;
     adm_fill_poison <= op.fill_poison;
+    adm_way <= WAY_W'(op.poison_way);
+    adm_lines <= op.poison_lines;
   endtask
 
   task automatic drive();
@@ -1328,9 +1360,10 @@ module tb;
 
     if (n_dirty_victims == 0 || n_agings == 0 || n_ties == 0 || n_unplaced == 0 ||
         n_no_alloc == 0 || n_forwarded == 0 || n_back_to_back == 0 || n_fill_pairs == 0 ||
-        n_corrected == 0 || n_uncorrectable == 0 || ways_hit != WAY_MASK || ways_filled != WAY_MASK) begin
+        n_corrected == 0 || n_uncorrectable == 0 || n_poisons == 0 || ways_hit != WAY_MASK ||
+        ways_filled != WAY_MASK) begin
       fail($sformatf(
-           "cases not reached: dirty victims %0d agings %0d ties %0d unplaced %0d no_alloc %0d forwarded %0d back to back %0d fill pairs %0d ways hit %h filled %h",
+           "cases not reached: dirty victims %0d agings %0d ties %0d unplaced %0d no_alloc %0d forwarded %0d back to back %0d fill pairs %0d poisons %0d ways hit %h filled %h",
            n_dirty_victims,
            n_agings,
            n_ties,
@@ -1339,6 +1372,7 @@ module tb;
            n_forwarded,
            n_back_to_back,
            n_fill_pairs,
+           n_poisons,
            ways_hit,
            ways_filled
            ));
