@@ -810,6 +810,38 @@ task automatic test_ecc();
   clear_errors();
 endtask
 
+// reads streaming into a set with a corrected tag error
+// Every read that decides before the scrub has written the tag sees the same error, and exactly
+// one of them may report it.
+task automatic test_tag_scrub();
+  txn t[$];
+  addr_t line;
+  bit [31:0] first_count;
+  bit [31:0] last_count;
+  bit found;
+  start();
+  for (int bank = 0; bank < BANKS; bank++) begin
+    line = line_at(bank, 5, 170);
+    inject(0, bank, 64'h1);
+    read_line_sync(bank, line);
+    reg_poll(REG_INJ_CTRL, 32'h1, 32'h0, 200, found);
+    if (!found) fail("INJ_CTRL.ARM not cleared after the fill");
+    reg_read(REG_ERR_CORRECTED, first_count);
+
+    for (int n = 0; n < 4 * PORTS; n++) t.push_back(read_line(n % PORTS, line));
+    while (t.size() != 0) wait_txn(t.pop_front());
+    tick(200);
+
+    reg_read(REG_ERR_CORRECTED, last_count);
+    if (last_count != first_count + 1)
+      fail(
+          $sformatf(
+          "bank %0d: %0d corrected errors counted for one tag error", bank, last_count - first_count
+          ));
+    clear_errors();
+  end
+endtask
+
 // partial write over a double-bit data error
 task automatic test_ecc_partial();
   addr_t line;
@@ -1695,6 +1727,7 @@ task automatic run_test(string name);
     "part-mask": test_part_mask();
     "ecc": test_ecc();
     "ecc-partial": test_ecc_partial();
+    "tag-scrub": test_tag_scrub();
     "polling": test_polling();
     "bank-rbp": test_bank_rbp();
     "hit-latency": test_hit_latency();
