@@ -1,90 +1,118 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/run.sh [TABLE [ID...]]
+# MUTANT_JOBS rows run at once, each in its own copy of rtl/, for at most MUTANT_TIMEOUT seconds
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$(realpath "${1:-$root/dv/mutants/table.tsv}")
 shift || true
 wanted=" $* "
-timeout_seconds=${MUTANT_TIMEOUT:-900}
-out=$root/build/mutants
+waivers=$root/dv/mutants/waivers.tsv
+export root table waivers
+export timeout_seconds=${MUTANT_TIMEOUT:-900}
+export out=${MUTANT_OUT:-$root/build/mutants}
+jobs=${MUTANT_JOBS:-$(nproc)}
 cd "$root"
 
 mirror() {
   rm -rf "$1"
   mkdir -p "$1"
-  cp -r rtl "$1/rtl"
+  cp -r "$root/rtl" "$1/rtl"
   for item in dv tools syn Makefile; do
     ln -s "$root/$item" "$1/$item"
   done
 }
 
-set_status() {
-  awk -F '\t' -v OFS='\t' -v id="$1" -v status="$2" '$1 == id { $7 = status } { print }' "$table" >"$table.tmp"
-  mv "$table.tmp" "$table"
+# runs one test in a copy and prints its verdict
+# a failure counts as a kill only when a check in the testbench or the reference model failed
+run_test() {
+  local code=0
+  timeout -k 10 "$timeout_seconds" env -u MAKEFLAGS -u MFLAGS make -s -C "$1" "test-$2" \
+    WORK=build/work >"$1/test.log" 2>&1 || code=$?
+  if [ $code -eq 0 ]; then
+    echo pass
+  elif [ $code -eq 124 ] || [ $code -eq 137 ]; then
+    echo timeout
+  elif find "$1/build/work" -name sim.log -exec grep -qE '^(ERROR|FATAL|%Error|%Fatal): |^TEST FAILED' {} \; -print 2>/dev/null | grep -q .; then
+    echo fail
+  elif find "$1/build/work" -name model.log -exec grep -q '^refmodel FAIL' {} \; -print 2>/dev/null | grep -q .; then
+    echo fail
+  else
+    echo build-error
+  fi
 }
 
-rows=$(awk -F '\t' 'NR > 2 && !/^#/' "$table")
-[ -n "$rows" ] || { echo "no rows in $table" >&2; exit 1; }
+run_base() {
+  mirror "$out/base-$1"
+  run_test "$out/base-$1" "$1" >"$out/base-$1.result"
+}
 
-declare -A baseline
-killed=0
-survived=0
-other=0
-
-while IFS=$'\t' read -r id file line old new test_name status; do
-  if [ "$wanted" != "  " ]; then
-    case $wanted in *" $id "*) ;; *) continue ;; esac
-  fi
-
-  # the unchanged design must pass the named test first
-  if [ -z "${baseline[$test_name]:-}" ]; then
-    mirror "$out/base"
-    if timeout -k 10 "$timeout_seconds" make -s -C "$out/base" "test-$test_name" >"$out/base-$test_name.log" 2>&1; then
-      baseline[$test_name]=pass
-    else
-      baseline[$test_name]=fail
-    fi
-  fi
-
-  work=$out/$id
+run_row() {
+  local id=$1 file line old new test_name status work=$out/$1 result
+  IFS=$'\t' read -r _ file line old new test_name status < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
   mirror "$work"
-  if [ ! -f "$work/$file" ]; then
-    mkdir -p "$(dirname "$work/$file")"
-    cp "$file" "$work/$file"
-  fi
-
-  if [ "$(sed -n "${line}p" "$work/$file")" != "$old" ]; then
+  if [ "$(sed -n "${line}p" "$work/$file" 2>/dev/null)" != "$old" ]; then
     result=stale
-  elif [ "${baseline[$test_name]}" != pass ]; then
+  elif [ "$(cat "$out/base-$test_name.result")" != pass ]; then
     result=baseline-fails
   else
-    NEW=$new awk -v line="$line" 'NR == line { print ENVIRON["NEW"]; next } { print }' "$work/$file" >"$work/mutant.v"
-    mv "$work/mutant.v" "$work/$file"
-    if ! slang --lint-only --ignore-unknown-modules -I "$work/rtl" "$work/$file" >"$work/build.log" 2>&1; then
+    NEW=$new awk -v line="$line" 'NR == line { print ENVIRON["NEW"]; next } { print }' "$root/$file" >"$work/$file"
+    if ! env -u MAKEFLAGS -u MFLAGS make -s -C "$work" elab >"$work/build.log" 2>&1; then
       result=build-error
     else
-      set +e
-      timeout -k 10 "$timeout_seconds" make -s -C "$work" "test-$test_name" >"$work/test.log" 2>&1
-      code=$?
-      set -e
-      if [ $code -eq 0 ]; then
-        result=survived
-      elif [ $code -eq 124 ] || [ $code -eq 137 ]; then
-        result=timeout
-      else
-        result=killed
+      result=$(run_test "$work" "$test_name")
+      case $result in
+        pass) result=survived ;;
+        fail) result=killed ;;
+      esac
+      if [ "$result" = survived ] && grep -qP "^$id\t.*prove\.sh" "$waivers" 2>/dev/null; then
+        result=survived-unproven
+        "$root/dv/mutants/prove.sh" "$id" "$table" >"$work/proof.log" 2>&1 && result=equivalent
       fi
     fi
   fi
+  echo "$result" >"$out/$id.result"
+  echo "$id $result ($file:$line, $test_name)"
+}
+export -f mirror run_test run_base run_row
 
+ids=$(awk -F '\t' 'NR > 2 && !/^#/ { print $1 }' "$table")
+[ -n "$ids" ] || { echo "no rows in $table" >&2; exit 1; }
+if [ "$wanted" != "  " ]; then
+  ids=$(for id in $ids; do case $wanted in *" $id "*) echo "$id" ;; esac; done)
+fi
+mkdir -p "$out"
+rm -f "$out"/*.result
+
+# the unchanged design must pass each named test first
+tests=$(for id in $ids; do awk -F '\t' -v id="$id" '$1 == id { print $6 }' "$table"; done | sort -u)
+echo "$tests" | xargs -P "$jobs" -I{} bash -c 'run_base "$1"' _ {}
+echo "$ids" | xargs -P "$jobs" -I{} bash -c 'run_row "$1"' _ {} || true
+
+killed=0
+survived=0
+waived=0
+proven=0
+other=0
+for id in $ids; do
+  result=$(cat "$out/$id.result" 2>/dev/null || echo missing)
+  if [ "$result" = survived ] && [ -f "$waivers" ] && grep -qP "^$id\t\S" "$waivers"; then
+    result=waived
+  fi
   case $result in
     killed) killed=$((killed + 1)) ;;
-    survived) survived=$((survived + 1)) ;;
+    survived | survived-unproven) survived=$((survived + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+    equivalent)
+      waived=$((waived + 1))
+      proven=$((proven + 1))
+      ;;
     *) other=$((other + 1)) ;;
   esac
-  set_status "$id" "$result"
-  echo "$id $result ($file:$line, $test_name)"
-done <<<"$rows"
+  awk -F '\t' -v OFS='\t' -v id="$id" -v status="$result" '$1 == id { $7 = status } { print }' "$table" >"$table.tmp"
+  mv "$table.tmp" "$table"
+done
 
-echo "$killed killed, $survived survived, $other not run to a verdict"
+echo "$proven of the waived rows proven equivalent by dv/mutants/prove.sh"
+echo "$killed killed, $survived survived, $waived waived, $other not run to a verdict"
+[ $survived -eq 0 ] && [ $other -eq 0 ]
