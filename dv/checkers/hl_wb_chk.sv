@@ -79,6 +79,36 @@ module hl_wb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !order_broken)
   else $error("write-back issued before the earlier one of its line has its B");
 
+  // lines with a write on the master port awaiting its B, by write ID
+  logic [ENTRIES-1:0] write_open;
+  logic [`HL_LINE_ADDR_W-1:0] write_line[ENTRIES];
+  logic line_open;
+  logic [ENTRY_W:0] aw_slot;
+
+  assign aw_slot = {m_axi_awid[6], m_axi_awid[ENTRY_W-1:0]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_open <= '0;
+    end else begin
+      if (m_axi_bvalid && m_axi_bready) write_open[bid_slot] <= 1'b0;
+      if (m_axi_awvalid && m_axi_awready) begin
+        write_open[aw_slot] <= 1'b1;
+        write_line[aw_slot] <= m_axi_awaddr[`HL_ADDR_W-1:`HL_OFFSET_W];
+      end
+    end
+  end
+
+  always_comb begin
+    line_open = 1'b0;
+    for (int u = 0; u < ENTRIES; u++)
+    if (write_open[u] && write_line[u] == m_axi_awaddr[`HL_ADDR_W-1:`HL_OFFSET_W]) line_open = 1'b1;
+  end
+
+  a_one_write_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> !line_open)
+  else $error("second write-back of a line on the master port before the B of the first");
+
   // every entry is freed exactly once
   a_b_for_issued_entry :
   assert property (@(posedge clk) disable iff (!rst_n)

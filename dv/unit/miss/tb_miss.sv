@@ -341,6 +341,31 @@ module tb;
 
   victim_t victims[2][$];
 
+  // directed write-back, bank 0 only
+  bit directed = 1'b0;
+  int evict_now = -1;
+  int evict_with_queued = -1;
+  int queued_write = -1;
+  bit queued_met = 1'b0;
+  bit hold_b = 1'b0;
+  bit [LA_W-1:0] hold_b_line;
+
+  task automatic evict(int k, int v);
+    victim_t vic;
+    cache_valid[k][v] = 1'b0;
+    cache_count[k]--;
+    if (cache_dirty[k][v]) begin
+      vic_alloc_valid[k] = 1'b1;
+      vic_alloc_line_addr[k*LA_W+:LA_W] = line_of(k, v);
+      vic.due = cycle + 1 + $urandom_range(5);
+      vic.line = line_of(k, v);
+      vic.data = cache_data[k][v];
+      vic.poison = cache_poison[k][v];
+      victims[k].push_back(vic);
+      vb_used[k]++;
+    end
+  endtask
+
   int read_count = 0;
   int write_count = 0;
   int miss_count = 0;
@@ -431,7 +456,7 @@ module tb;
           entering.wdata = fill_data[k*512+:512];
           entering.wmask = {62'd0, fill_poison[k], fill_dirty[k]};
           fill_count++;
-        end else if (held[k].valid && !probe_hit[k*4] && traffic &&
+        end else if (held[k].valid && !probe_hit[k*4] && (traffic || directed) &&
                      int'(mshr_free[k*MSHR_CNT_W+:MSHR_CNT_W]) > reserved[k] &&
                      int'(target_free[k*TGT_CNT_W+:TGT_CNT_W]) > reserved[k]) begin
           entering = held[k];
@@ -506,6 +531,17 @@ module tb;
           endcase
         end
       end
+      if (k == 0 && !held[0].valid && queued_write >= 0) begin
+        held[0].valid = 1'b1;
+        held[0].fill = 1'b0;
+        held[0].write = 1'b1;
+        held[0].n = queued_write;
+        held[0].no_alloc = 1'b1;
+        held[0].index = 7'(queued_write);
+        held[0].wmask = '1;
+        for (int w = 0; w < 16; w++) held[0].wdata[32*w+:32] = $urandom;
+        queued_write = -1;
+      end
       probe_line_addr[k*4*LA_W+:4*LA_W] = {4{line_of(k, held[k].n)}};
 
       // fills are taken when a victim-buffer entry can be kept for them
@@ -526,19 +562,7 @@ module tb;
           if (cache_count[k] == CACHE_LINES) begin
             int v;
             do v = $urandom_range(LINES - 1); while (!cache_valid[k][v]);
-            cache_valid[k][v] = 1'b0;
-            cache_count[k]--;
-            if (cache_dirty[k][v]) begin
-              victim_t vic;
-              vic_alloc_valid[k] = 1'b1;
-              vic_alloc_line_addr[k*LA_W+:LA_W] = line_of(k, v);
-              vic.due = cycle + 1 + $urandom_range(5);
-              vic.line = line_of(k, v);
-              vic.data = cache_data[k][v];
-              vic.poison = cache_poison[k][v];
-              victims[k].push_back(vic);
-              vb_used[k]++;
-            end
+            evict(k, v);
           end
           cache_valid[k][op.n]  = 1'b1;
           cache_dirty[k][op.n]  = op.wmask[0];
@@ -589,6 +613,17 @@ module tb;
         w.data = op.wdata;
         w.mask = op.wmask;
         write_log[k][op.n].push_back(w);
+      end
+
+      // directed evictions, the second one together with the queued line
+      if (k == 0 && evict_now >= 0) begin
+        evict(0, evict_now);
+        evict_now = -1;
+      end
+      if (k == 0 && evict_with_queued >= 0 && wbq_valid[0] &&
+          wbq_line_addr[0+:LA_W] == hold_b_line && victims[0].size() == 0) begin
+        evict(0, evict_with_queued);
+        evict_with_queued = -1;
       end
 
       // victim data in order
@@ -703,7 +738,7 @@ module tb;
       end
       if (!bvalid || bready)
         foreach (b_queue[i])
-        if (b_queue[i].due <= cycle) begin
+        if (b_queue[i].due <= cycle && !(hold_b && b_queue[i].line == hold_b_line)) begin
           bvalid <= 1'b1;
           bid <= b_queue[i].id;
           b_line <= b_queue[i].line;
@@ -750,6 +785,9 @@ module tb;
       if (g_bank[0].u_mshr.u_fill.move_valid && g_bank[0].u_mshr.u_fill.move_no_alloc)
         seen_no_alloc_writeback++;
       if (vic_alloc_valid[0] && wbq_valid[0] && wbq_ready[0]) seen_both_alloc++;
+      if (directed && vic_alloc_valid[0] && wbq_valid[0] && wbq_ready[0] &&
+          wbq_line_addr[0+:LA_W] == hold_b_line && vic_alloc_line_addr[0+:LA_W] != hold_b_line)
+        queued_met = 1'b1;
       if (u_wb.r_valid_reg && u_wb.r_error_reg && u_wb.b_valid_reg && u_wb.b_error_reg)
         seen_both_errors++;
     end
@@ -804,8 +842,60 @@ module tb;
     write_errors_logged = 0;
   endtask
 
+  // every open read answered and every line settled
+  task automatic drain();
+    int idle = 0;
+    while (idle < 200 && cycle < CYCLES + 200000) begin
+      @(posedge clk);
+      if (reads_open[0] == 0 && reads_open[1] == 0 && !(|fill_valid) && !(|wbq_valid) &&
+          !(|mem_rd_valid) && read_queue.size() == 0 && b_queue.size() == 0 && !rvalid && !bvalid &&
+          victims[0].size() == 0 && victims[1].size() == 0)
+        idle++;
+      else idle = 0;
+    end
+    if (idle < 200) fail("traffic did not drain");
+  endtask
+
+  // Line B leaves as a victim and its B is held. A queued write-back of B then meets the victim
+  // of another line A, and the B of A is answered first, so the second write of B must still
+  // wait for the first.
+  task automatic directed_writeback();
+    int line_b = -1;
+    int line_a = -1;
+    for (int n = 0; n < LINES; n++)
+      if (cache_valid[0][n]) begin
+        if (line_b < 0) line_b = n;
+        else if (line_a < 0) line_a = n;
+      end
+    if (line_a < 0) begin
+      fail("fewer than two cached lines for the directed write-back");
+      return;
+    end
+
+    directed = 1'b1;
+    hold_b_line = line_of(0, line_b);
+    hold_b = 1'b1;
+    cache_dirty[0][line_b] = 1'b1;
+    cache_dirty[0][line_a] = 1'b1;
+    evict_now = line_b;
+    do @(posedge clk); while (evict_now >= 0 || victims[0].size() != 0);
+
+    evict_with_queued = line_a;
+    queued_write = line_b;
+    for (int c = 0; c < 1000 && evict_with_queued >= 0; c++) @(posedge clk);
+    @(posedge clk);
+    if (!queued_met)
+      fail($sformatf("write-back of line %0d did not meet the victim of line %0d", line_b, line_a));
+
+    // release B only after A has its B
+    repeat (200) @(posedge clk);
+    if (!writes_open.exists(line_of(0, line_a)) || writes_open[line_of(0, line_a)] != 0)
+      fail($sformatf("victim write of line %0d not answered", line_a));
+    hold_b   = 1'b0;
+    directed = 1'b0;
+  endtask
+
   // run
-  int idle;
 
   initial begin
     for (int k = 0; k < 2; k++) begin
@@ -837,18 +927,9 @@ module tb;
       repeat (CYCLES) @(posedge clk);
     end
     traffic = 1'b0;
-
-    // drain: every open read answered and every line settled
-    idle = 0;
-    while (idle < 200 && cycle < CYCLES + 200000) begin
-      @(posedge clk);
-      if (reads_open[0] == 0 && reads_open[1] == 0 && !(|fill_valid) && !(|wbq_valid) &&
-          !(|mem_rd_valid) && read_queue.size() == 0 && b_queue.size() == 0 && !rvalid && !bvalid &&
-          victims[0].size() == 0 && victims[1].size() == 0)
-        idle++;
-      else idle = 0;
-    end
-    if (idle < 200) fail("traffic did not drain");
+    drain();
+    directed_writeback();
+    drain();
 
     // nothing lost: every line is in the cache model or in memory with its last data
     for (int k = 0; k < 2; k++)
