@@ -22,7 +22,8 @@ TOP_TESTS := top_regs top_reset top_first_access top_bursts top_order top_partia
 	top_polling top_bank_rbp top_random_1 top_random_2 top_random_3 top_random_4 top_stress_1 \
 	top_stress_2 top_reset_traffic top_reset_miss top_hit_latency top_hit_bw top_miss_bw \
 	top_fill_rate top_smoke top_verilator top_victim_poison top_poison_race top_poison_fill \
-	top_poison_partial top_noalloc_hazard top_qos top_tag_scrub top_verilator_assert
+	top_poison_partial top_noalloc_hazard top_qos top_tag_scrub top_verilator_assert \
+	top_poison_macro top_poison_macro_aged top_poison_stream
 
 TESTS += $(TOP_TESTS)
 
@@ -135,6 +136,20 @@ test-top_qos:
 
 test-top_tag_scrub:
 	@$(call top_test,top_tag_scrub,$(TOP_SMALL),tag-scrub,16,4)
+
+# The poison operation takes the cancelled lines of the oldest record of its set and way, which
+# can be the record of an earlier write to the line, so the failing line is not marked. The aged
+# case retires those records first.
+KNOWN_FAIL += top_poison_macro
+
+test-top_poison_macro:
+	@$(call top_test,top_poison_macro,$(TOP_SMALL),poison-macro,16,4)
+
+test-top_poison_macro_aged:
+	@$(call top_test,top_poison_macro_aged,$(TOP_SMALL),poison-macro,16,4,+hits=8 +rewrites=24)
+
+test-top_poison_stream:
+	@$(call top_test,top_poison_stream,$(TOP_SMALL),poison-stream,16,4)
 
 # the same testbench in Verilator, built without optimization because the C++ compile
 # of the whole block otherwise takes longer than the test time-out

@@ -1708,6 +1708,97 @@ task automatic test_qos();
          ));
 endtask
 
+// corrected error in macro 0 and uncorrectable error in macro 1 of one line, found by one read.
+// The poison bit shows only once macro 1 is rewritten whole, which leaves its data clean.
+// Hits on another set of the bank can be placed before the failing read, so that the records
+// of the two injecting writes have retired when its error events arrive. Earlier writes to
+// macro 2 leave records of the same set and way whose line is cancelled by the later writes.
+task automatic poison_macro_case(int bank, addr_t line, int hits, int rewrites);
+  txn t;
+  addr_t other;
+  other = line_at(bank, 8, 790 + bank);
+  write_line_sync(bank, other, 0);
+  write_line_sync(bank, line, 0);
+  for (int i = 0; i < rewrites; i++) begin
+    t = write_burst(i % PORTS, 8'h5, line + 40'h20, 0, 4, BURST_INCR, 0, EXPECT_OKAY);
+    wait_txn(t);
+  end
+  inject(1, bank, 64'h1);
+  t = write_burst((bank + 1) % PORTS, 8'h3, line, 0, 4, BURST_INCR, 0, EXPECT_OKAY);
+  wait_txn(t);
+  wait_injected();
+  inject(1, bank, 64'h3);
+  t = write_burst((bank + 1) % PORTS, 8'h3, line + 40'h10, 0, 4, BURST_INCR, 0, EXPECT_OKAY);
+  wait_txn(t);
+  wait_injected();
+  for (int i = 0; i < hits; i++) read_line_sync((bank + i) % PORTS, other);
+
+  t = read_line((bank + 2) % PORTS, line, EXPECT_SLVERR);
+  wait_txn(t);
+  if (!every_beat_slverr(t)) fail($sformatf("line %010h: SLVERR on some beats only", line));
+  tick(200);
+  clear_errors();
+
+  // partial write over the failing macro only, so the tag poison bit alone answers
+  t = write_burst((bank + 3) % PORTS, 8'h4, line + 40'h10, 0, 4, BURST_INCR, 0, EXPECT_OKAY);
+  wait_txn(t);
+  t = read_line(bank, line, EXPECT_SLVERR);
+  wait_txn(t);
+  if (!every_beat_slverr(t)) fail($sformatf("line %010h: SLVERR on some beats only", line));
+  tick(100);
+  clear_errors();
+endtask
+
+task automatic test_poison_macro();
+  int hits;
+  int rewrites;
+  if (!$value$plusargs("hits=%d", hits)) hits = 0;
+  if (!$value$plusargs("rewrites=%d", rewrites)) rewrites = 0;
+  poison_allowed = 1;
+  start();
+  for (int bank = 0; bank < BANKS; bank++)
+    poison_macro_case(bank, line_at(bank, 7, 780 + bank), hits, rewrites);
+  final_readback();
+endtask
+
+// a double-bit read among a stream of reads of a line with single-bit errors in every macro,
+// from reset, so the error events trail their responses while reads stay open
+task automatic poison_stream_case(int bank, int position, int reads);
+  txn t[$];
+  txn failing;
+  addr_t noisy;
+  addr_t line;
+  start();
+  noisy = line_at(bank, 9, 800 + position);
+  line  = line_at(bank, 10, 800 + position);
+  inject(1, bank, 64'h1);
+  write_line_sync(bank, noisy, 0);
+  wait_injected();
+  inject(1, bank, 64'h3);
+  write_line_sync(bank, line, 0);
+  wait_injected();
+
+  for (int i = 0; i < reads; i++) begin
+    if (i == position) begin
+      failing = read_line(i % PORTS, line, EXPECT_SLVERR);
+      t.push_back(failing);
+    end
+    t.push_back(read_line(i % PORTS, noisy));
+  end
+  while (t.size() != 0) wait_txn(t.pop_front());
+  if (!every_beat_slverr(failing)) fail($sformatf("line %010h: SLVERR on some beats only", line));
+  tick(300);
+  read_line_sync(bank, line, EXPECT_SLVERR);
+  clear_errors();
+endtask
+
+task automatic test_poison_stream();
+  poison_allowed = 1;
+  for (int position = 0; position < 16; position++)
+    poison_stream_case(position % BANKS, position, 32);
+  final_readback();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "regs": test_regs();
@@ -1741,6 +1832,8 @@ task automatic run_test(string name);
     "poison-partial": test_poison_partial();
     "noalloc-hazard": test_noalloc_hazard();
     "qos": test_qos();
+    "poison-macro": test_poison_macro();
+    "poison-stream": test_poison_stream();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -150,6 +150,7 @@ module tb;
   longint last_drive = -100;
   int errors = 0;
   int rate = 100;
+  longint last_latency = 0;
   int responses = 0;
   int victims = 0;
   int events = 0;
@@ -372,6 +373,7 @@ module tb;
                  rsp.data);
           errors++;
         end
+        last_latency = cycle - rsp.cycle;
         if (rsp.unloaded) begin
           unloaded_checks++;
           if (cycle - rsp.cycle > 3) begin
@@ -700,6 +702,27 @@ module tb;
     end
   endtask
 
+  // reads with single-bit errors in every macro, then write-only operations and a clean read
+  // Write-only operations report no errors, so they never wait for event room, and the read
+  // behind them is answered d+3 after issue as when unloaded.
+  task automatic test_event_room();
+    int set = set_pool[0];
+    int other = set_pool[1];
+    for (int writes = 0; writes <= 8; writes++) begin
+      inject(one_bit(), make_op(WRITE, set, 0), 1'b0);
+      for (int i = 0; i < 3; i++) send(make_op(READ, set, 0));
+      for (int i = 0; i < writes; i++) send(make_op(WRITE, other, 0));
+      send(make_op(READ, other, NUM_WAYS - 1));
+      wait_idle();
+      if (last_latency > 3) begin
+        $error("read behind %0d writes answered %0d cycles after issue", writes, last_latency);
+        errors++;
+      end
+      send(make_op(WRITE, set, 0));
+      wait_idle();
+    end
+  endtask
+
   task automatic test_random(int count);
     for (int i = 0; i < count; i++) begin
       int  pick = $urandom_range(99);
@@ -761,6 +784,7 @@ module tb;
     test_latency();
     test_alignment();
     test_errors();
+    test_event_room();
     seed_errors(8);
     test_random(RANDOM_OPS);
     test_reset();
