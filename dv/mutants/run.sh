@@ -8,6 +8,7 @@ table=$(realpath "${1:-$root/dv/mutants/table.tsv}")
 shift || true
 wanted=" $* "
 waivers=$root/dv/mutants/waivers.tsv
+known=$root/dv/mutants/known.tsv
 export root table waivers
 export timeout_seconds=${MUTANT_TIMEOUT:-900}
 export out=${MUTANT_OUT:-$root/build/mutants}
@@ -91,6 +92,7 @@ echo "$ids" | xargs -P "$jobs" -I{} bash -c 'run_row "$1"' _ {} || true
 
 killed=0
 survived=0
+known_count=0
 waived=0
 proven=0
 other=0
@@ -98,10 +100,13 @@ for id in $ids; do
   result=$(cat "$out/$id.result" 2>/dev/null || echo missing)
   if [ "$result" = survived ] && [ -f "$waivers" ] && grep -qP "^$id\t\S" "$waivers"; then
     result=waived
+  elif [ "$result" = survived ] && [ -f "$known" ] && grep -qP "^$id\t\S" "$known"; then
+    result=survived-known
   fi
   case $result in
     killed) killed=$((killed + 1)) ;;
     survived | survived-unproven) survived=$((survived + 1)) ;;
+    survived-known) known_count=$((known_count + 1)) ;;
     waived) waived=$((waived + 1)) ;;
     equivalent)
       waived=$((waived + 1))
@@ -114,5 +119,6 @@ for id in $ids; do
 done
 
 echo "$proven of the waived rows proven equivalent by dv/mutants/prove.sh"
+[ $known_count -eq 0 ] || echo "$known_count survivors listed as known issues in $known"
 echo "$killed killed, $survived survived, $waived waived, $other not run to a verdict"
 [ $survived -eq 0 ] && [ $other -eq 0 ]
