@@ -78,6 +78,13 @@ Top-level tests
      - an uncorrectable error first found by a victim read, a late poison
        operation racing a newer write or fill, a poison operation with fills to
        the set queued, partial writes to poisoned lines
+   * - ``top_tag_scrub``
+     - a corrected tag error is scrubbed once, so a later read of the set adds
+       no second corrected error
+   * - ``top_poison_macro``, ``top_poison_macro_aged``, ``top_poison_stream``
+     - a line whose failing macro is rewritten by a partial write must still
+       read SLVERR, after few and after many earlier operations, and streams of
+       reads with uncorrectable errors
    * - ``top_polling``, ``top_bank_rbp``, ``top_qos``
      - a write completing under polling reads, four banks hitting for one port
        with R backpressure, AxQOS order and the wait limit
