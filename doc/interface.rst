@@ -9,10 +9,10 @@ write-backs leave on two 512-bit AXI4 master ports, and software reaches the
 control and status registers through an APB4 port. Everything runs on one
 clock, ``clk``, with one synchronous active-low reset, ``rst_n``.
 
-This landing stores every line uncompressed (64 B). The tag format, the data
-organization and the replacement rules are the final ones. Compression, zero
-lines, the signature predictor, maintenance commands and way power-down are
-specified where their fields appear and are marked as not built.
+Lines are stored uncompressed (64 B) or compressed to 32 B or 16 B, and an
+all-zero line is held in its tag alone. The signature predictor, set dueling,
+maintenance commands and way power-down are specified where their fields appear
+and are marked as not built.
 
 Parameters
 ==========
@@ -411,7 +411,9 @@ Latency and bandwidth
 ---------------------
 
 An unloaded read hit on an uncompressed line gives its first R beat at most
-14 cycles after the AR handshake. Each port sustains one R beat per cycle.
+14 cycles after the AR handshake, and on a compressed line at most 23 cycles
+after it. A read hit on a zero line is no slower than one on an uncompressed
+line. Each port sustains one R beat per cycle.
 Four ports reading hits spread over the banks keep at least 90% of R cycles busy
 when their masters never stall R.
 
@@ -426,6 +428,144 @@ in order, and a later one is issued only after the earlier B. A read of a line i
 issued only after every earlier write-back of that line has its B. ``m_axi_wuser``
 is set when the written line is poisoned. An R or B with SLVERR or DECERR is an
 error. The memory model in the testbench must answer every transaction once.
+
+Line compression
+================
+
+A line is compressed when it is placed by a fill or a refill. It is coded as
+sixteen 32-bit words, where word ``i`` is bytes ``4i`` to ``4i + 3`` of the
+line, least significant byte first. The words are coded in order, word 0 first,
+and each word takes the first code of the table below that applies to it. The
+table is ordered by code length, so every word gets its shortest code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Prefix
+     - Fields after the prefix
+     - Bits
+     - Applies when
+   * - zero
+     - ``00``
+     - none
+     - 2
+     - the word is 0
+   * - match
+     - ``01``
+     - index (4)
+     - 6
+     - the word equals an earlier word of the line
+   * - byte
+     - ``100``
+     - sign (1), value (8)
+     - 12
+     - the word is its low byte extended with zeros (sign 0) or with copies of
+       bit 7 (sign 1)
+   * - upper three
+     - ``101``
+     - index (4), low byte (8)
+     - 15
+     - bits [31:8] equal those of an earlier word
+   * - upper two
+     - ``110``
+     - index (4), low half (16)
+     - 23
+     - bits [31:16] equal those of an earlier word
+   * - raw
+     - ``111``
+     - word (32)
+     - 35
+     - always
+
+The dictionary of word ``i`` is words 0 to ``i - 1`` of the same line, as they
+are in the line, whatever codes they took. The index field of a match, upper
+three or upper two code is the lowest ``j`` below ``i`` for which the code
+applies, so word 0 can take neither. A word that is its low byte extended with
+zeros takes sign 0 even when bit 7 is clear and sign 1 would also apply.
+
+The codes of the sixteen words are packed into a payload one after another,
+word 0 at payload bit 0. Each code is laid out from its lowest bit: the prefix
+bits in the order written above (the leftmost at the lowest position), then the
+fields in the order listed, each field least significant bit first. Payload
+bits above the last code are 0.
+
+The length ``L`` of the payload is the sum of the code lengths, from 32 to 560
+bits. A line is stored in the smallest class that holds it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Condition
+     - Data macros
+     - Stored data
+   * - zero line
+     - every byte is 0 and zero detection is on
+     - 0
+     - nothing, the tag marks it
+   * - 16 B
+     - compression is on and ``L <= 128``
+     - 1
+     - payload bits [127:0]
+   * - 32 B
+     - compression is on and ``128 < L <= 256``
+     - 2
+     - payload bits [255:0]
+   * - 64 B
+     - otherwise
+     - 4
+     - the line itself
+
+A 64 B line keeps bytes ``16m`` to ``16m + 15`` in macro ``m`` of its way. A
+32 B line in slot ``s`` keeps payload bits [127:0] in macro ``2s`` and
+[255:128] in macro ``2s + 1``. A 16 B line in slot ``s`` keeps its payload in
+macro ``s``. With zero detection off an all-zero line is coded like any other
+line (32 zero bits, a 16 B line when compression is on).
+
+Whether a line is compressed and whether zero detection applies are decided
+when its miss or extraction is decided in the tag pipeline, from
+``CTRL.COMP_MODE`` and ``CTRL.ZERO_EN`` as they are then, and travel with the
+line to its placement. Mode 1 stores every data line as 64 B, and modes 0 and
+2 compress every line. The two fields are independent, so with mode 1 and
+``ZERO_EN`` set an all-zero line is still a zero line. A write performed in
+place in a 64 B line leaves it a 64 B line, even when its data becomes
+compressible or zero.
+
+A read hit enables the data macros of its class and adds that number to
+``CNT[b][6]``. A read hit on a compressed line is decompressed before its
+response and takes at most 9 cycles more than a hit on a 64 B line. A read hit
+on a zero line returns zeros without a data read.
+
+A write hit on a 64 B line is performed in place. A write hit on a 16 B or 32 B
+line or on a zero line extracts the line. The line leaves its way, a miss
+status holding register takes it with the write merged, the old data is read
+from the data array and decompressed into the register (zeros for a zero line,
+no read for a full-line write), and the line is then placed again, dirty, by a
+refill that compresses it afresh. The write is acknowledged when it is merged,
+as a write miss is. A line whose data has become all zero comes back as a zero
+line, and one that has grown takes a larger slot or another way. The line keeps
+its poison bit through extraction and refill unless the write is a full-line
+write, and an uncorrectable error on the read of the old data poisons it like a
+master read error.
+
+Where requests meet
+-------------------
+
+Operations of one bank take effect in tag-pipeline order. An extraction takes
+the line out of the tag in its decision, and every later operation on the line
+finds the miss status holding register, exactly as for a miss: a later read is
+answered from the merged line and a later write merges into it. The read of the
+old data is performed before any later data write in the bank, so a fill that
+takes the freed slot never overwrites data that the extraction still needs.
+
+A fill can evict up to four lines, all from one way. Every evicted line leaves
+the tag in the fill's decision, a dirty one is read from the data array before
+the fill writes its data, and its address enters the write-back hazard table in
+the same cycle, so a later miss to it reads memory only after its write-back
+has its B response. A fill for a superblock whose way is emptied by another
+fill meets it in tag-pipeline order. Whichever is decided first, the second sees
+its result, and both outcomes are allowed.
 
 Reset
 =====
@@ -472,9 +612,10 @@ start, reads the busy state) and RC (write any value to clear).
      - ``CTRL``
      - RW
      - 0x0000000C
-     - [1:0] ``COMP_MODE`` (0 dueling, 1 off, 2 on), [2] ``ZERO_EN``,
-       [3] ``PRED_EN``. Compression, zero detection and the predictor are not
-       built, so the bank ignores these fields.
+     - [1:0] ``COMP_MODE`` (0 dueling, 1 off, 2 on, 3 acts as 1),
+       [2] ``ZERO_EN``, [3] ``PRED_EN``. Set dueling and the predictor are not
+       built, so mode 0 compresses like mode 2 and ``PRED_EN`` is ignored. Line
+       compression says when the fields take effect.
    * - 0x00C
      - ``STATUS``
      - RO

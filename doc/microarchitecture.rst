@@ -46,6 +46,13 @@ Units
    * - ``hl_mshr``
      - 4
      - MSHRs, read targets, data buffer, fill buffer
+   * - ``hl_cmp``
+     - 4
+     - compressor, one line every two cycles
+   * - ``hl_dcmp``
+     - 4 + 2
+     - decompressor, two words per stage, for read hits and extractions in the
+       bank and for dirty victims in the write-back unit
    * - ``hl_wb``
      - 2
      - victim buffer, write-back hazard table, AXI4 master port
@@ -118,6 +125,18 @@ the module ports.
        from ``hl_data`` in the same order
      - events, victim-buffer entries reserved at admission and returned by
        ``vb_release``
+   * - ``hl_mshr``
+     - ``hl_cmp``
+     - ``in_*``: line, zero detection, fill-buffer entry
+     - valid and ready, ready at most every other cycle
+   * - ``hl_cmp``
+     - ``hl_mshr``
+     - ``out_*``: class, payload, fill-buffer entry
+     - event at a fixed latency, the entry is waiting for it
+   * - ``hl_data``, ``hl_wb``
+     - ``hl_dcmp``
+     - ``in_*``: payload, tag of the caller; ``out_*``: line, tag
+     - events at a fixed latency, one line per cycle
    * - ``hl_csr``
      - ``hl_bank``
      - ``part_mask``, ``inj_*``
@@ -278,22 +297,81 @@ Data macros use the same code over 128 bits, with 9 check bits.
 Placement and replacement
 =========================
 
-Every line has a 3-bit RRPV, kept in one row per set apart from the tags. A hit
-by a read or a write sets the line's RRPV to 0. A placed line gets 6.
+Every line has a 3-bit RRPV, kept in one row per set apart from the tags, and
+its keep value is ``7 - RRPV``. A hit by a read or a write sets the line's RRPV
+to 0, and a placed line gets 6. Zero lines have RRPVs like data lines.
 
-A fill of line L of superblock S considers every way in the effective
-allocation mask, which is the partition mask of the port that caused the miss.
-A way with no valid or zero line costs 0. A way that holds S in the class of L
-with a free slot of exactly that class costs 0. Any other way costs the sum of
-``7 - RRPV`` over its valid and zero lines, all of which are evicted if it is
-chosen. The lowest cost wins, then the lowest way and slot. With an empty mask
-the line is not placed.
+A line is valid when its valid bit is set, and resident when it is valid or a
+zero line. A way holds superblock S when its tag is S and one of its lines is
+resident, and it is free when none is. A way with no valid line has class 3,
+which a data line placed in it replaces with its own class. A line of class 64,
+32 or 16 B has 1, 2 or 4 slots in a way of that class, and slot ``s`` is taken
+when a valid line of the way has slot ``s``.
 
-When the chosen way held lines, let ``m`` be the highest RRPV of any valid line
-of the set before the fill. If ``m`` is below 7, every valid line of the set
-that is not evicted has its RRPV raised by ``7 - m``. The new line then gets its
-insertion value. This is SRRIP aging, applied after the choice so that the
-choice and the aging can be computed in parallel.
+Every fill and refill is placed over the ways of its effective allocation mask,
+which is the partition mask of the port that caused the miss or extraction.
+With an empty mask the line is not placed. Each way ``w`` of the mask offers the
+candidates below in the order listed, and the candidate with the lowest cost
+wins, then the lowest way, then the earliest in the list.
+
+A data line L of superblock S and class c:
+
+1. Slot ``s`` for ``s`` from 0 to the slots of class c less one, when ``w``
+   holds S in class c. The cost is 0 for a free slot, and the keep value of the
+   line in it otherwise, which is then evicted alone.
+2. Slot 0, when ``w`` is free or holds S with class 3. The cost is 0, and the
+   zero lines of S in ``w`` stay.
+3. Emptying ``w``. The cost is the sum of the keep values of its resident lines,
+   all of which are evicted, and L takes slot 0 of ``w`` in class c under S.
+
+A zero line L of superblock S goes to the lowest way of the mask that holds S,
+at no cost. When no way of the mask holds S, only the third candidate of every
+way is offered, and the way chosen takes S with class 3.
+
+When the fill evicts at least one line, let ``m`` be the highest RRPV of any
+resident line of the set before the fill. If ``m`` is below 7, every resident
+line of the set that is not evicted has its RRPV raised by ``7 - m``. The new
+line then gets its insertion value. This is SRRIP aging, applied after the
+choice so that the choice and the aging can be computed in parallel. A fill
+that evicts nothing ages nothing.
+
+An evicted dirty line is written back: a data line from its slot, and a dirty
+zero line as 64 zero bytes without a data read. An evicted clean line is
+dropped. Up to four lines leave in one fill, because a way holds lines of one
+superblock only.
+
+Compressed storage
+==================
+
+Each bank has one compressor (``hl_cmp``) between its fill buffer and
+admission, and one decompressor (``hl_dcmp``) after its data arrays. Each
+write-back unit has one more decompressor for dirty victims.
+
+A fill-buffer entry whose line is to be compressed is passed to ``hl_cmp`` when
+it is complete, and the class and payload return to the entry before it is
+offered to admission. ``hl_cmp`` accepts one line every two cycles. A line that
+is not compressed bypasses it, and its zero check is made in the fill buffer.
+When both fills and refills wait for the compressor they take it in the order
+their entries completed, so a load above its rate makes fills wait in the fill
+buffer and none is dropped or reordered within a line.
+
+A read hit on a 16 B or 32 B line passes the data of its slot through the
+bank's ``hl_dcmp``, which decodes two words per stage and has a fixed latency
+of at most 9 cycles. The response place reserved at admission is used when the
+line leaves the decompressor. The extraction read of a compressed line passes
+the same decompressor and goes to its miss status holding register as memory
+read data does.
+
+A victim travels to the write-back unit in its stored form with its class, and
+is decompressed there before its W beat. A way emptied by a fill is read once
+with the macros of its dirty lines enabled, and its dirty lines are passed to
+the write-back unit one per cycle in slot order, with the dirty zero lines
+after them.
+
+The ``dop_*`` operation of a data read or write carries the class and slot,
+from which ``hl_data`` enables 4, 2, 1 or no macros. A 16 B or 32 B write needs
+no read first, because slots fall on macro boundaries.
+
 
 Errors
 ======
