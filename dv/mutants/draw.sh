@@ -39,6 +39,7 @@ trap 'rm -rf "$work"' EXIT
 
 [ -f "$table" ] || {
   printf '# deliberate test bugs: each row is applied to a copy of rtl/ by run.sh, never to the design\n' >"$table"
+  printf '# a row is found by its old text, line is a hint, and status line-gone keeps a row whose text left the design\n' >>"$table"
   printf 'id\tfile\tline\told\tnew\ttest\tstatus\n' >>"$table"
 }
 
@@ -57,12 +58,12 @@ for file in "$@"; do
     }' "$file"
 done >"$work/lines"
 
-# lines already in the table are not drawn again
-awk -F '\t' 'NR > 2 { print $2 "\t" $3 }' "$table" >"$work/taken"
+# lines whose text is already in the table are not drawn again
+awk -F '\t' '!/^#/ && $1 != "id" { print $2 "\t" $4 }' "$table" >"$work/taken"
 
 : >"$work/candidates"
 while IFS=$'\t' read -r kind file line text; do
-  grep -qxF "$file"$'\t'"$line" "$work/taken" && continue
+  grep -qxF -- "$file"$'\t'"$text" "$work/taken" && continue
   applicable=""
   for index in "${!names[@]}"; do
     if PATTERN=${patterns[$index]} perl -ne 'exit(/$ENV{PATTERN}/ ? 0 : 1)' <<<"$text"; then
@@ -77,7 +78,7 @@ grep -P '^control\t' "$work/candidates" | shuf -n "$control_count" --random-sour
 data_count=$((count - $(wc -l <"$work/drawn")))
 grep -P '^data\t' "$work/candidates" | shuf -n "$data_count" --random-source=<(random_source "$seed-data") >>"$work/drawn" || true
 
-last=$(awk -F '\t' 'NR > 2 { sub(/^M/, "", $1); if ($1 + 0 > max) max = $1 + 0 } END { print max + 0 }' "$table")
+last=$(awk -F '\t' '!/^#/ && $1 != "id" { sub(/^M/, "", $1); if ($1 + 0 > max) max = $1 + 0 } END { print max + 0 }' "$table")
 
 while IFS=$'\t' read -r kind file line applicable text; do
   last=$((last + 1))

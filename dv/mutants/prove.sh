@@ -6,9 +6,10 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 id=$1
 table=${2:-$root/dv/mutants/table.tsv}
-IFS=$'\t' read -r _ file line old new _ < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
+source "$root/dv/mutants/locate.sh"
+IFS=$'\t' read -r _ file hint old new _ < <(awk -F '\t' -v id="$id" '!/^#/ && $1 == id' "$table")
 [ -n "${file:-}" ] || { echo "$id: not in the table" >&2; exit 1; }
-[ "$(sed -n "${line}p" "$root/$file")" = "$old" ] || { echo "$id: $file:$line has changed" >&2; exit 1; }
+line=$(locate_line "$root/$file" "$hint" "$old") || { echo "$id: $file near line $hint: $line" >&2; exit 1; }
 work=$root/build/mutants/proof-$id
 rm -rf "$work"
 mkdir -p "$work"

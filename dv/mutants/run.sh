@@ -14,6 +14,15 @@ export timeout_seconds=${MUTANT_TIMEOUT:-900}
 export out=${MUTANT_OUT:-$root/build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
 cd "$root"
+source "$root/dv/mutants/locate.sh"
+
+rows() {
+  awk -F '\t' '!/^#/ && $1 != "id" && NF > 0' "$table"
+}
+
+row_field() {
+  rows | awk -F '\t' -v id="$1" -v field="$2" '$1 == id { print $field }'
+}
 
 mirror() {
   rm -rf "$1"
@@ -48,13 +57,24 @@ run_base() {
   run_test "$out/base-$1" "$1" >"$out/base-$1.result"
 }
 
+# the row's line is found by its old text, and the table's line number only
+# picks the nearest of several matches
 run_row() {
-  local id=$1 file line old new test_name status work=$out/$1 result
-  IFS=$'\t' read -r _ file line old new test_name status < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
+  local id=$1 file hint old new test_name work=$out/$1 result line
+  IFS=$'\t' read -r _ file hint old new test_name _ < <(rows | awk -F '\t' -v id="$id" '$1 == id')
+  if ! line=$(locate_line "$root/$file" "$hint" "$old"); then
+    case $line in
+      *ambiguous*) result=text-ambiguous ;;
+      *) result=text-missing ;;
+    esac
+    echo "$line" >"$out/$id.reason"
+    echo "$result" >"$out/$id.result"
+    echo "$id $result ($file near line $hint: $line)"
+    return
+  fi
+  echo "$line" >"$out/$id.line"
   mirror "$work"
-  if [ "$(sed -n "${line}p" "$work/$file" 2>/dev/null)" != "$old" ]; then
-    result=stale
-  elif [ "$(cat "$out/base-$test_name.result")" != pass ]; then
+  if [ "$(cat "$out/base-$test_name.result")" != pass ]; then
     result=baseline-fails
   else
     NEW=$new awk -v line="$line" 'NR == line { print ENVIRON["NEW"]; next } { print }' "$root/$file" >"$work/$file"
@@ -75,27 +95,56 @@ run_row() {
   echo "$result" >"$out/$id.result"
   echo "$id $result ($file:$line, $test_name)"
 }
-export -f mirror run_test run_base run_row
+export -f rows mirror run_test run_base run_row locate_line
 
-ids=$(awk -F '\t' 'NR > 2 && !/^#/ { print $1 }' "$table")
-[ -n "$ids" ] || { echo "no rows in $table" >&2; exit 1; }
+all_ids=$(rows | awk -F '\t' '{ print $1 }')
+[ -n "$all_ids" ] || { echo "no rows in $table" >&2; exit 1; }
 if [ "$wanted" != "  " ]; then
-  ids=$(for id in $ids; do case $wanted in *" $id "*) echo "$id" ;; esac; done)
+  for id in $wanted; do
+    grep -qx "$id" <<<"$all_ids" || { echo "$id: not in $table" >&2; exit 1; }
+  done
+  all_ids=$(for id in $all_ids; do case $wanted in *" $id "*) echo "$id" ;; esac; done)
 fi
 mkdir -p "$out"
-rm -f "$out"/*.result
+rm -f "$out"/*.result "$out"/*.reason "$out"/*.line
+
+# a row whose old text was removed from the design stays in the table with
+# status line-gone and is not run, as long as the text is really gone
+ids=""
+gone_ids=""
+for id in $all_ids; do
+  if [ "$(row_field "$id" 7)" = line-gone ]; then
+    gone_ids="$gone_ids $id"
+  else
+    ids="$ids $id"
+  fi
+done
+ids=$(tr ' ' '\n' <<<"$ids" | grep . || true)
 
 # the unchanged design must pass each named test first
-tests=$(for id in $ids; do awk -F '\t' -v id="$id" '$1 == id { print $6 }' "$table"; done | sort -u)
-echo "$tests" | xargs -P "$jobs" -I{} bash -c 'run_base "$1"' _ {}
-echo "$ids" | xargs -P "$jobs" -I{} bash -c 'run_row "$1"' _ {} || true
+if [ -n "$ids" ]; then
+  tests=$(for id in $ids; do row_field "$id" 6; done | sort -u)
+  echo "$tests" | xargs -P "$jobs" -I{} bash -c 'run_base "$1"' _ {}
+  echo "$ids" | xargs -P "$jobs" -I{} bash -c 'run_row "$1"' _ {} || true
+fi
 
 killed=0
 survived=0
 known_count=0
 waived=0
 proven=0
+gone=0
 other=0
+for id in $gone_ids; do
+  file=$(row_field "$id" 2)
+  if [ -f "$root/$file" ] && grep -qxF -- "$(row_field "$id" 4)" "$root/$file"; then
+    echo "$id line-gone, but its old text is still in $file"
+    other=$((other + 1))
+  else
+    echo "$id line-gone (not run)"
+    gone=$((gone + 1))
+  fi
+done
 for id in $ids; do
   result=$(cat "$out/$id.result" 2>/dev/null || echo missing)
   if [ "$result" = survived ] && [ -f "$waivers" ] && grep -qP "^$id\t\S" "$waivers"; then
@@ -112,13 +161,21 @@ for id in $ids; do
       waived=$((waived + 1))
       proven=$((proven + 1))
       ;;
-    *) other=$((other + 1)) ;;
+    *)
+      other=$((other + 1))
+      reason=""
+      [ -f "$out/$id.reason" ] && reason=": $(cat "$out/$id.reason")"
+      echo "$id $result$reason"
+      ;;
   esac
-  awk -F '\t' -v OFS='\t' -v id="$id" -v status="$result" '$1 == id { $7 = status } { print }' "$table" >"$table.tmp"
+  line=$(cat "$out/$id.line" 2>/dev/null || row_field "$id" 3)
+  awk -F '\t' -v OFS='\t' -v id="$id" -v line="$line" -v status="$result" \
+    '!/^#/ && $1 == id { $3 = line; $7 = status } { print }' "$table" >"$table.tmp"
   mv "$table.tmp" "$table"
 done
 
 echo "$proven of the waived rows proven equivalent by dv/mutants/prove.sh"
 [ $known_count -eq 0 ] || echo "$known_count survivors listed as known issues in $known"
+[ $gone -eq 0 ] || echo "$gone rows not run because their line was removed from the design (status line-gone)"
 echo "$killed killed, $survived survived, $waived waived, $other not run to a verdict"
 [ $survived -eq 0 ] && [ $other -eq 0 ]
