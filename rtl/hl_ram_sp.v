@@ -15,10 +15,6 @@ module hl_ram_sp #(
   localparam FLOP_LIMIT = 4096;
   localparam NUM_MACROS = 9;
 
-  // Every macro also costs its halo, power ring and pin access, so a fixed
-  // area per macro keeps large arrays from tiling into thousands of small ones.
-  localparam integer MACRO_OVERHEAD = 500000;
-
   // macro table: depth, width, area in 0.001 um2
   function integer macro_depth;
     input integer kind;
@@ -65,25 +61,7 @@ module hl_ram_sp #(
     endcase
   endfunction
 
-  function integer tiled_area;
-    input integer kind;
-    begin
-      tiled_area = ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind)) *
-          ((WIDTH + macro_width(kind) - 1) / macro_width(kind)) *
-          (macro_area(kind) + MACRO_OVERHEAD);
-    end
-  endfunction
-
-  function integer best_macro;
-    input integer unused;
-    integer kind;
-    begin
-      best_macro = 0;
-      for (kind = 1; kind < NUM_MACROS; kind = kind + 1) begin
-        if (tiled_area(kind) < tiled_area(best_macro)) best_macro = kind;
-      end
-    end
-  endfunction
+  `include "hl_ram_tiling.vh"
 
   generate
     if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
