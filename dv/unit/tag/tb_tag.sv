@@ -99,6 +99,7 @@ module tb;
   reg inj_arm = 1'b0;
   reg [`HL_INJ_MASK_W-1:0] inj_mask = '0;
   wire inj_done;
+  wire [1:0] wq_hold;
 
   hl_tag #(
       .BANK_ID(BANK_ID),
@@ -172,7 +173,8 @@ module tb;
       .ev_hit_macros(ev_hit_macros),
       .inj_arm(inj_arm),
       .inj_mask(inj_mask),
-      .inj_done(inj_done)
+      .inj_done(inj_done),
+      .wq_hold(wq_hold)
   );
 
   // operations and expectations
@@ -211,6 +213,7 @@ module tb;
     int terr;
     int terr_way;
     bit [15:0] invalidate;
+    bit tag_write;
   } expect_t;
 
   typedef struct {
@@ -246,6 +249,11 @@ module tb;
   bit hist_valid[8];
   bit [2:0] hist_kind[8];
   bit [33:0] hist_line[8];
+  bit hist_tag_write[8];
+
+  // tag write queues per half of the sets, bit 0 of the set
+  localparam WQ_DEPTH = 6;
+  int wq_count[2] = '{0, 0};
 
   // model of the tags and replacement rows
   bit [31:0] m_sb[NUM_SETS][NUM_WAYS];
@@ -289,6 +297,13 @@ module tb;
   int n_fill_pairs = 0;
   bit [15:0] ways_hit = '0;
   bit [15:0] ways_filled = '0;
+  int n_tag_writes = 0;
+  int n_same_half = 0;
+  int n_hold_cycles[2] = '{0, 0};
+  int n_held = 0;
+  int n_queue_forwards = 0;
+  int n_straight_writes = 0;
+  int wq_peak[2] = '{0, 0};
 
   // counter events, expected and seen
   int ev_expected[`HL_EV_W];
@@ -329,11 +344,6 @@ module tb;
       if (m_valid[set][w][line[1:0]] && m_sb[set][w] == line[33:2]) return w;
     end
     return -1;
-  endfunction
-
-  function automatic bit writes_tags(bit [2:0] kind);
-    return kind == `HL_OP_WRITE || kind == `HL_OP_FILL || kind == `HL_OP_SCRUB_TAG ||
-        kind == `HL_OP_SCRUB_DATA || kind == `HL_OP_POISON;
   endfunction
 
   function automatic bit [15:0] port_mask(bit [1:0] port);
@@ -449,9 +459,11 @@ module tb;
           d.kind = DOP_WRITE;
           d.wdata = op.wdata;
           d.wmask = op.wmask;
+          e.tag_write = !m_dirty[set][way][line_index] ||
+              (&op.wmask && m_poison[set][way][line_index]);
           m_dirty[set][way][line_index] = 1'b1;
-          m_flips[set][way] = take_injection();
           if (&op.wmask) m_poison[set][way][line_index] = 1'b0;
+          if (e.tag_write) m_flips[set][way] = take_injection();
         end
         push_dop(d);
       end else begin
@@ -465,8 +477,12 @@ module tb;
       e.result = `HL_RESULT_NONE;
       e.way = op.poison_way;
       n_poisons++;
-      if (m_valid[set][op.poison_way] != '0 && m_sb[set][op.poison_way] == op.line[33:2])
-        m_poison[set][op.poison_way] |= op.poison_lines & m_valid[set][op.poison_way];
+      if (m_valid[set][op.poison_way] != '0 && m_sb[set][op.poison_way] == op.line[33:2]) begin
+        bit [3:0] marked = op.poison_lines & m_valid[set][op.poison_way];
+        e.tag_write = (marked & ~m_poison[set][op.poison_way]) != '0;
+        m_poison[set][op.poison_way] |= marked;
+        if (e.tag_write) m_flips[set][op.poison_way] = take_injection();
+      end
     end else begin
       bit [15:0] mask = port_mask(op.port) & WAY_MASK;
       e.result = `HL_RESULT_NONE;
@@ -538,6 +554,7 @@ module tb;
         m_rrpv[set][best][line_index] = RRPV_INSERT;
         m_filled[set][best] = cycle;
         m_flips[set][best] = take_injection();
+        e.tag_write = 1'b1;
         d.kind = DOP_WRITE;
         d.way = best;
         d.wdata = op.wdata;
@@ -609,9 +626,25 @@ module tb;
     return 1'b1;
   endfunction
 
+  function automatic int half_of(bit [33:0] line);
+    return set_of(line) & 1;
+  endfunction
+
+  // queued writes, the write in cycle 5 and the operations in cycles 1 to 4 that may write,
+  // for the cycle numbered by cycle
+  function automatic bit queue_hold(int half);
+    int pressure = wq_count[half];
+    if (was(5) && hist_tag_write[slot(5)] && half_of(hist_line[slot(5)]) == half) pressure++;
+    for (int back = 1; back <= 4; back++) begin
+      if (was(back) && hist_kind[slot(back)] != OP_READ && half_of(hist_line[slot(back)]) == half)
+        pressure++;
+    end
+    return pressure >= WQ_DEPTH;
+  endfunction
+
   function automatic bit legal(op_t op);
     if (cycle - last_admit < longint'(op.after)) return 1'b0;
-    if (was(4) && writes_tags(hist_kind[slot(4)])) return 1'b0;
+    if (queue_hold(half_of(op.line))) return 1'b0;
     if (op.kind == OP_FILL && was(1) && set_of(hist_line[slot(1)]) == set_of(op.line)) return 1'b0;
     if (op.kind == OP_FILL && !fill_line_free(op.line)) return 1'b0;
     if (op.kind == OP_POISON && !poison_quiet(op.line)) return 1'b0;
@@ -695,6 +728,7 @@ module tb;
       next_fill_id++;
     end
     if (was(1) && set_of(hist_line[slot(1)]) == set_of(op.line)) n_back_to_back++;
+    if (was(1) && half_of(hist_line[slot(1)]) == half_of(op.line)) n_same_half++;
     if (op.kind == OP_FILL && was(2) && hist_kind[slot(2)] == OP_FILL) begin
       if (set_of(hist_line[slot(2)]) == set_of(op.line)) n_fill_pairs++;
     end
@@ -705,6 +739,8 @@ module tb;
     hist_valid[slot(0)] = 1'b1;
     hist_kind[slot(0)] = op.kind;
     hist_line[slot(0)] = op.line;
+    hist_tag_write[slot(0)] = e.tag_write;
+    if (e.tag_write) n_tag_writes++;
     adm_valid <= 1'b1;
     adm_kind <= op.kind;
     adm_set <= SET_W'(set_of(op.line));
@@ -727,6 +763,7 @@ module tb;
     hist_valid[slot(0)] = 1'b0;
     if (rst_n && init_done && !hold) begin
       if (plan_q.size() != 0) begin
+        if (queue_hold(half_of(plan_q[0].line))) n_held++;
         if (legal(plan_q[0])) begin
           op = plan_q.pop_front();
           go = 1'b1;
@@ -1003,8 +1040,43 @@ module tb;
     endcase
   endtask
 
+  // the queue of a half fills while cycle 1 reads that half and drains in other cycles
+  task automatic check_queues();
+    for (int half = 0; half < 2; half++) begin
+      bit read = was(1) && half_of(hist_line[slot(1)]) == half;
+      bit write = was(5) && hist_tag_write[slot(5)] && half_of(hist_line[slot(5)]) == half;
+      bit hold = queue_hold(half);
+      int dut_count = half == 0 ? int'(dut.wq_count_reg[0]) : int'(dut.wq_count_reg[1]);
+      if (dut_count != wq_count[half] || wq_hold[half] != hold) begin
+        fail($sformatf(
+             "half %0d in cycle %0d: queued writes %0d/%0d, hold %0d/%0d",
+             half,
+             cycle,
+             dut_count,
+             wq_count[half],
+             wq_hold[half],
+             hold
+             ));
+      end
+      if (hold) n_hold_cycles[half]++;
+      if (wq_count[half] > wq_peak[half]) wq_peak[half] = wq_count[half];
+      if (read) begin
+        if (write) wq_count[half]++;
+      end else if (wq_count[half] != 0) begin
+        if (!write) wq_count[half]--;
+      end else if (write) begin
+        n_straight_writes++;
+      end
+    end
+    if (dut.valid_reg[2] && dut.queue_fwd != '0) n_queue_forwards++;
+  endtask
+
   task automatic monitor();
-    if (!rst_n) return;
+    if (!rst_n) begin
+      wq_count = '{0, 0};
+      return;
+    end
+    check_queues();
     if (dut.log_valid) begin
       if (expect_q.size() == 0) begin
         fail($sformatf(
@@ -1318,6 +1390,69 @@ module tb;
     wait_idle();
   endtask
 
+  // every way of up to three sets per half is filled clean, some poisoned, and then written
+  // back to back one half at a time, so that cycle 1 keeps reading the half its writes queue for
+  task automatic test_write_queues(int rounds);
+    int group[2][$];
+    for (int half = 0; half < 2; half++) begin
+      for (int k = 0; k < 3 && half + 2 * k < NUM_SETS; k++) group[half].push_back(half + 2 * k);
+    end
+    for (int round = 0; round < rounds; round++) begin
+      op_t burst[$];
+      restart();
+      set_masks('1, '1, '1, '1);
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        for (int half = 0; half < 2; half++) begin
+          for (int k = 0; k < group[half].size(); k++) begin
+            op_t op = fill_op(
+                make_line(500 + 16 * round + w, group[half][k], w % 4), 2'(w), 1'b0, w
+            );
+            op.fill_poison = (w + round) % 3 == 0;
+            plan_q.push_back(op);
+          end
+        end
+      end
+      wait_idle();
+
+      // clean lines first, then more operations on the same half keep cycle 1 reading it
+      for (int half = 0; half < 2; half++) begin
+        bit [33:0] lines[$];
+        burst.delete();
+        for (int k = 0; k < group[half].size(); k++) begin
+          for (int w = 0; w < NUM_WAYS; w++) begin
+            bit [33:0] line = make_line(500 + 16 * round + w, group[half][k], w % 4);
+            op_t op = hit_op(OP_WRITE, line, w);
+            if (m_poison[group[half][k]][w] != '0) op.wmask = '1;
+            burst.push_back(op);
+            lines.push_back(line);
+            if ($urandom_range(3) == 0) burst.push_back(hit_op(OP_READ, line, w));
+          end
+        end
+        burst.shuffle();
+        for (int i = 0; i < 2 * lines.size(); i++) begin
+          bit [33:0] line = lines[$urandom_range(lines.size()-1)];
+          burst.push_back(hit_op($urandom_range(2) == 0 ? OP_READ : OP_WRITE, line, -1));
+        end
+        foreach (burst[i]) plan_q.push_back(burst[i]);
+      end
+      wait_idle();
+
+      // the lines are dirty now, so the writes only count as possible writers
+      burst.delete();
+      for (int half = 0; half < 2; half++) begin
+        for (int k = 0; k < group[half].size(); k++) begin
+          for (int w = 0; w < NUM_WAYS; w++) begin
+            bit [33:0] line = make_line(500 + 16 * round + w, group[half][k], w % 4);
+            burst.push_back(hit_op($urandom_range(2) == 0 ? OP_READ : OP_WRITE, line, w));
+          end
+        end
+      end
+      burst.shuffle();
+      foreach (burst[i]) plan_q.push_back(burst[i]);
+      wait_idle();
+    end
+  endtask
+
   task automatic test_random(int count, int sets, int tags);
     restart();
     pool_sets.delete();
@@ -1354,6 +1489,7 @@ module tb;
     test_masks(0);
     test_chains(NUM_SETS - 1);
     test_injection(0);
+    test_write_queues(NUM_WAYS < 16 ? 12 : 4);
     test_random(RANDOM_OPS, 2, 6);
     test_random(RANDOM_OPS / 2, 3, 3);
     wait_idle();
@@ -1361,9 +1497,10 @@ module tb;
     if (n_dirty_victims == 0 || n_agings == 0 || n_ties == 0 || n_unplaced == 0 ||
         n_no_alloc == 0 || n_forwarded == 0 || n_back_to_back == 0 || n_fill_pairs == 0 ||
         n_corrected == 0 || n_uncorrectable == 0 || n_poisons == 0 || ways_hit != WAY_MASK ||
-        ways_filled != WAY_MASK) begin
+        ways_filled != WAY_MASK || n_hold_cycles[0] == 0 || n_hold_cycles[1] == 0 ||
+        n_queue_forwards == 0 || n_straight_writes == 0) begin
       fail($sformatf(
-           "cases not reached: dirty victims %0d agings %0d ties %0d unplaced %0d no_alloc %0d forwarded %0d back to back %0d fill pairs %0d poisons %0d ways hit %h filled %h",
+           "cases not reached: dirty victims %0d agings %0d ties %0d unplaced %0d no_alloc %0d forwarded %0d back to back %0d fill pairs %0d poisons %0d ways hit %h filled %h queue hold %0d %0d queue forwards %0d straight writes %0d",
            n_dirty_victims,
            n_agings,
            n_ties,
@@ -1374,7 +1511,11 @@ module tb;
            n_fill_pairs,
            n_poisons,
            ways_hit,
-           ways_filled
+           ways_filled,
+           n_hold_cycles[0],
+           n_hold_cycles[1],
+           n_queue_forwards,
+           n_straight_writes
            ));
     end
     for (int k = `HL_EV_READ_HIT; k <= `HL_EV_WRITE_HIT; k += 2) begin
@@ -1411,6 +1552,10 @@ module tb;
         n_agings, n_ties, n_unplaced, n_unplaced_dirty, n_unplaced_vic_alloc, n_no_alloc,
         n_forwarded, n_back_to_back, n_fill_pairs, n_corrected, n_uncorrectable, n_dops,
         ev_seen[0], ev_seen[1], ev_seen[2], ev_seen[3], ev_seen[4], ev_seen[5], errors);
+    $display(
+        "tag write queues: %0d tag writes, %0d straight to the RAM, %0d same-half pairs in consecutive cycles, queue full (admission hold) in %0d and %0d cycles (even, odd), %0d planned operations held by it, at most %0d and %0d writes queued, %0d cycles forwarding from a queue",
+        n_tag_writes, n_straight_writes, n_same_half, n_hold_cycles[0], n_hold_cycles[1], n_held,
+        wq_peak[0], wq_peak[1], n_queue_forwards);
     if (errors != 0) $error("TEST FAILED: %0d errors", errors);
     else $display("TEST PASSED");
     $finish;
