@@ -26,7 +26,9 @@ Unit tests
    * - ``tag_unit``
      - hit detection in every way, forwarding between operations on one set,
        same-set fills every two cycles, placement choices, ties, aging,
-       allocation masks, tag error injection
+       allocation masks, tag error injection, admission in every cycle, the
+       tag write queues with their forwarding and hold against a model of
+       their counts
    * - ``data_unit``
      - reads after writes, partial writes at every byte, injected single and
        double errors on reads, partial writes, victims and scrubs, latency

@@ -470,3 +470,214 @@ miss whose port has an empty partition mask, which passes no fill through the
 tag pipeline and writes its line back whole when writes were merged into it.
 In ``hl_miss.m`` every miss ends in a fill, and only the fill may be left
 unplaced.
+
+Tag unit test
+=============
+
+``dv/unit/tag/tb_tag.sv`` drives one ``hl_tag`` with its ``hl_repl`` at three
+sizes (``tag_small.f`` with 2 sets and 4 ways, ``tag_mid.f`` with 16 sets and 4
+ways, ``tag.f`` with 1,024 sets and 16 ways), all run by ``make
+test-tag_unit``. ``make test-tag_unit_verilator`` builds the small size in
+Verilator. The testbench has its own model of the tags, line states and RRPV
+rows and decides every operation on it in admission order. Each decision is
+compared with the unit's decision signals, its data operation, the miss
+stage, the fill and victim outputs, tag error reports and counter events.
+
+Admission
+---------
+
+The testbench admits as the bank does and can admit an operation in every
+cycle, also in the cycles after a tag write. It applies these rules:
+
+* no operation on a half of the sets (set bit 0) while that half is held by
+  its tag write queue,
+* no fill in the cycle after any operation on its set,
+* room in the data-operation queue, counting every operation in flight at its
+  largest,
+* a poison operation waits until its set has seen no write or fill for seven
+  cycles.
+
+The last rule is the testbench's own. A data write decided while a poison
+operation is in flight cancels the poison of its lines, which the model does
+not follow, so that case is left to the top-level tests.
+
+Tag write queues
+----------------
+
+The testbench keeps the count of queued writes of each half. The model knows
+which decisions write a tag entry: a placed fill, a write hit that sets the
+dirty bit or clears the poison bit, and a poison operation that marks a line.
+In each cycle a half whose queue is not empty pops one write when the
+operation in cycle 1 does not read that half, and a tag write in cycle 5
+joins the queue when the half is read or the queue is not empty. From these
+counts the testbench computes the hold of each half, which is asserted when
+the queued writes, the tag write in cycle 5 and the operations other than
+reads in cycles 1 to 4 reach six. The queued-write count and ``wq_hold`` of
+each half are compared with the unit in every cycle.
+
+The queues are filled by rounds that fill every way of up to three sets per
+half clean, some of them poisoned, and then write every line of one half in
+random order back to back, with reads of the written lines between, followed
+by more reads and writes of the same half. Cycle 1 then reads that half in
+almost every cycle, so its writes queue until the hold stops admission.
+
+Cover counts
+------------
+
+The test fails when a case below is not reached. The log ends with one line
+for the pipeline and one for the queues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Count
+   * - replacement
+     - dirty victims, agings, ties, fills not placed, misses without
+       allocation, hits and fills in every way
+   * - forwarding
+     - hits on lines filled within four cycles, same-set operations in
+       consecutive cycles, same-set fills two cycles apart
+   * - errors
+     - corrected and uncorrectable tag errors, poison operations
+   * - tag write queues
+     - cycles with the hold asserted in each half, cycles in which cycle 2
+       takes a queued write of its set, tag writes that go straight to the RAM
+
+.. list-table:: Queue counts of ``make test-tag_unit``, seed 1
+   :header-rows: 1
+
+   * - Size
+     - Hold cycles (even, odd)
+     - Most writes queued (even, odd)
+     - Cycles forwarding from a queue
+   * - 2 sets, 4 ways
+     - 31, 33
+     - 4, 4
+     - 1,792
+   * - 16 sets, 4 ways
+     - 136, 135
+     - 4, 4
+     - 1,897
+   * - 1,024 sets, 16 ways
+     - 204, 207
+     - 4, 5
+     - 1,497
+
+No run filled a queue to six. A queue grows only in a cycle in which cycle 1
+reads its half, that is, after an admission to the half one cycle earlier,
+and that admission already counted the write then in cycle 4. The hold
+therefore keeps every queue at five writes or fewer, and its sixth entry is
+never used.
+
+Not covered
+-----------
+
+The unit test drives no scrub operations and does not test the cancel of
+poison lines by a data write in flight (see Admission). Maintenance
+operations and compressed lines are not built.
+
+Planted faults
+==============
+
+A planted fault is a deliberate test bug. ``dv/mutants/run.sh`` applies each
+row of ``dv/mutants/table.tsv`` to its own copy of ``rtl/`` and runs the
+row's test there, and the design itself is never changed. ``make mutants``
+runs every row and fails unless every row is killed, waived, proven
+equivalent, listed as a known survivor or recorded as gone.
+
+Table
+-----
+
+Lines starting with ``#`` are comments, and the line starting with ``id`` is
+the header. Every other line is a row of seven fields separated by tabs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``id``
+     - ``M`` and three digits, never reused
+   * - ``file``
+     - file under ``rtl/`` that holds the line
+   * - ``line``
+     - line number, a hint only
+   * - ``old``
+     - the whole text of the line in the design, leading spaces included
+   * - ``new``
+     - the text that replaces it in the copy
+   * - ``test``
+     - name of the make target ``test-NAME`` run against the copy
+   * - ``status``
+     - verdict of the last run, or ``line-gone``
+
+The runner finds a row's line by its text. It takes the line of ``file`` that
+reads exactly ``old`` and, when several do, the one nearest ``line``. A row
+whose text is not in the file (``text-missing``), or whose nearest matches
+are equally near on both sides (``text-ambiguous``), is not run and fails
+with a message. After a run the runner writes the line it used and the
+verdict back into the row, so the hint follows the design.
+
+When a row's text moves to another file, the row gets the new file and keeps
+its ``old`` and ``new`` text. When the text leaves the design, the row stays
+in the table with status ``line-gone``. The runner does not run such a row,
+fails it when its text is still in the file, and counts it in the summary.
+
+Note that the nearest match is the wrong one when a line that occurs several
+times in a file moves by more than half the distance to its neighbour between
+two runs. A row then tests a different line of the same text.
+
+Verdicts
+--------
+
+Before the rows, every test named in the table is run on an unchanged copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Meaning
+   * - ``killed``
+     - the test failed by a check of the testbench, of a bound checker or of
+       the reference model, the testbench's cycle watchdog included
+   * - ``survived``
+     - the test passed, which fails ``make mutants``
+   * - ``survived-known``
+     - survived, and the row is in ``dv/mutants/known.tsv`` with its reason
+   * - ``waived``
+     - survived, and the row is in ``dv/mutants/waivers.tsv`` with its reason
+   * - ``equivalent``
+     - survived, and ``dv/mutants/prove.sh`` proved the copy's module
+       equivalent to the design with eqy, for a row whose waiver names it
+   * - ``survived-unproven``
+     - as ``equivalent``, but the proof failed or did not finish
+   * - ``build-error``
+     - the copy did not pass the synthesis read, or the test failed without a
+       failed check
+   * - ``timeout``
+     - the test ran past ``MUTANT_TIMEOUT`` seconds (900)
+   * - ``baseline-fails``
+     - the row's test fails on the unchanged design
+   * - ``text-missing``, ``text-ambiguous``
+     - the row's line was not found, as above
+
+A build error, a time-out, a failing baseline and a row not found are not
+kills, and each fails ``make mutants``. ``MUTANT_JOBS`` rows run at once (the
+number of cores by default) and ``MUTANT_OUT`` holds the copies and logs
+(``build/mutants``).
+
+Drawing rows
+------------
+
+``dv/mutants/draw.sh`` draws new rows from the files it is given, half from
+lines with a condition and half from other statements, with a seeded random
+source. Each row applies one fault operator (such as ``&&`` to ``||``, ``==``
+to ``!=`` or ``1'b0`` to ``1'b1``) to the first match in its line. Lines
+whose text already stands in a row of the same file are not drawn again.
+``dv/mutants/tests.tsv`` maps file patterns to the test run against them.
+
+Rows M033 to M037 were chosen rather than drawn. They break the tag write
+queues of ``hl_tag`` (forwarding from a queue, the hold limit, the hold count
+of cycle 5 and of cycles 1 to 4, and the direct write when the queue is empty)
+and run against ``tag_unit``.

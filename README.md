@@ -116,10 +116,10 @@ known issue. The run takes about two minutes on 8 cores.
 | Compression, zero lines, the signature predictor, set dueling, way power-down and maintenance commands are not built | The register fields that control them exist and are ignored. Their rules are in `doc/microarchitecture.rst`, Not built, and their tests in `doc/testplan.rst`, Planned tests. |
 | No formal proofs, no coverage target | The SymbiYosys proofs and the line and branch coverage target are not written. |
 | Timing is met only by the synthesis tool's estimate | The netlist report before buffering misses by 2,037 ps. Layout, the equivalence check and the gate-level test (`make pnr`) are not built. |
-| The tag unit test does not exercise the tag write queues | `tag_unit` keeps an empty admission slot after every tag write, as the bank did before the queues. The queues are exercised by the top-level tests only. |
 | A poison operation can miss a line | When two reads of one way are in flight and only the younger finds an uncorrectable error, the older read's line record is used. The missed line still fails its check, so its reads still return SLVERR. |
 | Hit throughput at small MSHR counts | Every port request holds an MSHR reservation for five cycles, so at 4 MSHRs per bank hits reach about 0.66 per cycle per bank. At 32 there is no limit. |
 | `top_poison_macro` fails (known failure, listed in `dv/top.mk`) | A poison operation takes the cancelled lines of the oldest error record of its set and way, which can be the record of an earlier write to the line, so the failing line is not marked. A line whose failing macro is later rewritten by a partial write then reads OKAY, with correct data, where the specification asks for SLVERR until a full-line write. With enough older operations retired first the line is marked (`top_poison_macro_aged` passes). |
+| The tag write queues never use their sixth entry | The admission hold keeps each queue at five writes or fewer (`doc/verification.rst`, Tag unit test), so one entry per half of the sets in every bank is unused. |
 | One planted fault without a test | Row M025 of `dv/mutants/table.tsv` survives every test, as `dv/mutants/known.tsv` explains. Two further rows are proven equivalent and two are waived with a reason in `dv/mutants/waivers.tsv`. |
 | Synthesis read warnings | The synthesis read warns that reads of two arrays whose size is not a power of two (the counters in `hl_csr`, the poison records in `hl_bank_iq`) can pass their end. No test reaches those indices, and it has not been proved that none can. |
 | Reference model limits | The model does not check read data, response codes, counters or latency. The scoreboard checks read data and responses. |
