@@ -396,10 +396,26 @@ free, either outcome is correct and the testbench accepts both.
    * - read after read on one line
      - a later read never returns older data than an earlier read whose R was
        complete before the later AR handshake
-   * - a write racing a maintenance command
+   * - a write racing a clean or clean-and-invalidate command
      - a write whose B handshake precedes the command's start is in memory
-       when the command reports completion. Otherwise the order is free.
-       Maintenance commands are not built
+       when the command completes. A write whose B handshake follows the start
+       may be in memory or only in the cache at completion, and a later read
+       returns its data in either case. Maintenance commands are not built
+   * - a write racing an invalidate command
+     - a write whose B handshake precedes the start is dropped when its line
+       is dirty in the tags as the operation passes, which is the purpose of
+       the command. A write whose line request passes the tag pipeline after
+       the operation is kept. For a write between the two the order is free,
+       and each of its line requests is kept or dropped as a whole
+   * - a read racing a maintenance command
+     - the read returns the data it would return without the command, except
+       for a line that an invalidate drops. A read of such a line that passes
+       the tag pipeline before the operation returns the cached data, and one
+       that passes after it returns memory's data
+   * - a request to a superblock or set whose maintenance operation waits
+     - the request is held at bank admission and admitted after the
+       operation, in age order with the other held requests, so requests to
+       one line keep their order
    * - a request racing a partition-mask change
      - the mask of the requesting port is sampled when a miss passes the tag
        pipeline, and an empty mask means the line will not be placed. The mask
@@ -502,7 +518,7 @@ start, reads the busy state) and RC (write any value to clear).
      - W1C
      - 0x00000000
      - [0] ``ECC_CORRECTED``, [1] ``ECC_UNCORRECTABLE``, [2] ``MEM_READ_ERROR``,
-       [3] ``MEM_WRITE_ERROR``
+       [3] ``MEM_WRITE_ERROR``, [4] ``MNT_DONE`` (not built)
    * - 0x044
      - ``IRQ_ENABLE``
      - RW
@@ -561,6 +577,52 @@ start, reads the busy state) and RC (write any value to clear).
      - RW
      - 0x00000000
      - codeword bits [63:32] to flip
+   * - 0x080
+     - ``MNT_CTRL``
+     - RW, W1S
+     - 0x00000000
+     - [1:0] ``OP`` (1 clean, 2 invalidate, 3 clean-and-invalidate),
+       [2] ``RANGE`` (0 by set and way, 1 by address range), [31] ``START``
+       (W1S, reads 1 while a command runs). Not built.
+   * - 0x084
+     - ``MNT_STATUS``
+     - W1C
+     - 0x00000000
+     - [0] ``ERROR``, [1] ``REJECTED``. Not built.
+   * - 0x088
+     - ``MNT_SETS``
+     - RW
+     - 0x00000000
+     - [9:0] ``FIRST``, [25:16] ``LAST``, set indices. Bits at or above
+       log2 ``NUM_SETS`` read 0. Not built.
+   * - 0x08C
+     - ``MNT_WAYS``
+     - RW
+     - 0x00000000
+     - [15:0] ``WAYS``, [19:16] ``BANKS``. Bits of ``WAYS`` at or above
+       ``NUM_WAYS`` read 0. Not built.
+   * - 0x090
+     - ``MNT_BASE_LO``
+     - RW
+     - 0x00000000
+     - [31:8] address bits [31:8] of the first superblock, [7:0] read 0.
+       Not built.
+   * - 0x094
+     - ``MNT_BASE_HI``
+     - RW
+     - 0x00000000
+     - [7:0] address bits [39:32] of the first superblock. Not built.
+   * - 0x098
+     - ``MNT_LIMIT_LO``
+     - RW
+     - 0x00000000
+     - [31:8] address bits [31:8] of the last superblock, [7:0] read 0.
+       Not built.
+   * - 0x09C
+     - ``MNT_LIMIT_HI``
+     - RW
+     - 0x00000000
+     - [7:0] address bits [39:32] of the last superblock. Not built.
    * - 0x100 + 0x20b + 4k
      - ``CNT[b][k]``
      - RW
@@ -602,6 +664,87 @@ entry of every way written. For a data write it applies to every macro written.
 A tag codeword is the entry followed by its check bits, and a data codeword is
 128 data bits followed by 9 check bits, bit 0 first. One bit set gives a
 corrected error when the entry is next read, two give an uncorrectable one.
+
+Maintenance commands
+--------------------
+
+Maintenance commands are not built. This section gives the behaviour that the
+registers above will have.
+
+Software writes the scope registers and then ``MNT_CTRL`` with ``START`` set
+and the operation in ``OP`` and ``RANGE`` of the same write. The command starts
+in the APB access phase of that write, and the scope registers are sampled
+then, so they may be rewritten while the command runs. ``START`` reads 1 until
+the command completes. Completion clears ``START`` and sets
+``IRQ_STATUS.MNT_DONE``, which raises ``irq`` when enabled. One command runs at
+a time. A write of ``START`` while a command runs, or with ``OP`` 0, starts
+nothing and sets ``MNT_STATUS.REJECTED``, and a running command goes on.
+
+A range command acts on every superblock whose address bits [39:8] lie from
+``MNT_BASE`` to ``MNT_LIMIT``, both included, and becomes one operation per
+superblock in the bank the superblock hashes to. A range whose limit is below
+its base is empty, and the command completes without an operation. A set and
+way command acts on the sets from ``FIRST`` to ``LAST``, both included, and the
+ways set in ``WAYS``, in each bank set in ``BANKS``. It becomes one operation per
+bank, set and way, which acts on the lines the way holds when the operation
+passes the tag pipeline. A command with ``FIRST`` above ``LAST``, or with no
+way or no bank set, is empty.
+
+.. list-table:: Effect on a line in the scope
+   :header-rows: 1
+
+   * - Line
+     - Clean
+     - Invalidate
+     - Clean-and-invalidate
+   * - dirty in the tags
+     - written back, stays resident and clean
+     - dropped without write-back
+     - written back and dropped
+   * - dirty and poisoned in the tags
+     - written back with ``m_axi_wuser`` set, stays resident, clean and
+       poisoned
+     - dropped without write-back
+     - written back with ``m_axi_wuser`` set and dropped
+   * - clean in the tags
+     - unchanged
+     - dropped
+     - dropped
+   * - held by an MSHR or the fill buffer
+     - the operation waits until the fill has passed the tag pipeline, then
+       acts on the tags as above
+     - as for clean
+     - as for clean
+   * - in the victim buffer
+     - written to memory by its eviction
+     - written to memory by its eviction
+     - written to memory by its eviction
+
+A compressed line is written back as its whole 64 B line. A miss whose line is
+not placed writes its merged data back as part of its fill, so that data
+reaches memory before the operation passes, also for an invalidate.
+
+An operation is admitted to its bank only when no request in the tag pipeline,
+no MSHR and no fill-buffer entry remains for its superblock (range) or set
+(set and way). From the moment it waits, new port requests to that superblock
+or set are held behind it. Each bank admits at least one maintenance operation
+in every eight cycles while one is waiting and admissible, also under full
+port load. A command completes when every one of its operations has passed the
+tag pipeline and every write-back that was in the victim buffer when the last
+of them passed has its B response. Memory then holds every line the command
+cleaned and every line evicted before its last operation passed.
+
+Errors do not stop a command. Every error logged between the start and the
+completion sets ``MNT_STATUS.ERROR``, whatever request met it, and is logged
+and counted as any other. An uncorrectable tag error met by an operation
+invalidates the faulty ways, whose dirty lines are lost, and the operation acts
+on the other ways of the set. A dirty line whose data read finds an
+uncorrectable error is written back with ``m_axi_wuser`` set. A write-back
+answered with an error counts as answered for completion.
+
+A partition-mask change during a command applies to allocations admitted after
+the write, and the command completes. Reset discards a running command with
+the rest of the cache, and ``START`` reads 0 after it.
 
 Counters
 --------
