@@ -104,9 +104,10 @@ nets such as the write data into the data macros of a bank. The synthesis
 tool's placement-aware estimate, which sizes and buffers those nets, meets the
 clock with a worst slack of +18.6 ps. Layout has not been run.
 
-Planted faults (`make mutants`): of 30 rows, 25 are killed by their tests,
-2 are proven equivalent, 2 are waived with a written reason and 1 survives as a
-known issue. The run takes about two minutes on 8 cores.
+Planted faults (`make mutants`): of 35 rows (30 drawn and 5 chosen for the tag
+write queues), 30 are killed by their tests, 2 are proven equivalent, 2 are
+waived with a written reason and 1 survives as a known issue. The run took
+about two and a half minutes on 8 cores.
 
 ## Known issues
 
