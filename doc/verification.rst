@@ -476,7 +476,7 @@ Tag unit test
 
 ``dv/unit/tag/tb_tag.sv`` drives one ``hl_tag`` with its ``hl_repl`` at three
 sizes (``tag_small.f`` with 2 sets and 4 ways, ``tag_mid.f`` with 16 sets and 4
-ways, ``tag.f`` with 1,024 sets and 16 ways), all run by ``make
+ways, ``tag_full.f`` with 1,024 sets and 16 ways), all run by ``make
 test-tag_unit``. ``make test-tag_unit_verilator`` builds the small size in
 Verilator. The testbench has its own model of the tags, line states and RRPV
 rows and decides every operation on it in admission order. Each decision is
