@@ -630,8 +630,8 @@ module tb;
     return set_of(line) & 1;
   endfunction
 
-  // queued writes, the write in cycle 5 and the operations in cycles 1 to 4 that may write,
-  // for the cycle numbered by cycle
+  // hold of a half in the cycle numbered by cycle, from its queued writes, the tag write in
+  // cycle 5 and the operations other than reads in cycles 1 to 4
   function automatic bit queue_hold(int half);
     int pressure = wq_count[half];
     if (was(5) && hist_tag_write[slot(5)] && half_of(hist_line[slot(5)]) == half) pressure++;
