@@ -89,12 +89,13 @@ the module ports.
    * - ``hl_tag``
      - ``hl_data``
      - ``dop_*``: kind, set, way, macro mask, data, byte mask, response fields,
-       poison
+       poison, error record (added by the bank)
      - event, room promised by ``dq_ready``
    * - ``hl_data``
      - ``hl_bank``
-     - ``drsp_*`` responses, ``vic_*`` victim data, ``ecc_*`` error events
-     - events, response places reserved at admission
+     - ``drsp_*`` responses, ``vic_*`` victim data, ``ecc_*`` error events,
+       ``done_*`` error records returned without an event
+     - events, response places and error records reserved at admission
    * - ``hl_tag``
      - ``hl_mshr``
      - ``mq_*`` tag misses in cycle 5, ``fill_done_*``
@@ -217,8 +218,9 @@ Admission
 Sources are served in this order: poison and scrub operations, fills from the
 fill buffer, maintenance operations, and port requests by AxQOS with round robin
 among equals and promotion after ``QOS_WAIT_LIMIT`` cycles. A port request is
-admitted only when it can reserve one MSHR, one read target and one place in the
-response queue, and a place in the bank's data-operation queue. That queue
+admitted only when it can reserve one MSHR, one read target, one place in the
+response queue, one error record (see Errors) and a place in the bank's
+data-operation queue. That queue
 holds eight operations, passes them to the data arrays while ``dq_ready`` is
 high and is bypassed when empty. Admission counts against it the operations
 reserved in cycles 1 to 4, the tag pipeline's backlog and the queue itself. A
@@ -311,12 +313,23 @@ is still in error. A double-bit error fails the read with SLVERR and queues a
 poison operation carrying the set, the way, the superblock and the lines that
 were in the way. Poison and scrub operations are admitted ahead of fills.
 
-A poison operation must not mark data written after the failing read. Every
-decision that writes data of a line (a write hit, full or partial, or a fill
-placed in the way) clears that line in every queued poison operation for the
-same set and way, and in the record of every failing read still between its
-decision and its check. The poison operation then marks only the lines left in
-its mask that are still in the way with the same superblock.
+A poison operation must not mark data written after the failing read. Each
+bank keeps 32 error records. Every data operation with a response (a read hit
+or a write hit) takes the next record at its decision, in decision order, and
+the bank attaches that record's index to the operation as it leaves the tag
+pipeline, in the same order. The index travels with the operation through the
+data-operation queues and ``hl_data`` and comes back with each of its error
+events. Every decision that writes data of a line (a write hit, full or
+partial, or a fill placed in the way) clears that line in every record and in
+every queued poison operation for the same set and way. The record of the
+deciding operation itself is not cleared.
+
+The first uncorrectable event of an operation queues exactly one poison
+operation, whose mask is the set of lines still left in that operation's own
+record. The poison operation then marks only the lines left in its mask that
+are still in the way with the same superblock. A record is returned with the
+last error event of its operation, or by ``done_valid`` when the operation
+passes its check without an error, and records are reused in order.
 
 A victim read that finds a double-bit error sends the line to the write-back
 unit with its poison flag set, so ``m_axi_wuser`` marks it in memory even when

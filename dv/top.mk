@@ -137,11 +137,6 @@ test-top_qos:
 test-top_tag_scrub:
 	@$(call top_test,top_tag_scrub,$(TOP_SMALL),tag-scrub,16,4)
 
-# The poison operation takes the cancelled lines of the oldest record of its set and way, which
-# can be the record of an earlier write to the line, so the failing line is not marked. The aged
-# case retires those records first.
-KNOWN_FAIL += top_poison_macro
-
 test-top_poison_macro:
 	@$(call top_test,top_poison_macro,$(TOP_SMALL),poison-macro,16,4)
 

@@ -100,9 +100,12 @@ module hl_bank #(
   localparam DOPQ_DEPTH = 8;
   localparam DOPQ_CNT_W = $clog2(DOPQ_DEPTH + 1);
   localparam [4:0] DOPQ_ROOM = DOPQ_DEPTH;
+  localparam REC_DEPTH = 32;
+  localparam REC_W = $clog2(REC_DEPTH);
+  localparam [REC_W:0] REC_LIMIT = REC_DEPTH;
   localparam DOP_W = `HL_DOP_W + SET_W + WAY_W + `HL_MACROS_PER_WAY + `HL_LINE_W +
   `HL_MASK_W
-  + `HL_LINE_ADDR_W + 1 + `HL_PORT_W + `HL_IDX_W + 1;
+  + `HL_LINE_ADDR_W + 1 + `HL_PORT_W + `HL_IDX_W + 1 + REC_W;
 
   // unit wiring
 
@@ -133,6 +136,7 @@ module hl_bank #(
   wire [`HL_PORT_W-1:0] dop_port;
   wire [`HL_IDX_W-1:0] dop_index;
   wire dop_poison;
+  wire [REC_W-1:0] dop_record;
   wire tag_dop_valid;
   wire [`HL_DOP_W-1:0] tag_dop_kind;
   wire [SET_W-1:0] tag_dop_set;
@@ -145,6 +149,7 @@ module hl_bank #(
   wire [`HL_PORT_W-1:0] tag_dop_port;
   wire [`HL_IDX_W-1:0] tag_dop_index;
   wire tag_dop_poison;
+  wire [REC_W-1:0] tag_dop_record;
   wire dq_ready;
   wire [3:0] dop_backlog;
 
@@ -162,6 +167,12 @@ module hl_bank #(
   wire [1:0] ecc_macro;
   wire [`HL_SYNDROME_W-1:0] ecc_syndrome;
   wire [`HL_LINE_ADDR_W-1:0] ecc_line_addr;
+  wire ecc_recorded;
+  wire [REC_W-1:0] ecc_record;
+  wire ecc_last;
+  wire done_valid;
+  wire [REC_W-1:0] done_record;
+  wire [REC_W:0] rec_count;
 
   wire mq_valid;
   wire mq_write;
@@ -269,6 +280,7 @@ module hl_bank #(
 
   wire mshr_ok = {{MSHR_CNT_W{1'b0}}, in_flight} < {3'b000, mshr_free};
   wire target_ok = {{TGT_CNT_W{1'b0}}, in_flight} < {3'b000, target_free};
+  wire record_ok = rec_count + {{(REC_W - 2) {1'b0}}, in_flight} < REC_LIMIT;
   wire wbq_credit = vb_credit_reg != {(VB_CNT_W + 1) {1'b0}};
   wire fill_credit = vb_credit_reg >= FILL_CREDITS + {{VB_CNT_W{1'b0}}, mshr_wbq_valid};
 
@@ -299,7 +311,7 @@ module hl_bank #(
   wire maint_valid = 1'b0;
   wire maint_go = open_slot && !iq_go && !fill_go && maint_valid;
   wire port_open = open_slot && !iq_go && !fill_go && !maint_go && dq_one && rsp_ok && mshr_ok
-      && target_ok;
+      && target_ok && record_ok;
 
   reg [WAIT_W-1:0] wait_reg[0:`HL_NUM_PORTS-1];
   reg [PRIO_W*`HL_NUM_PORTS-1:0] prio;
@@ -534,7 +546,8 @@ module hl_bank #(
     tag_dop_respond,
     tag_dop_port,
     tag_dop_index,
-    tag_dop_poison
+    tag_dop_poison,
+    tag_dop_record
   };
   wire [DOP_W-1:0] dopq_head;
   wire dopq_empty;
@@ -568,14 +581,16 @@ module hl_bank #(
     dop_respond,
     dop_port,
     dop_index,
-    dop_poison
+    dop_poison,
+    dop_record
   } = dopq_empty ? tag_dop : dopq_head;
 
   // data array
 
   hl_data #(
       .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS)
+      .NUM_WAYS(NUM_WAYS),
+      .RECORD_W(REC_W)
   ) u_data (
       .clk(clk),
       .rst_n(rst_n),
@@ -591,6 +606,7 @@ module hl_bank #(
       .dop_port(dop_port),
       .dop_index(dop_index),
       .dop_poison(dop_poison),
+      .dop_record(dop_record),
       .dq_ready(dq_ready),
       .drsp_valid(drsp_valid),
       .drsp_port(drsp_port),
@@ -608,6 +624,11 @@ module hl_bank #(
       .ecc_macro(ecc_macro),
       .ecc_syndrome(ecc_syndrome),
       .ecc_line_addr(ecc_line_addr),
+      .ecc_recorded(ecc_recorded),
+      .ecc_record(ecc_record),
+      .ecc_last(ecc_last),
+      .done_valid(done_valid),
+      .done_record(done_record),
       .inj_arm(inj_arm && inj_target_data),
       .inj_mask(inj_mask),
       .inj_done(data_inj_done),
@@ -737,8 +758,7 @@ module hl_bank #(
       .NUM_SETS(NUM_SETS),
       .NUM_WAYS(NUM_WAYS),
       .DEPTH(IQ_DEPTH),
-      .REC_DEPTH(RSPQ_DEPTH + 8),
-      .RETIRED(8)
+      .REC_DEPTH(REC_DEPTH)
   ) u_iq (
       .clk(clk),
       .rst_n(rst_n),
@@ -748,7 +768,13 @@ module hl_bank #(
       .rec_push(res_record),
       .rec_set(res_set),
       .rec_way(res_way),
-      .rec_pop(drsp_valid),
+      .rec_count(rec_count),
+      .rec_issue(tag_dop_valid && tag_dop_respond),
+      .rec_issue_set(tag_dop_set),
+      .rec_issue_way(tag_dop_way),
+      .rec_issue_index(tag_dop_record),
+      .done_valid(done_valid),
+      .done_record(done_record),
       .dw_valid(dw_valid),
       .dw_set(res_set),
       .dw_way(dw_way),
@@ -760,6 +786,9 @@ module hl_bank #(
       .ecc_way(ecc_way),
       .ecc_macro(ecc_macro),
       .ecc_line_addr(ecc_line_addr),
+      .ecc_recorded(ecc_recorded),
+      .ecc_record(ecc_record),
+      .ecc_last(ecc_last),
       .head_valid(iq_valid),
       .head_kind(iq_kind),
       .head_set(iq_set),

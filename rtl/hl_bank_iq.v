@@ -5,10 +5,10 @@ module hl_bank_iq #(
     parameter NUM_SETS = 1024,
     parameter NUM_WAYS = 16,
     parameter DEPTH = 8,
-    parameter REC_DEPTH = 24,
-    parameter RETIRED = 8,
+    parameter REC_DEPTH = 32,
     parameter SET_W = $clog2(NUM_SETS),
-    parameter WAY_W = $clog2(NUM_WAYS)
+    parameter WAY_W = $clog2(NUM_WAYS),
+    parameter REC_W = $clog2(REC_DEPTH)
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,11 +18,21 @@ module hl_bank_iq #(
     input wire [SET_W-1:0] scrub_set,
     output reg scrub_queued,
 
-    // data reads with a response, in decision order
+    // error records of responding data operations, taken in decision order
     input wire rec_push,
     input wire [SET_W-1:0] rec_set,
     input wire [WAY_W-1:0] rec_way,
-    input wire rec_pop,
+    output wire [REC_W:0] rec_count,
+
+    // the same operations leaving the tag unit, in the same order
+    input wire rec_issue,
+    input wire [SET_W-1:0] rec_issue_set,
+    input wire [WAY_W-1:0] rec_issue_way,
+    output wire [REC_W-1:0] rec_issue_index,
+
+    // records of operations checked without an error
+    input wire done_valid,
+    input wire [REC_W-1:0] done_record,
 
     // data written by a decision
     input wire dw_valid,
@@ -38,6 +48,9 @@ module hl_bank_iq #(
     input wire [WAY_W-1:0] ecc_way,
     input wire [1:0] ecc_macro,
     input wire [`HL_LINE_ADDR_W-1:0] ecc_line_addr,
+    input wire ecc_recorded,
+    input wire [REC_W-1:0] ecc_record,
+    input wire ecc_last,
 
     // queue head toward admission
     output wire head_valid,
@@ -60,66 +73,29 @@ module hl_bank_iq #(
   localparam [1:0] BANK_BITS = BANK_INDEX[1:0];
   localparam PTR_W = $clog2(DEPTH);
   localparam CNT_W = $clog2(DEPTH + 1);
-  localparam REC_PTR_W = $clog2(REC_DEPTH);
-  localparam REC_CNT_W = $clog2(REC_DEPTH + 1);
   localparam integer LAST_INDEX = DEPTH - 1;
   localparam [PTR_W-1:0] LAST = LAST_INDEX[PTR_W-1:0];
+  localparam integer REC_FULL_INDEX = REC_DEPTH;
+  localparam [REC_W:0] REC_FULL = REC_FULL_INDEX[REC_W:0];
 
-  // records of data reads with a response, kept past the response
+  // error records
 
-  // error events of an operation can trail its response, so an answered record stays until an
-  // error event of a younger operation passes it or RETIRED younger answers have come
+  // A record is taken at the decision of every responding data operation and its index travels
+  // with the operation through the data array. It collects the lines written to its set and way
+  // until the operation has passed its check, so a failing read poisons only older data.
+  // REC_DEPTH must be a power of two, and the pointers carry one wrap bit.
   reg [SET_W-1:0] rec_set_reg[0:REC_DEPTH-1];
   reg [WAY_W-1:0] rec_way_reg[0:REC_DEPTH-1];
   reg [LINES-1:0] rec_cancel_reg[0:REC_DEPTH-1];
-  reg [REC_PTR_W-1:0] rec_old_reg;
-  reg [REC_CNT_W-1:0] rec_total_reg;
-  reg [REC_CNT_W-1:0] rec_open_reg;
+  reg [REC_DEPTH-1:0] rec_live_reg;
+  reg [REC_W:0] rec_head_reg;
+  reg [REC_W:0] rec_tail_reg;
+  reg [REC_W:0] rec_issue_reg;
 
-  function [REC_PTR_W-1:0] rec_slot;
-    input [REC_PTR_W-1:0] base;
-    input integer step;
-    integer sum;
-    begin
-      sum = {{(32 - REC_PTR_W) {1'b0}}, base} + step;
-      if (sum >= REC_DEPTH) begin
-        sum = sum - REC_DEPTH;
-      end
-      rec_slot = sum[REC_PTR_W-1:0];
-    end
-  endfunction
-
-  wire ecc_read = ecc_kind == `HL_DOP_READ || ecc_kind == `HL_DOP_WRITE;
-  wire [REC_PTR_W-1:0] rec_tail = rec_slot(rec_old_reg, {{(32 - REC_CNT_W) {1'b0}}, rec_total_reg});
-  wire rec_answer = rec_pop && rec_open_reg != {REC_CNT_W{1'b0}};
-
-  // oldest record of the failing set and way
-  reg rec_found;
-  reg [REC_CNT_W-1:0] rec_age;
-  reg [REC_PTR_W-1:0] rec_match;
-  integer k;
-  always @* begin
-    rec_found = 1'b0;
-    rec_age   = {REC_CNT_W{1'b0}};
-    rec_match = rec_old_reg;
-    for (k = 0; k < REC_DEPTH; k = k + 1) begin
-      if (!rec_found && k < rec_total_reg && rec_set_reg[rec_slot(
-              rec_old_reg, k
-          )] == ecc_set && rec_way_reg[rec_slot(
-              rec_old_reg, k
-          )] == ecc_way) begin
-        rec_found = 1'b1;
-        rec_age   = k[REC_CNT_W-1:0];
-        rec_match = rec_slot(rec_old_reg, k);
-      end
-    end
-  end
-
-  wire rec_passed = ecc_valid && ecc_read && rec_found;
-  wire [REC_CNT_W-1:0] rec_drop = rec_passed ? rec_age : {REC_CNT_W{1'b0}};
-  wire [REC_CNT_W-1:0] rec_retired = rec_total_reg - rec_open_reg - rec_drop
-      + {{(REC_CNT_W - 1) {1'b0}}, rec_answer};
-  wire rec_expire = rec_retired > RETIRED[REC_CNT_W-1:0];
+  wire [REC_W-1:0] rec_head = rec_head_reg[REC_W-1:0];
+  wire [REC_W-1:0] rec_tail = rec_tail_reg[REC_W-1:0];
+  wire rec_free = ecc_recorded && ecc_last;
+  wire rec_retire = rec_count != {(REC_W + 1) {1'b0}} && !rec_live_reg[rec_head];
 
   integer r;
   always @(posedge clk) begin
@@ -139,52 +115,62 @@ module hl_bank_iq #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rec_old_reg   <= {REC_PTR_W{1'b0}};
-      rec_total_reg <= {REC_CNT_W{1'b0}};
-      rec_open_reg  <= {REC_CNT_W{1'b0}};
+      rec_live_reg  <= {REC_DEPTH{1'b0}};
+      rec_head_reg  <= {(REC_W + 1) {1'b0}};
+      rec_tail_reg  <= {(REC_W + 1) {1'b0}};
+      rec_issue_reg <= {(REC_W + 1) {1'b0}};
     end else begin
-      rec_old_reg <= rec_slot(
-          rec_old_reg, {{(32 - REC_CNT_W) {1'b0}}, rec_drop} + {31'd0, rec_expire}
-      );
-      rec_total_reg <= rec_total_reg - rec_drop - {{(REC_CNT_W - 1) {1'b0}}, rec_expire}
-          + {{(REC_CNT_W - 1) {1'b0}}, rec_push};
-      rec_open_reg <= rec_open_reg - {{(REC_CNT_W - 1) {1'b0}}, rec_answer}
-          + {{(REC_CNT_W - 1) {1'b0}}, rec_push};
+      if (rec_push) begin
+        rec_live_reg[rec_tail] <= 1'b1;
+      end
+      if (done_valid) begin
+        rec_live_reg[done_record] <= 1'b0;
+      end
+      if (rec_free) begin
+        rec_live_reg[ecc_record] <= 1'b0;
+      end
+      rec_head_reg  <= rec_head_reg + {{REC_W{1'b0}}, rec_retire};
+      rec_tail_reg  <= rec_tail_reg + {{REC_W{1'b0}}, rec_push};
+      rec_issue_reg <= rec_issue_reg + {{REC_W{1'b0}}, rec_issue};
     end
   end
 
-  assign rec_overflow = rec_push && !rec_expire && rec_drop == {REC_CNT_W{1'b0}}
-      && rec_total_reg == REC_DEPTH[REC_CNT_W-1:0];
+  assign rec_count = rec_tail_reg - rec_head_reg;
+  assign rec_issue_index = rec_issue_reg[REC_W-1:0];
 
-  wire [LINES-1:0] head_cancel = (rec_found ? rec_cancel_reg[rec_match] : {LINES{1'b0}})
+  // an operation leaves the tag unit at the earliest in the cycle its record is written
+  wire issue_now = rec_issue_reg == rec_tail_reg;
+  wire [SET_W-1:0] issue_set = issue_now ? rec_set : rec_set_reg[rec_issue_index];
+  wire [WAY_W-1:0] issue_way = issue_now ? rec_way : rec_way_reg[rec_issue_index];
+  wire issue_bad = rec_issue && ((issue_now && !rec_push) || issue_set != rec_issue_set
+      || issue_way != rec_issue_way);
+  wire ecc_read = ecc_kind == `HL_DOP_READ || ecc_kind == `HL_DOP_WRITE;
+  wire event_bad = ecc_valid && (ecc_read != ecc_recorded
+      || (ecc_recorded && !rec_live_reg[ecc_record]));
+  wire done_bad = done_valid && !rec_live_reg[done_record];
+
+  assign rec_overflow = rec_push && rec_count == REC_FULL;
+  assign rec_mismatch = issue_bad || event_bad || done_bad;
+
+  wire [LINES-1:0] head_cancel = rec_cancel_reg[ecc_record]
       | ((dw_valid && dw_set == ecc_set && dw_way == ecc_way) ? dw_lines : {LINES{1'b0}});
 
   // operations from errors, one poison per failing operation
 
-  reg last_valid_reg;
-  reg [SET_W-1:0] last_set_reg;
-  reg [WAY_W-1:0] last_way_reg;
-  reg [`HL_LINE_ADDR_W-1:0] last_line_reg;
+  reg poisoned_reg;
 
-  wire repeat_event = last_valid_reg && last_set_reg == ecc_set && last_way_reg == ecc_way
-      && last_line_reg == ecc_line_addr;
-  wire poison_op = ecc_valid && ecc_uncorrectable && ecc_read && !repeat_event;
+  wire poison_op = ecc_recorded && ecc_uncorrectable && !poisoned_reg;
   wire scrub_data_op = ecc_valid && !ecc_uncorrectable && ecc_kind !=
   `HL_DOP_SCRUB
   && ecc_kind != `HL_DOP_VICTIM;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_valid_reg <= 1'b0;
-    end else if (ecc_valid) begin
-      last_valid_reg <= ecc_uncorrectable && ecc_read;
+      poisoned_reg <= 1'b0;
+    end else if (ecc_recorded) begin
+      poisoned_reg <= !ecc_last && (poisoned_reg || ecc_uncorrectable);
     end
-    last_set_reg  <= ecc_set;
-    last_way_reg  <= ecc_way;
-    last_line_reg <= ecc_line_addr;
   end
-
-  assign rec_mismatch = ecc_valid && ecc_uncorrectable && ecc_read && !rec_found;
 
   // operation queue
 

@@ -3,6 +3,7 @@
 module hl_data #(
     parameter NUM_SETS = 1024,
     parameter NUM_WAYS = 16,
+    parameter RECORD_W = 5,
     parameter SET_W = $clog2(NUM_SETS),
     parameter WAY_W = $clog2(NUM_WAYS)
 ) (
@@ -22,6 +23,7 @@ module hl_data #(
     input wire [`HL_PORT_W-1:0] dop_port,
     input wire [`HL_IDX_W-1:0] dop_index,
     input wire dop_poison,
+    input wire [RECORD_W-1:0] dop_record,
     output wire dq_ready,
 
     // responses for reads and writes
@@ -45,6 +47,13 @@ module hl_data #(
     output wire [1:0] ecc_macro,
     output wire [`HL_SYNDROME_W-1:0] ecc_syndrome,
     output wire [`HL_LINE_ADDR_W-1:0] ecc_line_addr,
+    output wire ecc_recorded,
+    output wire [RECORD_W-1:0] ecc_record,
+    output wire ecc_last,
+
+    // error records of responding operations that passed their check without an error
+    output wire done_valid,
+    output wire [RECORD_W-1:0] done_record,
 
     // error injection on the next macro write
     input wire inj_arm,
@@ -66,7 +75,7 @@ module hl_data #(
   localparam EVQ_DEPTH = 4;
   localparam EVQ_COUNT_W = $clog2(EVQ_DEPTH + 1);
   localparam OP_W = `HL_DOP_W + SET_W + WAY_W + 4 * MACROS + `HL_LINE_W + `HL_MASK_W +
-      `HL_LINE_ADDR_W + 1 + `HL_PORT_W + `HL_IDX_W + 1;
+      `HL_LINE_ADDR_W + 1 + `HL_PORT_W + `HL_IDX_W + 1 + RECORD_W;
 
   // macro use of a new operation, decoded before the queue to keep it off the issue path
   wire new_read = dop_kind == `HL_DOP_READ;
@@ -124,7 +133,8 @@ module hl_data #(
         dop_respond,
         dop_port,
         dop_index,
-        dop_poison
+        dop_poison,
+        dop_record
       }),
       .pop(queue_pop),
       .pop_data(queue_head),
@@ -148,10 +158,11 @@ module hl_data #(
   wire [`HL_PORT_W-1:0] head_port;
   wire [`HL_IDX_W-1:0] head_index;
   wire head_poison;
+  wire [RECORD_W-1:0] head_record;
 
   assign {head_kind, head_set, head_way, head_touch, head_read_mask, head_direct_mask,
           head_late_mask, head_wdata, head_wmask, head_line_addr, head_respond, head_port,
-          head_index, head_poison} = queue_head;
+          head_index, head_poison, head_record} = queue_head;
 
   wire cand_valid = queue_empty ? dop_valid : 1'b1;
   wire [`HL_DOP_W-1:0] cand_kind = queue_empty ? dop_kind : head_kind;
@@ -168,6 +179,7 @@ module hl_data #(
   wire [`HL_PORT_W-1:0] cand_port = queue_empty ? dop_port : head_port;
   wire [`HL_IDX_W-1:0] cand_index = queue_empty ? dop_index : head_index;
   wire cand_poison = queue_empty ? dop_poison : head_poison;
+  wire [RECORD_W-1:0] cand_record = queue_empty ? dop_record : head_record;
 
   // pipeline registers
   reg s1_valid_reg;
@@ -183,6 +195,7 @@ module hl_data #(
   reg [`HL_PORT_W-1:0] s1_port_reg;
   reg [`HL_IDX_W-1:0] s1_index_reg;
   reg s1_poison_reg;
+  reg [RECORD_W-1:0] s1_record_reg;
 
   reg s2_valid_reg;
   reg [`HL_DOP_W-1:0] s2_kind_reg;
@@ -197,6 +210,7 @@ module hl_data #(
   reg [`HL_PORT_W-1:0] s2_port_reg;
   reg [`HL_IDX_W-1:0] s2_index_reg;
   reg s2_poison_reg;
+  reg [RECORD_W-1:0] s2_record_reg;
   reg [MACROS*MACRO_W-1:0] s2_code_reg;
   reg [MACROS*SYN_W-1:0] s2_syndrome_reg;
 
@@ -392,6 +406,7 @@ module hl_data #(
       s1_port_reg <= cand_port;
       s1_index_reg <= cand_index;
       s1_poison_reg <= cand_poison;
+      s1_record_reg <= cand_record;
     end
   end
 
@@ -405,6 +420,7 @@ module hl_data #(
       s2_port_reg <= s1_port_reg;
       s2_index_reg <= s1_index_reg;
       s2_poison_reg <= s1_poison_reg;
+      s2_record_reg <= s1_record_reg;
       s2_code_reg <= s1_code;
       s2_syndrome_reg <= s1_syndrome;
     end
@@ -526,10 +542,32 @@ module hl_data #(
   // error events, scrubs report nothing new
   wire evq_push = s2_valid_reg & ~s2_scrub & (|s2_error);
 
+  // a record is returned with the last event of its operation, or here when there is none
+  reg done_valid_reg;
+  reg [RECORD_W-1:0] done_record_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid_reg <= 1'b0;
+    end else begin
+      done_valid_reg <= s2_valid_reg & s2_respond_reg & ~evq_push;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_valid_reg) begin
+      done_record_reg <= s2_record_reg;
+    end
+  end
+
+  assign done_valid  = done_valid_reg;
+  assign done_record = done_record_reg;
+
   hl_data_evq #(
       .SET_W(SET_W),
       .WAY_W(WAY_W),
-      .DEPTH(EVQ_DEPTH)
+      .DEPTH(EVQ_DEPTH),
+      .RECORD_W(RECORD_W)
   ) u_evq (
       .clk(clk),
       .rst_n(rst_n),
@@ -541,6 +579,8 @@ module hl_data #(
       .push_error(s2_error),
       .push_uncorrectable(s2_bad),
       .push_syndrome(s2_syndrome_reg),
+      .push_recorded(s2_respond_reg),
+      .push_record(s2_record_reg),
       .count(evq_count),
       .ecc_valid(ecc_valid),
       .ecc_uncorrectable(ecc_uncorrectable),
@@ -549,7 +589,10 @@ module hl_data #(
       .ecc_way(ecc_way),
       .ecc_macro(ecc_macro),
       .ecc_syndrome(ecc_syndrome),
-      .ecc_line_addr(ecc_line_addr)
+      .ecc_line_addr(ecc_line_addr),
+      .ecc_recorded(ecc_recorded),
+      .ecc_record(ecc_record),
+      .ecc_last(ecc_last)
   );
 
 endmodule

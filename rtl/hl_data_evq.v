@@ -1,9 +1,10 @@
 `include "hl_defs.vh"
 
 module hl_data_evq #(
-    parameter SET_W   = 10,
-    parameter WAY_W   = 4,
-    parameter DEPTH   = 4,
+    parameter SET_W = 10,
+    parameter WAY_W = 4,
+    parameter DEPTH = 4,
+    parameter RECORD_W = 5,
     parameter COUNT_W = $clog2(DEPTH + 1)
 ) (
     input wire clk,
@@ -18,6 +19,8 @@ module hl_data_evq #(
     input wire [`HL_MACROS_PER_WAY-1:0] push_error,
     input wire [`HL_MACROS_PER_WAY-1:0] push_uncorrectable,
     input wire [`HL_MACROS_PER_WAY*`HL_SYNDROME_W-1:0] push_syndrome,
+    input wire push_recorded,
+    input wire [RECORD_W-1:0] push_record,
     output wire [COUNT_W-1:0] count,
 
     // one event per cycle, macro order within an operation
@@ -28,12 +31,16 @@ module hl_data_evq #(
     output wire [WAY_W-1:0] ecc_way,
     output wire [1:0] ecc_macro,
     output wire [`HL_SYNDROME_W-1:0] ecc_syndrome,
-    output wire [`HL_LINE_ADDR_W-1:0] ecc_line_addr
+    output wire [`HL_LINE_ADDR_W-1:0] ecc_line_addr,
+    output wire ecc_recorded,
+    output wire [RECORD_W-1:0] ecc_record,
+    output wire ecc_last
 );
 
   localparam MACROS = `HL_MACROS_PER_WAY;
   localparam SYN_W = `HL_SYNDROME_W;
-  localparam ENTRY_W = `HL_DOP_W + SET_W + WAY_W + `HL_LINE_ADDR_W + 2 * MACROS + MACROS * SYN_W;
+  localparam ENTRY_W = `HL_DOP_W + SET_W + WAY_W + `HL_LINE_ADDR_W + 2 * MACROS + MACROS * SYN_W +
+      1 + RECORD_W;
 
   wire [ENTRY_W-1:0] head;
   wire empty;
@@ -48,7 +55,15 @@ module hl_data_evq #(
       .rst_n(rst_n),
       .push(push),
       .push_data({
-        push_kind, push_set, push_way, push_line_addr, push_error, push_uncorrectable, push_syndrome
+        push_kind,
+        push_set,
+        push_way,
+        push_line_addr,
+        push_error,
+        push_uncorrectable,
+        push_syndrome,
+        push_recorded,
+        push_record
       }),
       .pop(pop),
       .pop_data(head),
@@ -65,8 +80,11 @@ module hl_data_evq #(
   wire [MACROS-1:0] head_error;
   wire [MACROS-1:0] head_uncorrectable;
   wire [MACROS*SYN_W-1:0] head_syndrome;
+  wire head_recorded;
+  wire [RECORD_W-1:0] head_record;
 
-  assign {head_kind, head_set, head_way, head_line_addr, head_error, head_uncorrectable, head_syndrome} = head;
+  assign {head_kind, head_set, head_way, head_line_addr, head_error, head_uncorrectable,
+          head_syndrome, head_recorded, head_record} = head;
 
   // lowest macro not yet reported
   reg [MACROS-1:0] sent_reg;
@@ -103,12 +121,17 @@ module hl_data_evq #(
   reg [1:0] ecc_macro_reg;
   reg [SYN_W-1:0] ecc_syndrome_reg;
   reg [`HL_LINE_ADDR_W-1:0] ecc_line_addr_reg;
+  reg ecc_recorded_reg;
+  reg [RECORD_W-1:0] ecc_record_reg;
+  reg ecc_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ecc_valid_reg <= 1'b0;
+      ecc_recorded_reg <= 1'b0;
     end else begin
       ecc_valid_reg <= send;
+      ecc_recorded_reg <= send & head_recorded;
     end
   end
 
@@ -121,6 +144,8 @@ module hl_data_evq #(
       ecc_macro_reg <= pick_macro;
       ecc_syndrome_reg <= head_syndrome[pick_macro*SYN_W+:SYN_W];
       ecc_line_addr_reg <= head_line_addr;
+      ecc_record_reg <= head_record;
+      ecc_last_reg <= last;
     end
   end
 
@@ -132,5 +157,8 @@ module hl_data_evq #(
   assign ecc_macro = ecc_macro_reg;
   assign ecc_syndrome = ecc_syndrome_reg;
   assign ecc_line_addr = ecc_line_addr_reg;
+  assign ecc_recorded = ecc_recorded_reg;
+  assign ecc_record = ecc_record_reg;
+  assign ecc_last = ecc_last_reg;
 
 endmodule

@@ -8,6 +8,7 @@ module tb;
 
   localparam SET_W = $clog2(NUM_SETS);
   localparam WAY_W = $clog2(NUM_WAYS);
+  localparam RECORD_W = 5;
   localparam ISSUE_DELAY = 5;
   localparam WATCHDOG_CYCLES = 400000;
 
@@ -36,6 +37,7 @@ module tb;
   reg [`HL_PORT_W-1:0] dop_port = '0;
   reg [`HL_IDX_W-1:0] dop_index = '0;
   reg dop_poison = 1'b0;
+  reg [RECORD_W-1:0] dop_record = '0;
   wire dq_ready;
   wire drsp_valid;
   wire [`HL_PORT_W-1:0] drsp_port;
@@ -53,13 +55,19 @@ module tb;
   wire [1:0] ecc_macro;
   wire [`HL_SYNDROME_W-1:0] ecc_syndrome;
   wire [`HL_LINE_ADDR_W-1:0] ecc_line_addr;
+  wire ecc_recorded;
+  wire [RECORD_W-1:0] ecc_record;
+  wire ecc_last;
+  wire done_valid;
+  wire [RECORD_W-1:0] done_record;
   reg inj_arm = 1'b0;
   reg [`HL_INJ_MASK_W-1:0] inj_mask = '0;
   wire inj_done;
 
   hl_data #(
       .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS)
+      .NUM_WAYS(NUM_WAYS),
+      .RECORD_W(RECORD_W)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -75,6 +83,7 @@ module tb;
       .dop_port(dop_port),
       .dop_index(dop_index),
       .dop_poison(dop_poison),
+      .dop_record(dop_record),
       .dq_ready(dq_ready),
       .drsp_valid(drsp_valid),
       .drsp_port(drsp_port),
@@ -92,6 +101,11 @@ module tb;
       .ecc_macro(ecc_macro),
       .ecc_syndrome(ecc_syndrome),
       .ecc_line_addr(ecc_line_addr),
+      .ecc_recorded(ecc_recorded),
+      .ecc_record(ecc_record),
+      .ecc_last(ecc_last),
+      .done_valid(done_valid),
+      .done_record(done_record),
       .inj_arm(inj_arm),
       .inj_mask(inj_mask),
       .inj_done(inj_done),
@@ -111,6 +125,7 @@ module tb;
     bit [1:0] port;
     bit [6:0] index;
     bit poison;
+    bit [RECORD_W-1:0] record;
   } op_t;
 
   typedef struct {
@@ -137,6 +152,9 @@ module tb;
     bit [8:0] syndrome;
     bit uncorrectable;
     bit [33:0] line_addr;
+    bit recorded;
+    bit [RECORD_W-1:0] record;
+    bit last;
   } event_t;
 
   op_t gen_q[$];
@@ -145,6 +163,9 @@ module tb;
   rsp_t rsp_q[$];
   vic_t vic_q[$];
   event_t event_q[$];
+  bit [RECORD_W-1:0] done_q[$];
+  bit [RECORD_W-1:0] next_record = '0;
+  int records_done = 0;
 
   longint cycle = 0;
   longint last_drive = -100;
@@ -209,6 +230,9 @@ module tb;
     ev.syndrome = syndrome_of(flips);
     ev.uncorrectable = bits_set(flips) >= 2;
     ev.line_addr = op.line_addr;
+    ev.recorded = op.respond;
+    ev.record = op.record;
+    ev.last = 1'b0;
     event_q.push_back(ev);
   endtask
 
@@ -228,6 +252,7 @@ module tb;
     bit [3:0] partial;
     rsp_t rsp;
     vic_t vic;
+    int first_event = event_q.size();
 
     for (int m = 0; m < 4; m++) begin
       full[m] = &op.wmask[m*16+:16];
@@ -318,6 +343,10 @@ module tb;
       inj_pending = 1'b0;
       inj_expected++;
     end
+
+    // the record returns with the last event of the operation, or alone without one
+    if (event_q.size() > first_event) event_q[$].last = 1'b1;
+    else if (op.respond) done_q.push_back(op.record);
   endtask
 
   // admission under dq_ready, issue ISSUE_DELAY cycles later as the tag pipeline does
@@ -331,6 +360,8 @@ module tb;
       op_t op;
       op = delay_q.pop_front();
       void'(delay_due.pop_front());
+      op.record = next_record;
+      if (op.respond) next_record++;
       predict(op);
       last_drive = cycle + 1;
       dop_valid <= 1'b1;
@@ -345,6 +376,7 @@ module tb;
       dop_port <= op.port;
       dop_index <= op.index;
       dop_poison <= op.poison;
+      dop_record <= op.record;
     end else begin
       dop_valid <= 1'b0;
       dop_kind  <= 3'(($urandom_range(3)));
@@ -419,11 +451,32 @@ module tb;
         ev = event_q.pop_front();
         if (ecc_kind != ev.kind || ecc_set != SET_W'(ev.set) || ecc_way != WAY_W'(ev.way) ||
             ecc_macro != ev.macro || ecc_syndrome != ev.syndrome ||
-            ecc_uncorrectable != ev.uncorrectable || ecc_line_addr != ev.line_addr) begin
+            ecc_uncorrectable != ev.uncorrectable || ecc_line_addr != ev.line_addr ||
+            ecc_recorded != ev.recorded || ecc_last != ev.last ||
+            (ev.recorded && ecc_record != ev.record)) begin
           $error(
-              "ecc event mismatch: kind %0d/%0d set %0d/%0d way %0d/%0d macro %0d/%0d syndrome %h/%h unc %0d/%0d",
+              "ecc event mismatch: kind %0d/%0d set %0d/%0d way %0d/%0d macro %0d/%0d syndrome %h/%h unc %0d/%0d record %0d:%0d/%0d:%0d last %0d/%0d",
               ecc_kind, ev.kind, ecc_set, ev.set, ecc_way, ev.way, ecc_macro, ev.macro,
-              ecc_syndrome, ev.syndrome, ecc_uncorrectable, ev.uncorrectable);
+              ecc_syndrome, ev.syndrome, ecc_uncorrectable, ev.uncorrectable, ecc_recorded,
+              ecc_record, ev.recorded, ev.record, ecc_last, ev.last);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // records returned without an event, in order
+  always @(posedge clk) begin
+    if (rst_n && !flushing && done_valid) begin
+      records_done++;
+      if (done_q.size() == 0) begin
+        $error("unexpected record return %0d", done_record);
+        errors++;
+      end else begin
+        bit [RECORD_W-1:0] expected;
+        expected = done_q.pop_front();
+        if (done_record != expected) begin
+          $error("record return mismatch: %0d/%0d", done_record, expected);
           errors++;
         end
       end
@@ -494,16 +547,17 @@ module tb;
   task automatic wait_idle();
     int waited = 0;
     while (gen_q.size() != 0 || delay_q.size() != 0 || rsp_q.size() != 0 || vic_q.size() != 0 ||
-           event_q.size() != 0 || cycle - last_drive <= DRAIN_CYCLES) begin
+           event_q.size() != 0 || done_q.size() != 0 || cycle - last_drive <= DRAIN_CYCLES) begin
       @(posedge clk);
       waited++;
       if (waited > 5000) begin
-        $error("outputs missing: %0d responses, %0d victims, %0d events", rsp_q.size(),
-               vic_q.size(), event_q.size());
+        $error("outputs missing: %0d responses, %0d victims, %0d events, %0d records", rsp_q.size(),
+               vic_q.size(), event_q.size(), done_q.size());
         errors++;
         rsp_q.delete();
         vic_q.delete();
         event_q.delete();
+        done_q.delete();
         gen_q.delete();
       end
     end
@@ -764,6 +818,7 @@ module tb;
     rsp_q.delete();
     vic_q.delete();
     event_q.delete();
+    done_q.delete();
     rst_n <= 1'b1;
     @(posedge clk);
     flushing = 1'b0;
@@ -800,8 +855,8 @@ module tb;
       errors++;
     end
     $display(
-        "data unit at %0d sets and %0d ways: %0d responses, %0d victims, %0d events, %0d injections, %0d latency checks",
-        NUM_SETS, NUM_WAYS, responses, victims, events, inj_seen, unloaded_checks);
+        "data unit at %0d sets and %0d ways: %0d responses, %0d victims, %0d events, %0d records returned, %0d injections, %0d latency checks",
+        NUM_SETS, NUM_WAYS, responses, victims, events, records_done, inj_seen, unloaded_checks);
     if (errors != 0) $error("TEST FAILED: %0d errors", errors);
     else $display("TEST PASSED");
     $finish;

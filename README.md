@@ -104,9 +104,10 @@ nets such as the write data into the data macros of a bank. The synthesis
 tool's placement-aware estimate, which sizes and buffers those nets, meets the
 clock with a worst slack of +18.6 ps. Layout has not been run.
 
-Planted faults (`make mutants`): of 30 rows, 25 are killed by their tests,
-2 are proven equivalent, 2 are waived with a written reason and 1 survives as a
-known issue. The run takes about two minutes on 8 cores.
+Planted faults (`make mutants`): of 30 rows, 23 were killed by their tests in
+the last run, 2 are proven equivalent and 2 are waived with a written reason.
+Three rows name lines that no longer exist and are marked `line-gone`. The run
+takes about two minutes on 8 cores.
 
 ## Known issues
 
@@ -117,11 +118,10 @@ known issue. The run takes about two minutes on 8 cores.
 | No formal proofs, no coverage target | The SymbiYosys proofs and the line and branch coverage target are not written. |
 | Timing is met only by the synthesis tool's estimate | The netlist report before buffering misses by 2,037 ps. Layout, the equivalence check and the gate-level test (`make pnr`) are not built. |
 | The tag unit test does not exercise the tag write queues | `tag_unit` keeps an empty admission slot after every tag write, as the bank did before the queues. The queues are exercised by the top-level tests only. |
-| A poison operation can miss a line | When two reads of one way are in flight and only the younger finds an uncorrectable error, the older read's line record is used. The missed line still fails its check, so its reads still return SLVERR. |
+| Two reads of one way with one failing are not tested at the top level | Every responding data operation carries the index of its own error record, and the data unit test checks that each error event returns the index of its operation. No top-level test yet keeps two reads of one way in flight with only the younger, or only the older, failing. |
 | Hit throughput at small MSHR counts | Every port request holds an MSHR reservation for five cycles, so at 4 MSHRs per bank hits reach about 0.66 per cycle per bank. At 32 there is no limit. |
-| `top_poison_macro` fails (known failure, listed in `dv/top.mk`) | A poison operation takes the cancelled lines of the oldest error record of its set and way, which can be the record of an earlier write to the line, so the failing line is not marked. A line whose failing macro is later rewritten by a partial write then reads OKAY, with correct data, where the specification asks for SLVERR until a full-line write. With enough older operations retired first the line is marked (`top_poison_macro_aged` passes). |
-| One planted fault without a test | Row M025 of `dv/mutants/table.tsv` survives every test, as `dv/mutants/known.tsv` explains. Two further rows are proven equivalent and two are waived with a reason in `dv/mutants/waivers.tsv`. |
-| Synthesis read warnings | The synthesis read warns that reads of two arrays whose size is not a power of two (the counters in `hl_csr`, the poison records in `hl_bank_iq`) can pass their end. No test reaches those indices, and it has not been proved that none can. |
+| Three planted-fault rows lost their lines | Rows M005, M025 and M026 of `dv/mutants/table.tsv` named lines of the error-record search in `hl_bank_iq`, which the record indices replaced, and are marked `line-gone`. M025 was the only survivor. Two further rows are proven equivalent and two are waived with a reason in `dv/mutants/waivers.tsv`. |
+| Synthesis read warnings | The synthesis read warns that a read of the counter array in `hl_csr`, whose size is not a power of two, can pass its end. No test reaches that index, and it has not been proved that none can. |
 | Reference model limits | The model does not check read data, response codes, counters or latency. The scoreboard checks read data and responses. |
 | Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
 | SRAM macro behaviour | The simulation models hold read data until the next read and return old data on a register-file read of the address being written. The Liberty files do not state either. |
