@@ -80,6 +80,7 @@ module hl_csr #(
   localparam [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam [3:0] CTRL_RESET = 4'hC;
   localparam NUM_COUNTERS = 7;
+  localparam COUNTER_SLOTS = 8;
   localparam NUM_ERR_SOURCES = `HL_NUM_BANKS + `HL_NUM_MASTERS;
   localparam integer SET_LOG_VALUE = $clog2(NUM_SETS);
   localparam [7:0] SET_LOG = SET_LOG_VALUE[7:0];
@@ -122,7 +123,7 @@ module hl_csr #(
   wire counter_hit = (word[9:5] == COUNTER_REGION) && (word[2:0] != NUM_COUNTERS);
   wire [`HL_BANK_W-1:0] counter_bank = word[4:3];
   wire [2:0] counter_index = word[2:0];
-  wire [4:0] counter_slot = {3'd0, counter_bank} * 5'd7 + {2'd0, counter_index};
+  wire [`HL_BANK_W+2:0] counter_slot = {counter_bank, counter_index};
 
   wire write_ctrl = apb_write && (word == WORD_CTRL);
   wire write_sig_src = apb_write && (word == WORD_SIG_SRC);
@@ -406,7 +407,7 @@ module hl_csr #(
   // event counters, inputs registered once
   reg [`HL_NUM_BANKS*`HL_EV_W-1:0] ev_pulse_reg;
   reg [`HL_NUM_BANKS*`HL_HIT_MACROS_W-1:0] ev_hit_macros_reg;
-  wire [`HL_NUM_BANKS*NUM_COUNTERS*32-1:0] counters;
+  wire [`HL_NUM_BANKS*COUNTER_SLOTS*32-1:0] counters;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -438,7 +439,12 @@ module hl_csr #(
           else count_reg <= count_reg + {{(32 - `HL_HIT_MACROS_W) {1'b0}}, increment};
         end
 
-        assign counters[(b*NUM_COUNTERS+k)*32+:32] = count_reg;
+        assign counters[(b*COUNTER_SLOTS+k)*32+:32] = count_reg;
+      end
+
+      // the spare slot of each bank keeps the read index a full decode
+      for (k = NUM_COUNTERS; k < COUNTER_SLOTS; k = k + 1) begin : g_spare
+        assign counters[(b*COUNTER_SLOTS+k)*32+:32] = 32'd0;
       end
     end
   endgenerate

@@ -121,7 +121,6 @@ takes about two minutes on 8 cores.
 | Two reads of one way with one failing are not tested at the top level | Every responding data operation carries the index of its own error record, and the data unit test checks that each error event returns the index of its operation. No top-level test yet keeps two reads of one way in flight with only the younger, or only the older, failing. |
 | Hit throughput at small MSHR counts | Every port request holds an MSHR reservation for five cycles, so at 4 MSHRs per bank hits reach about 0.66 per cycle per bank. At 32 there is no limit. |
 | Three planted-fault rows lost their lines | Rows M005, M025 and M026 of `dv/mutants/table.tsv` named lines of the error-record search in `hl_bank_iq`, which the record indices replaced, and are marked `line-gone`. M025 was the only survivor. Two further rows are proven equivalent and two are waived with a reason in `dv/mutants/waivers.tsv`. |
-| Synthesis read warnings | The synthesis read warns that a read of the counter array in `hl_csr`, whose size is not a power of two, can pass its end. No test reaches that index, and it has not been proved that none can. |
 | Reference model limits | The model does not check read data, response codes, counters or latency. The scoreboard checks read data and responses. |
 | Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
 | SRAM macro behaviour | The simulation models hold read data until the next read and return old data on a register-file read of the address being written. The Liberty files do not state either. |
