@@ -148,14 +148,28 @@ module hl_tag #(
   reg [SET_W-1:0] old_row_set_reg;
   reg [ROW_W-1:0] old_row_reg;
 
-  // data-write event cancels poison lines of younger operations
-  function [LINES-1:0] cancel;
-    input [SET_W-1:0] set;
-    input [WAY_W-1:0] way;
-    begin
-      cancel = (dw_valid && dw_way == way && set_reg[5] == set) ? dw_lines : {LINES{1'b0}};
+  // data-write event cancels poison lines of younger operations, admission included
+  wire [SET_W-1:0] stage_set[0:4];
+  wire [WAY_W-1:0] stage_way[0:4];
+  wire [LINES-1:0] stage_lines[0:4];
+  wire [LINES-1:0] kept_lines[0:4];
+
+  assign stage_set[0]   = adm_set;
+  assign stage_way[0]   = adm_way;
+  assign stage_lines[0] = adm_lines;
+
+  genvar t;
+  generate
+    for (t = 1; t <= 4; t = t + 1) begin : g_stage
+      assign stage_set[t]   = set_reg[t];
+      assign stage_way[t]   = way_reg[t];
+      assign stage_lines[t] = lines_reg[t];
     end
-  endfunction
+    for (t = 0; t <= 4; t = t + 1) begin : g_cancel
+      assign kept_lines[t] = stage_lines[t] & ~((dw_valid && dw_way == stage_way[t]
+          && set_reg[5] == stage_set[t]) ? dw_lines : {LINES{1'b0}});
+    end
+  endgenerate
 
   integer s;
   always @(posedge clk) begin
@@ -177,7 +191,7 @@ module hl_tag #(
     fill_poison_reg[1] <= adm_fill_poison;
     way_reg[1] <= adm_way;
     macro_reg[1] <= adm_macro;
-    lines_reg[1] <= adm_lines & ~cancel(adm_set, adm_way);
+    lines_reg[1] <= kept_lines[0];
     for (s = 2; s <= 5; s = s + 1) begin
       kind_reg[s] <= kind_reg[s-1];
       set_reg[s] <= set_reg[s-1];
@@ -192,7 +206,7 @@ module hl_tag #(
       fill_poison_reg[s] <= fill_poison_reg[s-1];
       way_reg[s] <= way_reg[s-1];
       macro_reg[s] <= macro_reg[s-1];
-      lines_reg[s] <= lines_reg[s-1] & ~cancel(set_reg[s-1], way_reg[s-1]);
+      lines_reg[s] <= kept_lines[s-1];
     end
   end
 
@@ -607,9 +621,7 @@ module hl_tag #(
   wire [`HL_SYNDROME_W-1:0] n_syndrome;
   wire [`HL_ADDR_W-1:0] n_terr_addr;
 
-  // continuous form of the cancel, so simulation follows the data-write event too
-  wire cancel4_hit = dw_valid && dw_way == way_reg[4] && set_reg[5] == set_reg[4];
-  wire [LINES-1:0] lines4 = lines_reg[4] & ~(cancel4_hit ? dw_lines : {LINES{1'b0}});
+  wire [LINES-1:0] lines4 = kept_lines[4];
 
   hl_tag_decide #(
       .BANK_ID (BANK_ID),
