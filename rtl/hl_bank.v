@@ -110,6 +110,7 @@ module hl_bank #(
   // unit wiring
 
   wire tag_init_done;
+  wire read_hit4;
 
   wire adm_valid;
   reg [`HL_OP_W-1:0] adm_kind;
@@ -269,17 +270,23 @@ module hl_bank #(
   wire sv_take = sv_rsp_valid && rsp_used < RSP_LIMIT;
   wire rsp_ok = (rsp_used + {{RSP_CNT_W{1'b0}}, sv_take}) < RSP_LIMIT;
 
+  // port requests in cycles 1 to 5, and those of them that may still take an MSHR and a target:
+  // every request in cycles 1 to 3, one in cycle 4 unless it is a read known to hit, and a miss
+  // in cycle 5
   reg [2:0] in_flight;
+  reg [2:0] miss_owed;
   integer f;
   always @* begin
     in_flight = 3'd0;
     for (f = 0; f < 5; f = f + 1) begin
       in_flight = in_flight + {2'b00, port_op_sr[f]};
     end
+    miss_owed = {2'b00, port_op_sr[0]} + {2'b00, port_op_sr[1]} + {2'b00, port_op_sr[2]}
+        + {2'b00, port_op_sr[3] && !read_hit4} + {2'b00, mq_valid};
   end
 
-  wire mshr_ok = {{MSHR_CNT_W{1'b0}}, in_flight} < {3'b000, mshr_free};
-  wire target_ok = {{TGT_CNT_W{1'b0}}, in_flight} < {3'b000, target_free};
+  wire mshr_ok = {{MSHR_CNT_W{1'b0}}, miss_owed} < {3'b000, mshr_free};
+  wire target_ok = {{TGT_CNT_W{1'b0}}, miss_owed} < {3'b000, target_free};
   wire record_ok = rec_count + {{(REC_W - 2) {1'b0}}, in_flight} < REC_LIMIT;
   wire wbq_credit = vb_credit_reg != {(VB_CNT_W + 1) {1'b0}};
   wire fill_credit = vb_credit_reg >= FILL_CREDITS + {{VB_CNT_W{1'b0}}, mshr_wbq_valid};
@@ -525,7 +532,8 @@ module hl_bank #(
       .inj_arm(inj_arm && !inj_target_data),
       .inj_mask(inj_mask),
       .inj_done(tag_inj_done),
-      .wq_hold(wq_hold)
+      .wq_hold(wq_hold),
+      .read_hit4(read_hit4)
   );
 
   assign init_done = tag_init_done;
