@@ -748,6 +748,30 @@ module tb;
     wait_idle();
   endtask
 
+  // two reads of one way in flight, only the younger or only the older failing: the events
+  // carry the failing read's record and the clean read returns its own
+  task automatic test_record_pairs();
+    int set = random_set();
+    int way = random_way();
+    op_t op;
+    send(make_op(WRITE, set, way));
+    wait_idle();
+    op = make_op(WRITE, set, way);
+    op.macro_mask = 4'b0010;
+    inject(two_bits(), op, 1'b0);
+    for (int younger = 0; younger < 2; younger++) begin
+      op = make_op(READ, set, way);
+      op.macro_mask = younger != 0 ? 4'b0001 : 4'b0010;
+      send(op);
+      op = make_op(READ, set, way);
+      op.macro_mask = younger != 0 ? 4'b0010 : 4'b0001;
+      send(op);
+      wait_idle();
+    end
+    send(make_op(WRITE, set, way));
+    wait_idle();
+  endtask
+
   task automatic seed_errors(int count);
     for (int i = 0; i < count; i++) begin
       op_t op = make_op(WRITE, random_set(), random_way());
@@ -839,6 +863,7 @@ module tb;
     test_latency();
     test_alignment();
     test_errors();
+    test_record_pairs();
     test_event_room();
     seed_errors(8);
     test_random(RANDOM_OPS);
