@@ -29,7 +29,9 @@ Unit tests
        allocation masks, tag error injection
    * - ``data_unit``
      - reads after writes, partial writes at every byte, injected single and
-       double errors on reads, partial writes, victims and scrubs, latency
+       double errors on reads, partial writes, victims and scrubs, latency,
+       the error record returned with every event or clean check, two reads
+       of one way with only one failing
    * - ``miss_unit``
      - MSHR merging and secondary misses, fill buffer, write-back hazards,
        memory errors, reset in traffic, master port rate
