@@ -97,7 +97,10 @@ module hl_tag #(
     output reg inj_done,
 
     // admission hold per half of the sets, bit 0 even
-    output reg [1:0] wq_hold
+    output reg [1:0] wq_hold,
+
+    // the operation in cycle 4 is a read that decides a hit
+    output wire read_hit4
 );
 
   localparam TAG_W = 30 - SET_W;
@@ -148,14 +151,28 @@ module hl_tag #(
   reg [SET_W-1:0] old_row_set_reg;
   reg [ROW_W-1:0] old_row_reg;
 
-  // data-write event cancels poison lines of younger operations
-  function [LINES-1:0] cancel;
-    input [SET_W-1:0] set;
-    input [WAY_W-1:0] way;
-    begin
-      cancel = (dw_valid && dw_way == way && set_reg[5] == set) ? dw_lines : {LINES{1'b0}};
+  // data-write event cancels poison lines of younger operations, admission included
+  wire [SET_W-1:0] stage_set[0:4];
+  wire [WAY_W-1:0] stage_way[0:4];
+  wire [LINES-1:0] stage_lines[0:4];
+  wire [LINES-1:0] kept_lines[0:4];
+
+  assign stage_set[0]   = adm_set;
+  assign stage_way[0]   = adm_way;
+  assign stage_lines[0] = adm_lines;
+
+  genvar t;
+  generate
+    for (t = 1; t <= 4; t = t + 1) begin : g_stage
+      assign stage_set[t]   = set_reg[t];
+      assign stage_way[t]   = way_reg[t];
+      assign stage_lines[t] = lines_reg[t];
     end
-  endfunction
+    for (t = 0; t <= 4; t = t + 1) begin : g_cancel
+      assign kept_lines[t] = stage_lines[t] & ~((dw_valid && dw_way == stage_way[t]
+          && set_reg[5] == stage_set[t]) ? dw_lines : {LINES{1'b0}});
+    end
+  endgenerate
 
   integer s;
   always @(posedge clk) begin
@@ -177,7 +194,7 @@ module hl_tag #(
     fill_poison_reg[1] <= adm_fill_poison;
     way_reg[1] <= adm_way;
     macro_reg[1] <= adm_macro;
-    lines_reg[1] <= adm_lines & ~cancel(adm_set, adm_way);
+    lines_reg[1] <= kept_lines[0];
     for (s = 2; s <= 5; s = s + 1) begin
       kind_reg[s] <= kind_reg[s-1];
       set_reg[s] <= set_reg[s-1];
@@ -192,7 +209,7 @@ module hl_tag #(
       fill_poison_reg[s] <= fill_poison_reg[s-1];
       way_reg[s] <= way_reg[s-1];
       macro_reg[s] <= macro_reg[s-1];
-      lines_reg[s] <= lines_reg[s-1] & ~cancel(set_reg[s-1], way_reg[s-1]);
+      lines_reg[s] <= kept_lines[s-1];
     end
   end
 
@@ -525,6 +542,27 @@ module hl_tag #(
     row3 = (fwd3 && wr_row_en_reg) ? wr_row_reg : row3_reg;
   end
 
+  // A read that hits in cycle 3 decides a hit in cycle 4 unless the operation ahead of it, of the
+  // same set, forwards its tag writes, so admission need not hold an MSHR for it in cycle 4.
+  reg [NUM_WAYS-1:0] line_valid3;
+  integer v;
+  always @* begin
+    for (v = 0; v < NUM_WAYS; v = v + 1) begin
+      line_valid3[v] = entry3[v*ENTRY_W+LS_LO+line_reg[3][1:0]*`HL_LSTATE_W+`HL_LSTATE_VALID];
+    end
+  end
+
+  reg read_hit4_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_hit4_reg <= 1'b0;
+    end else begin
+      read_hit4_reg <= valid_reg[3] && kind_reg[3] == `HL_OP_READ && |(match3 & line_valid3)
+          && !(valid_reg[4] && set_reg[4] == set_reg[3]);
+    end
+  end
+  assign read_hit4 = read_hit4_reg;
+
   reg [EN_W-1:0] entry4_reg;
   reg [NUM_WAYS-1:0] match4_reg;
   reg [NUM_WAYS-1:0] corr4_reg;
@@ -607,9 +645,7 @@ module hl_tag #(
   wire [`HL_SYNDROME_W-1:0] n_syndrome;
   wire [`HL_ADDR_W-1:0] n_terr_addr;
 
-  // continuous form of the cancel, so simulation follows the data-write event too
-  wire cancel4_hit = dw_valid && dw_way == way_reg[4] && set_reg[5] == set_reg[4];
-  wire [LINES-1:0] lines4 = lines_reg[4] & ~(cancel4_hit ? dw_lines : {LINES{1'b0}});
+  wire [LINES-1:0] lines4 = kept_lines[4];
 
   hl_tag_decide #(
       .BANK_ID (BANK_ID),
