@@ -677,7 +677,3 @@ to ``!=`` or ``1'b0`` to ``1'b1``) to the first match in its line. Lines
 whose text already stands in a row of the same file are not drawn again.
 ``dv/mutants/tests.tsv`` maps file patterns to the test run against them.
 
-Rows M033 to M037 were chosen rather than drawn. They break the tag write
-queues of ``hl_tag`` (forwarding from a queue, the hold limit, the hold count
-of cycle 5 and of cycles 1 to 4, and the direct write when the queue is empty)
-and run against ``tag_unit``.

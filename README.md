@@ -104,10 +104,10 @@ nets such as the write data into the data macros of a bank. The synthesis
 tool's placement-aware estimate, which sizes and buffers those nets, meets the
 clock with a worst slack of +18.6 ps. Layout has not been run.
 
-Planted faults (`make mutants`): of 30 rows, 23 were killed by their tests in
-the last run, 2 are proven equivalent and 2 are waived with a written reason.
-Three rows name lines that no longer exist and are marked `line-gone`. The run
-takes about two minutes on 8 cores.
+Planted faults (`make mutants`): of 30 drawn rows, 3 name lines of the error-record
+search that the record indices replaced and are marked `line-gone`; of the
+rest, 2 are proven equivalent, 2 are waived with a written reason and the
+others are killed by their tests.
 
 ## Known issues
 
