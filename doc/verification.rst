@@ -610,7 +610,7 @@ the header. Every other line is a row of seven fields separated by tabs.
    * - ``test``
      - name of the make target ``test-NAME`` run against the copy
    * - ``status``
-     - verdict of the last run, or ``line-gone``
+     - verdict of the last run, ``line-gone`` or ``no-build``
 
 The runner finds a row's line by its text. It takes the line of ``file`` that
 reads exactly ``old`` and, when several do, the one nearest ``line``. A row
@@ -623,6 +623,10 @@ When a row's text moves to another file, the row gets the new file and keeps
 its ``old`` and ``new`` text. When the text leaves the design, the row stays
 in the table with status ``line-gone``. The runner does not run such a row,
 fails it when its text is still in the file, and counts it in the summary.
+
+A drawn row whose fault does not build keeps status ``no-build`` and is not
+run. Rows M018 and M021 are such rows, whose loops counted down and never
+ended at elaboration, and two further draws replaced them in the count of 30.
 
 Note that the nearest match is the wrong one when a line that occurs several
 times in a file moves by more than half the distance to its neighbour between

@@ -110,14 +110,16 @@ rm -f "$out"/*.result "$out"/*.reason "$out"/*.line
 
 # a row whose old text was removed from the design stays in the table with
 # status line-gone and is not run, as long as the text is really gone
+# a row whose fault did not build when it was drawn stays as no-build, not run
 ids=""
 gone_ids=""
+no_build_ids=""
 for id in $all_ids; do
-  if [ "$(row_field "$id" 7)" = line-gone ]; then
-    gone_ids="$gone_ids $id"
-  else
-    ids="$ids $id"
-  fi
+  case $(row_field "$id" 7) in
+    line-gone) gone_ids="$gone_ids $id" ;;
+    no-build) no_build_ids="$no_build_ids $id" ;;
+    *) ids="$ids $id" ;;
+  esac
 done
 ids=$(tr ' ' '\n' <<<"$ids" | grep . || true)
 
@@ -144,6 +146,11 @@ for id in $gone_ids; do
     echo "$id line-gone (not run)"
     gone=$((gone + 1))
   fi
+done
+no_build=0
+for id in $no_build_ids; do
+  echo "$id no-build (not run)"
+  no_build=$((no_build + 1))
 done
 for id in $ids; do
   result=$(cat "$out/$id.result" 2>/dev/null || echo missing)
@@ -176,6 +183,7 @@ done
 
 echo "$proven of the waived rows proven equivalent by dv/mutants/prove.sh"
 [ $known_count -eq 0 ] || echo "$known_count survivors listed as known issues in $known"
+[ $no_build -eq 0 ] || echo "$no_build rows not run because their fault did not build when drawn (status no-build)"
 [ $gone -eq 0 ] || echo "$gone rows not run because their line was removed from the design (status line-gone)"
 echo "$killed killed, $survived survived, $waived waived, $other not run to a verdict"
 [ $survived -eq 0 ] && [ $other -eq 0 ]
