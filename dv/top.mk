@@ -146,37 +146,34 @@ test-top_poison_macro_aged:
 test-top_poison_stream:
 	@$(call top_test,top_poison_stream,$(TOP_SMALL),poison-stream,16,4)
 
-# the same testbench in Verilator, built without optimization because the C++ compile
-# of the whole block otherwise takes longer than the test time-out
-test-top_verilator:
-	@mkdir -p $(TOP_VERILATOR_DIR)
+# the same testbench in Verilator, built once for both tests below, without optimization
+# because the C++ compile of the whole block otherwise takes longer than the test time-out;
+# the lock keeps the two tests from building it at the same time
+TOP_VERILATOR_SIM := $(TOP_VERILATOR_DIR)/obj/sim
+
+top_verilator_build = mkdir -p $(TOP_VERILATOR_DIR) && \
+	flock $(TOP_VERILATOR_DIR)/build.lock $(MAKE) --no-print-directory $(TOP_VERILATOR_SIM)
+
+$(TOP_VERILATOR_SIM): $(wildcard rtl/*.v rtl/*.vh rtl/*.f rtl/macros/*.v dv/tb/* dv/tests/*.svh dv/checkers/*.sv)
 	@verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 		--Mdir $(TOP_VERILATOR_DIR)/obj -o sim -f $(TOP_TB_LIST) --top-module tb $(TOP_SMALL) \
 		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > $(TOP_VERILATOR_DIR)/build.log 2>&1
-	@for name in regs reset first-access random; do \
-		$(TOP_VERILATOR_DIR)/obj/sim +verilator+seed+$(SEED) +test=$$name +seed=$(SEED) +count=100 \
-			+oplog=$(TOP_VERILATOR_DIR)/oplog_$$name.txt \
-			+shadow=$(TOP_VERILATOR_DIR)/shadow_$$name.txt \
-			> $(TOP_VERILATOR_DIR)/$$name.log 2>&1 && \
-		grep -q '^TEST PASSED' $(TOP_VERILATOR_DIR)/$$name.log && \
-		python3 $(TOP_MODEL) --log $(TOP_VERILATOR_DIR)/oplog_$$name.txt \
-			--shadow $(TOP_VERILATOR_DIR)/shadow_$$name.txt --sets 16 --ways 4 \
-			> $(TOP_VERILATOR_DIR)/model_$$name.log 2>&1 || exit 1; \
+
+# plusargs, run folder, test names
+top_verilator_run = mkdir -p $(2) && for name in $(3); do \
+		$(TOP_VERILATOR_SIM) +verilator+seed+$(SEED) +test=$$name +seed=$(SEED) $(1) \
+			+oplog=$(2)/oplog_$$name.txt +shadow=$(2)/shadow_$$name.txt \
+			> $(2)/$$name.log 2>&1 && \
+		grep -q '^TEST PASSED' $(2)/$$name.log && \
+		python3 $(TOP_MODEL) --log $(2)/oplog_$$name.txt --shadow $(2)/shadow_$$name.txt \
+			--sets 16 --ways 4 > $(2)/model_$$name.log 2>&1 || exit 1; \
 	done
 
-# the poison tests in Verilator with assertions, in a build folder of their own
+test-top_verilator:
+	@$(top_verilator_build)
+	@$(call top_verilator_run,+count=100,$(TOP_VERILATOR_DIR)/run,regs reset first-access random)
+
+# the poison tests in the same Verilator build, which has assertions on
 test-top_verilator_assert:
-	@mkdir -p $(TOP_ASSERT_DIR)
-	@verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-		--Mdir $(TOP_ASSERT_DIR)/obj -o sim -f $(TOP_TB_LIST) --top-module tb $(TOP_SMALL) \
-		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > $(TOP_ASSERT_DIR)/build.log 2>&1
-	@for name in victim-poison poison-race; do \
-		$(TOP_ASSERT_DIR)/obj/sim +verilator+seed+$(SEED) +test=$$name +seed=$(SEED) \
-			+oplog=$(TOP_ASSERT_DIR)/oplog_$$name.txt \
-			+shadow=$(TOP_ASSERT_DIR)/shadow_$$name.txt \
-			> $(TOP_ASSERT_DIR)/$$name.log 2>&1 && \
-		grep -q '^TEST PASSED' $(TOP_ASSERT_DIR)/$$name.log && \
-		python3 $(TOP_MODEL) --log $(TOP_ASSERT_DIR)/oplog_$$name.txt \
-			--shadow $(TOP_ASSERT_DIR)/shadow_$$name.txt --sets 16 --ways 4 \
-			> $(TOP_ASSERT_DIR)/model_$$name.log 2>&1 || exit 1; \
-	done
+	@$(top_verilator_build)
+	@$(call top_verilator_run,,$(TOP_ASSERT_DIR),victim-poison poison-race)
