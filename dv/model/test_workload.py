@@ -1,0 +1,120 @@
+import glob
+import os
+import sys
+import unittest
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import hl_workload as work
+
+WORKLOADS = sorted(glob.glob(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..",
+                                          "tests", "cases", "workloads", "*.json")))
+
+
+def settings(**changes):
+    base = {"name": "case", "kind": "loop", "footprint_lines": 4096, "stride_lines": 1,
+            "loops": 2, "mix": {"raw": 25, "2x": 25, "4x": 25, "zero": 25},
+            "write_percent": 10, "seed": 7}
+    base.update(changes)
+    return base
+
+
+def same_set_line(sets, number, line=0):
+    # superblocks whose 2-bit fields cancel out land in bank 0 and set 0
+    sb_addr = (number * sets) << 2
+    fold = work.bank_of(sb_addr)
+    return ((sb_addr | fold) << 2) | line
+
+
+class PayloadLength(unittest.TestCase):
+    def test_zero_line(self):
+        self.assertEqual(work.payload_bits([0] * 16), 32)
+
+    def test_every_code(self):
+        words = [0x12345678, 0x12345678, 0x123456AB, 0x1234ABCD, 0xFFFFFF80, 0x7F] + [0] * 10
+        self.assertEqual(work.payload_bits(words), 35 + 6 + 15 + 23 + 12 + 12 + 20)
+
+    def test_raw_line(self):
+        words = [0x10000 * (index + 1) + 0x1000 * index + 0x101 for index in range(16)]
+        self.assertEqual(work.payload_bits(words), 16 * 35)
+        self.assertEqual(work.stored_class(words), "raw")
+
+    def test_class_limits(self):
+        four = [0x12345678] + [0x55] * 9 + [0] * 6
+        self.assertEqual(work.payload_bits(four), 35 + 12 + 8 * 6 + 12)
+        self.assertEqual(work.stored_class(four), "4x")
+        self.assertEqual(work.stored_class([0x12345678, 0x9ABCDEF0, 0x13579BDF, 0x2468ACE0]
+                                           + [0x11] * 12), "2x")
+
+
+class Generator(unittest.TestCase):
+    def test_settings_load(self):
+        self.assertEqual(len(WORKLOADS), 16)
+        names = {work.load(path)["name"] for path in WORKLOADS}
+        self.assertEqual(len(names), 16)
+
+    def test_line_classes(self):
+        for path in WORKLOADS:
+            case = work.load(path)
+            base = work.base_line(case)
+            for line_addr in range(base, base + 64):
+                self.assertEqual(work.stored_class(work.line_words(case, line_addr)),
+                                 work.line_class(case, line_addr))
+
+    def test_deterministic(self):
+        case = settings(kind="scan_loop", scan_per_loop=0.5)
+        first = list(work.trace(case, 64))
+        self.assertEqual(first, list(work.trace(case, 64)))
+        self.assertEqual(len(first), 2 * 256 + 256)
+
+    def test_scaling(self):
+        case = settings(kind="chase")
+        self.assertEqual(len(list(work.trace(case, 128))), 2 * 512)
+        self.assertEqual(sorted({line for line, _, _ in work.trace(case, 128)}),
+                         [work.base_line(case) + index for index in range(512)])
+
+
+class IdealCache(unittest.TestCase):
+    def test_srrip_victim_and_aging(self):
+        cache = work.Cache(4, compress=False)
+        lines = [same_set_line(4, number) for number in range(17)]
+        for line_addr in lines[:16]:
+            self.assertFalse(cache.access(line_addr, False, "raw"))
+        self.assertTrue(cache.access(lines[3], False, "raw"))
+        self.assertFalse(cache.access(lines[16], False, "raw"))
+        row = cache.row(lines[0] >> 2)
+        self.assertEqual(row[0].sb_addr, lines[16] >> 2)
+        self.assertEqual(row[0].lines, {0: (0, 6)})
+        self.assertEqual(row[3].lines, {0: (0, 1)})
+        self.assertEqual(row[1].lines, {0: (0, 7)})
+
+    def test_compressed_lines_share_a_way(self):
+        cache = work.Cache(4, compress=True)
+        first = same_set_line(4, 0, 0)
+        cache.access(first, False, "2x")
+        cache.access(first + 1, False, "2x")
+        cache.access(first + 2, False, "zero")
+        row = cache.row(first >> 2)
+        self.assertEqual(row[0].lines, {0: (0, 6), 1: (1, 6), 2: (None, 6)})
+        self.assertFalse(row[1].lines)
+
+    def test_compression_off_stores_raw(self):
+        cache = work.Cache(4, compress=False)
+        first = same_set_line(4, 0, 0)
+        cache.access(first, False, "4x")
+        cache.access(first + 1, False, "4x")
+        row = cache.row(first >> 2)
+        self.assertEqual((row[0].size, row[1].size), ("raw", "raw"))
+
+    def test_write_extracts_compressed_line(self):
+        cache = work.Cache(4, compress=True)
+        first = same_set_line(4, 0, 0)
+        cache.access(first, False, "4x")
+        cache.access(first + 1, False, "4x")
+        self.assertTrue(cache.access(first, True, "4x"))
+        row = cache.row(first >> 2)
+        self.assertEqual(row[0].lines, {1: (1, 6), 0: (0, 6)})
+
+
+if __name__ == "__main__":
+    unittest.main()
