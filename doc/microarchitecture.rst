@@ -40,6 +40,9 @@ Units
    * - ``hl_repl``
      - 4
      - RRPV array, placement scorer, aging
+   * - ``hl_pred``
+     - 4
+     - sampled-set histories and occupancy vectors, signature counters
    * - ``hl_data``
      - 4
      - data macros, in-order operation queue, read-modify-write, SECDED
@@ -339,6 +342,346 @@ An evicted dirty line is written back: a data line from its slot, and a dirty
 zero line as 64 zero bytes without a data read. An evicted clean line is
 dropped. Up to four lines leave in one fill, because a way holds lines of one
 superblock only.
+
+Signature predictor and set dueling
+===================================
+
+Each bank has one signature predictor (``hl_pred``). It replays a greedy
+compressed Belady over a few sampled sets of the bank, in the bank's operation
+order, and trains a table of 2,048 3-bit signature counters with the outcome.
+The counter of an operation's signature gives the RRPV of every fill (the
+insertion value) and of every hit (the promotion value). Set dueling, in
+``hl_pwr``, decides per bank whether followers compress their fills.
+
+Sampled sets
+------------
+
+Set ``s`` of a bank is sampled when ``s mod 16 = floor(s / 16) mod 16``. At
+1,024 sets this gives 64 sampled sets, and in general ``NUM_SETS / 16`` of
+them, with set 0 the only one below 16 sets. The sampler row of set ``s`` is
+``floor(s / 16)``. Sampling does not depend on set dueling, so a set can be
+both sampled and a leader.
+
+An access to a sampled set is a read or a write from a port whose result is a
+hit or a miss. A fill to a sampled set is passed to the sampler too, to record
+the size of the filled line. Scrub, poison and maintenance operations and
+requests that end with a tag error are not sampled.
+
+History
+-------
+
+Each sampled set has a history of the last 64 distinct lines it accessed, kept
+in order of their last access, most recent first. An entry holds the fields
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Contents
+   * - valid
+     - 1
+     - entry in use
+   * - partial tag
+     - 16
+     - line address bits ``[4+SET_W +: 14]`` (the low 14 bits of the stored
+       superblock tag) above the line index bits ``[1:0]``
+   * - signature
+     - 11
+     - hashed signature of the last access
+   * - age
+     - 7
+     - accesses to the set since the last access of the line, saturating at
+       127
+   * - size
+     - 3
+     - size of the line in 16 B units: 4, 2 or 1, and 0 for a zero line
+
+Lines whose partial tags are equal share one entry. A line that is not in the
+history is inserted at the front, and when the history already holds 64 valid
+entries the last one is removed. Ages take the place of a last access time.
+Every access to the set adds 1 to the age of every valid entry, and an age
+stops at 127, so an entry that was left for 127 accesses or more can never
+count as a short reuse.
+
+Occupancy vector
+----------------
+
+Each sampled set also has an occupancy vector of 128 counts, one for each of
+its last 128 accesses, in 16 B units, and a position
+``now`` (the set's access count modulo 128). The count at position ``j`` is the
+space taken, at that access, by the earlier lines that the greedy compressed
+Belady chose to keep. The capacity is the set's data space, ``4 * NUM_WAYS``
+units (64 at 16 ways). A line of size 0 takes 1 unit, because it still needs a
+place under a superblock tag.
+
+Training
+--------
+
+A sampled access with partial tag ``p``, signature ``g`` and size class ``z``
+is processed in these steps, in operation order.
+
+1. ``p`` is looked up in the history.
+2. When an entry with age ``a``, signature ``g'`` and size ``z'`` is found,
+   the interval is ``n = a + 1`` and the units are ``u = max(z', 1)``. The
+   window is the ``n`` positions ``now - n`` to ``now - 1``, modulo 128. The
+   reuse fits when ``a < 127`` and the highest count in the window plus ``u``
+   is at most the capacity. When it fits, ``u`` is added to every count in the window
+   and ``g'`` is trained up. Otherwise ``g'`` is trained down. The entry is
+   removed.
+3. When no entry is found and the history holds 64 valid entries, the last
+   entry is removed and its signature is trained down, because that access
+   was not reused while 64 other lines of the set were seen.
+4. Every remaining valid entry ages by 1, saturating at 127.
+5. A new entry is placed at the front with ``p``, ``g`` and age 0. Its size is
+   ``z`` on a hit, ``z'`` on a miss whose line was found and 4 on a miss whose
+   line was not.
+6. The count at ``now`` is set to 0, and ``now`` advances by 1 modulo 128.
+
+The size used in step 2 is the one recorded over the interval, from the fill
+or the hit before it. A sampled fill with partial tag ``p`` sets the size of
+the entry of ``p`` to its own size when the entry is found, and changes nothing
+else, so a line that missed is counted at its stored size once it is filled. A
+fill whose line is not found changes nothing.
+
+Each sampled access trains at most one counter. A counter moves by 1 and
+saturates at 0 and 7, and every training writes its counter even when the value
+does not change. Reuses that exactly fill the capacity fit.
+
+Signature counters
+------------------
+
+The 16-bit signature ``G`` of a request is hashed to the 11-bit table entry
+``g = G[10:0] ^ {G[15:11], 6'b000000}``. A fill uses the signature of the
+request that allocated its MSHR. Every counter is 3 after reset, which gives
+the SRRIP values below until the counter has been trained.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Insertion RRPV
+     - Promotion RRPV
+   * - 0, 1
+     - 7
+     - 7
+   * - 2, 3
+     - 6
+     - 0
+   * - 4, 5
+     - 2
+     - 0
+   * - 6, 7
+     - 0
+     - 0
+
+A fill that places its line gives it the insertion RRPV of its signature, in
+place of the fixed 6 of "Placement and replacement". A read or write hit sets
+the line's RRPV to the promotion value of the signature, in place of 0. A miss
+sets no RRPV. Aging and the placement costs are unchanged.
+
+While ``CTRL.PRED_EN`` is clear, every lookup returns insertion 6 and
+promotion 0 (plain SRRIP) and no new sample is queued. Samples already queued
+are still processed. The histories and counters keep their values. ``PRED_EN`` should be changed
+only while the banks are idle, because a lookup and the sample of the same
+operation read it in different cycles.
+
+Lookup and sampler timing
+-------------------------
+
+An operation that may fill or hit asks for its values in cycle 3 of the tag
+pipeline (``lk_valid``, ``lk_sig``) and receives both RRPVs in cycle 4, in time
+for the decision. The counter table is read in cycle 3, and a counter write
+made in the same cycle is forwarded to the read.
+
+Every operation admitted to a sampled set that may be sampled (a read, write or
+fill) takes a place in the sample queue at admission (``rsv_valid``), and
+gives it back in cycle 5 when it is not sampled. The queue has 8 places.
+While all 8 are taken or reserved, ``sq_full`` is asserted and admission holds
+every read, write and fill to a sampled set, so no sample is ever dropped.
+Samples enter the queue in cycle 5 order.
+
+The sampler takes at most one sample every two cycles, in cycles of one parity.
+Its pipeline is counted from the cycle the sample leaves the queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - P0
+     - history and occupancy rows read
+   * - P1
+     - partial tag compare over the 64 entries, age and fields of the match,
+       trained entry chosen, rows registered
+   * - P2
+     - window mask and compare of each count with the capacity less ``u``,
+       reduced to eight
+       groups of 16, counter row of the trained entry read
+   * - P3
+     - fit, new rows written, counter written
+
+The window maximum is computed as a compare of every count against the
+capacity less ``u`` followed by an AND over the window, which is the same test
+as the maximum plus ``u``, and is split over P2 and P3. Because the row written in P3
+is read again no earlier than the next P0 after it, a sample waits in the queue
+while the sample that left two cycles before it is of the same set. Samples of
+one sampled set therefore leave at most every four cycles, and samples of
+different sets every two.
+
+The history and occupancy rows sit in single-port RAMs, which read in P0 and
+write in P3, so reads and writes fall in cycles of opposite parity. The counter
+table is kept twice in 1R1W RAMs of 128 rows of 16 counters. Both copies take
+every write, one copy serves lookups and the other serves training. Rows and
+counters are cleared to their reset values one row per cycle after reset, in
+128 cycles, and ``init_done`` is then asserted.
+
+Counter-write record
+--------------------
+
+``hl_pred`` reports every counter write as an event (``cw_valid``,
+``cw_entry``, ``cw_value``) two cycles after the table write. That is the cycle
+in which the first operation whose lookup saw the new value makes its tag
+write, so the operation log holds::
+
+   pred cycle=C bank=B entry=0xEEE value=V
+
+ahead of the ``op`` record of the same bank and cycle. Replayed in log order,
+each record then applies exactly before the first operation that used it. The
+entry is three hexadecimal digits and the value decimal.
+
+Set dueling
+-----------
+
+Set ``s`` is a compressing leader when ``s mod 32 = floor(s / 32) mod 32``, and
+a non-compressing leader when ``s XOR NUM_SETS / 2`` is a compressing leader.
+At 1,024 sets there are 32 of each, and in general ``NUM_SETS / 32`` of each
+with at least one. Reduced set counts down to 64 therefore keep one sixteenth
+of the sets as leaders. Every other set is a follower.
+
+A miss in a compressing leader compresses its fill and a miss in a
+non-compressing leader does not. A miss in a follower compresses when the
+bank's dueling state ``comp`` is set. The choice is taken when the miss
+reaches the MSHR stage in cycle 5, and travels with the MSHR to the fill. ``CTRL.ZERO_EN`` applies to every set
+alike.
+
+The epoch is 4,096 requests of the bank, counting every read and write with a
+hit or a miss result. It is the same at reduced set counts, where the leaders
+keep their share of the sets and so of the requests. Over an epoch six counters are kept for the leaders.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Counts
+   * - ``M_c``, ``M_n``
+     - read and write misses in compressing and non-compressing leaders
+   * - ``H_c``, ``H_n``
+     - read hits in each group
+   * - ``K_c``, ``K_n``
+     - data macros enabled by those read hits (4, 2, 1 or 0 per hit)
+
+The request that completes an epoch decides, with the margin
+``D = (M_c + M_n) >> 3``:
+
+1. When ``M_c + D < M_n``, ``comp`` is set.
+2. Otherwise, when ``M_n + D < M_c``, ``comp`` is cleared.
+3. Otherwise the misses are within the margin, and ``comp`` is set only when
+   ``H_c`` and ``H_n`` are both above 0 and
+   ``4 * K_c * H_n + H_c * H_n <= 4 * K_n * H_c``, which says that the
+   compressing leaders enable at least a quarter of a macro fewer per read hit.
+
+The new state applies from the next operation of the bank, and every counter
+and the epoch count restart at 0. Each decision is logged after the ``op``
+record of the request that took it::
+
+   duel cycle=C bank=B comp=1 miss_c=M miss_n=M hit_c=H hit_n=H macro_c=K macro_n=K
+
+Reset sets ``comp`` and clears the counters and the epoch count, so a reset in
+mid-epoch starts a full epoch. ``CTRL.COMP_MODE`` 1 and 2 force every set,
+leaders included, off or on. While the mode is 1 or 2 the counters and the
+epoch count stay at 0 and ``comp`` keeps its value, and a return to mode 0
+starts a new epoch.
+
+On incompressible traffic every read hit in both groups enables 4 macros, so
+``K_c = 4 * H_c`` and ``K_n = 4 * H_n``, and the test of rule 3 becomes
+``17 * H_c * H_n <= 16 * H_c * H_n``, which fails. Unless the compressing
+leaders miss fewer times by more than the margin, the first decision of a bank
+clears ``comp`` at its 4,096th request. With the accesses shared equally by
+the four banks that is the 16,384th access. The requirement of 65,536 accesses
+is met while every bank receives at least one sixteenth of the accesses, and
+at equal shares each bank then takes four decisions, so one epoch lost to a
+chance miss difference still leaves three.
+
+Ports of hl_pred
+----------------
+
+Cycles are those of the tag pipeline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Cycle
+     - Meaning
+   * - ``pred_en``
+     - in
+     - 1
+     - level
+     - ``CTRL.PRED_EN``
+   * - ``init_done``
+     - out
+     - 1
+     - level
+     - rows cleared after reset
+   * - ``rsv_valid``
+     - in
+     - 1
+     - 0
+     - a read, write or fill to a sampled set is admitted and takes a place
+   * - ``sq_full``
+     - out
+     - 1
+     - 0
+     - every place is taken or reserved
+   * - ``lk_valid``, ``lk_sig``
+     - in
+     - 1, 16
+     - 3
+     - lookup of a fill or a possible hit, with its signature
+   * - ``lk_insert_rrpv``, ``lk_promote_rrpv``
+     - out
+     - 3, 3
+     - 4
+     - RRPVs of the signature
+   * - ``op_valid``, ``op_rsv``
+     - in
+     - 1, 1
+     - 5
+     - an operation leaves the tag pipeline, and it holds a place
+   * - ``op_access``, ``op_fill``, ``op_hit``
+     - in
+     - 1, 1, 1
+     - 5
+     - sampled access, sampled fill, access that hit
+   * - ``op_set``, ``op_line_addr``, ``op_sig``, ``op_size``
+     - in
+     - ``SET_W``, 34, 16, 3
+     - 5
+     - set, line address, signature, size in 16 B units
+   * - ``cw_valid``, ``cw_entry``, ``cw_value``
+     - out
+     - 1, 11, 3
+     - 5 of the first operation to see it
+     - counter write
+
+``op_access`` and ``op_fill`` are set only with ``op_rsv``, and an operation
+with ``op_rsv`` set and neither of them gives its place back. ``op_size`` is
+the size of the hit or filled line, 4, 2, 1 or 0 for a zero line, and is
+ignored on a miss.
 
 Compressed storage
 ==================
