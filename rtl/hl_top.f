@@ -14,6 +14,10 @@ rtl/hl_mshr_tgt.v
 rtl/hl_port.v
 rtl/hl_port_rd.v
 rtl/hl_port_wr.v
+rtl/hl_pred.v
+rtl/hl_pred_hist.v
+rtl/hl_pred_match.v
+rtl/hl_pred_window.v
 rtl/hl_ram_1r1w.v
 rtl/hl_ram_sp.v
 rtl/hl_repl.v
