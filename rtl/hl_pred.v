@@ -142,8 +142,9 @@ module hl_pred #(
   wire issue;
   wire queue_empty;
   wire [SAMPLE_W-1:0] head;
-  wire unused_queue_full;
-  wire [PLACE_W-1:0] unused_queue_count;
+  wire queue_full;
+  wire [PLACE_W-1:0] queue_count;
+  wire unused_queue = ^{queue_full, queue_count};
 
   hl_fifo #(
       .WIDTH(SAMPLE_W),
@@ -155,9 +156,9 @@ module hl_pred #(
       .push_data(push_data_reg),
       .pop(issue),
       .pop_data(head),
-      .full(unused_queue_full),
+      .full(queue_full),
       .empty(queue_empty),
-      .count(unused_queue_count)
+      .count(queue_count)
   );
 
   // places taken at admission, in flight and queued
