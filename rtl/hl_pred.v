@@ -194,10 +194,22 @@ module hl_pred #(
   reg [ROW_W-1:0] p1_row_reg;
   reg [ROW_W-1:0] p2_row_reg;
 
-  // the row written in P3 of the sample two cycles ahead is not yet readable
-  wire same_row = p2_valid_reg && p2_row_reg == head_row;
+  // Issue is decided a cycle ahead so that the RAM enables and address come from flops. The
+  // head cannot change in between, because the queue is popped only in issue cycles.
+  reg issue_ready_reg;
+  reg [ROW_W-1:0] issue_row_reg;
 
-  assign issue = phase_reg && !init_busy_reg && !queue_empty && !same_row;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_ready_reg <= 1'b0;
+    end else begin
+      issue_ready_reg <= !phase_reg && !init_busy_reg && !queue_empty
+          && !(p1_valid_reg && p1_row_reg == head_row);
+    end
+    issue_row_reg <= head_row;
+  end
+
+  assign issue = phase_reg && issue_ready_reg;
 
   // history and occupancy rows
   wire [HIST_W-1:0] hist_rdata;
@@ -207,7 +219,7 @@ module hl_pred #(
   reg p2_fill_reg;
 
   wire [ROW_W-1:0] ram_addr = init_busy_reg ? init_row_reg[ROW_W-1:0] :
-      p3_valid_reg ? p2_row_reg : head_row;
+      p3_valid_reg ? p2_row_reg : issue_row_reg;
 
   hl_ram_sp #(
       .DEPTH(ROWS),
