@@ -248,14 +248,14 @@ class Stimulus:
         self.pending_fills = []
 
     def build(self):
-        sampled = self.sampled_sets
-        focus = [sampled[0], sampled[1], sampled[-1]]
+        sampled = [self.sampled_sets[number % len(self.sampled_sets)] for number in range(8)]
+        focus = [sampled[0], sampled[1], self.sampled_sets[-1]]
         self.random_phase(1500, focus, 40, 75)
         self.random_phase(1500, focus[:1], 24, 85)
         self.burst(sampled[2], 300, 20)
         self.loop(sampled[3], 600, 28)
         self.loop(sampled[4], 600, 50)
-        self.random_phase(1500, sampled[:8], 300, 60)
+        self.random_phase(1500, sampled, 300, 60)
         self.drain_fills()
         self.ops.append(("pred_en", 0))
         self.random_phase(200, focus, 40, 75)
