@@ -8,4 +8,5 @@ rtl/hl_pred_hist.v
 rtl/hl_pred_match.v
 rtl/hl_pred_window.v
 rtl/hl_pred.v
+dv/checkers/hl_pred_chk.sv
 dv/unit/pred/tb_pred.sv
