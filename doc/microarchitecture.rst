@@ -351,14 +351,16 @@ compressed Belady over a few sampled sets of the bank, in the bank's operation
 order, and trains a table of 2,048 3-bit signature counters with the outcome.
 The counter of an operation's signature gives the RRPV of every fill (the
 insertion value) and of every hit (the promotion value). Set dueling, in
-``hl_pwr``, decides per bank whether followers compress their fills.
+``hl_pwr``, decides per bank whether followers compress their fills. The
+predictor is built as a unit and is not yet connected to the tag pipeline, and
+set dueling is not built.
 
 Sampled sets
 ------------
 
 Set ``s`` of a bank is sampled when ``s mod 16 = floor(s / 16) mod 16``. At
 1,024 sets this gives 64 sampled sets, and in general ``NUM_SETS / 16`` of
-them, with set 0 the only one below 16 sets. The sampler row of set ``s`` is
+them, or set 0 alone at 16 sets or fewer. The sampler row of set ``s`` is
 ``floor(s / 16)``. Sampling does not depend on set dueling, so a set can be
 both sampled and a leader.
 
@@ -409,8 +411,8 @@ Occupancy vector
 ----------------
 
 Each sampled set also has an occupancy vector of 128 counts, one for each of
-its last 128 accesses, in 16 B units, and a position
-``now`` (the set's access count modulo 128). The count at position ``j`` is the
+its last 128 accesses, in 16 B units, and a position ``now`` (the set's access
+count modulo 128). The count at position ``j`` is the
 space taken, at that access, by the earlier lines that the greedy compressed
 Belady chose to keep. The capacity is the set's data space, ``4 * NUM_WAYS``
 units (64 at 16 ways). A line of size 0 takes 1 unit, because it still needs a
@@ -427,9 +429,9 @@ is processed in these steps, in operation order.
    the interval is ``n = a + 1`` and the units are ``u = max(z', 1)``. The
    window is the ``n`` positions ``now - n`` to ``now - 1``, modulo 128. The
    reuse fits when ``a < 127`` and the highest count in the window plus ``u``
-   is at most the capacity. When it fits, ``u`` is added to every count in the window
-   and ``g'`` is trained up. Otherwise ``g'`` is trained down. The entry is
-   removed.
+   is at most the capacity. When it fits, ``u`` is added to every count in the
+   window and ``g'`` is trained up. Otherwise ``g'`` is trained down. The
+   entry is removed.
 3. When no entry is found and the history holds 64 valid entries, the last
    entry is removed and its signature is trained down, because that access
    was not reused while 64 other lines of the set were seen.
@@ -483,9 +485,9 @@ sets no RRPV. Aging and the placement costs are unchanged.
 
 While ``CTRL.PRED_EN`` is clear, every lookup returns insertion 6 and
 promotion 0 (plain SRRIP) and no new sample is queued. Samples already queued
-are still processed. The histories and counters keep their values. ``PRED_EN`` should be changed
-only while the banks are idle, because a lookup and the sample of the same
-operation read it in different cycles.
+are still processed. The histories and counters keep their values.
+``PRED_EN`` should be changed only while the banks are idle, because a lookup
+and the sample of the same operation read it in different cycles.
 
 Lookup and sampler timing
 -------------------------
@@ -517,16 +519,15 @@ Its pipeline is counted from the cycle the sample leaves the queue.
        trained entry chosen, rows registered
    * - P2
      - window mask and compare of each count with the capacity less ``u``,
-       reduced to eight
-       groups of 16, counter row of the trained entry read
+       reduced to eight groups of 16, counter row of the trained entry read
    * - P3
      - fit, new rows written, counter written
 
 The window maximum is computed as a compare of every count against the
 capacity less ``u`` followed by an AND over the window, which is the same test
-as the maximum plus ``u``, and is split over P2 and P3. Because the row written in P3
-is read again no earlier than the next P0 after it, a sample waits in the queue
-while the sample that left two cycles before it is of the same set. Samples of
+as the maximum plus ``u``, and is split over P2 and P3. Because the row written
+in P3 is read again no earlier than the next P0 after it, a sample waits in the
+queue while the sample that left two cycles before it is of the same set. Samples of
 one sampled set therefore leave at most every four cycles, and samples of
 different sets every two.
 
@@ -557,18 +558,19 @@ Set dueling
 Set ``s`` is a compressing leader when ``s mod 32 = floor(s / 32) mod 32``, and
 a non-compressing leader when ``s XOR NUM_SETS / 2`` is a compressing leader.
 At 1,024 sets there are 32 of each, and in general ``NUM_SETS / 32`` of each
-with at least one. Reduced set counts down to 64 therefore keep one sixteenth
+with at least one. Reduced set counts down to 32 therefore keep one sixteenth
 of the sets as leaders. Every other set is a follower.
 
 A miss in a compressing leader compresses its fill and a miss in a
 non-compressing leader does not. A miss in a follower compresses when the
 bank's dueling state ``comp`` is set. The choice is taken when the miss
-reaches the MSHR stage in cycle 5, and travels with the MSHR to the fill. ``CTRL.ZERO_EN`` applies to every set
-alike.
+reaches the MSHR stage in cycle 5, and travels with the MSHR to the fill.
+``CTRL.ZERO_EN`` applies to every set alike.
 
 The epoch is 4,096 requests of the bank, counting every read and write with a
 hit or a miss result. It is the same at reduced set counts, where the leaders
-keep their share of the sets and so of the requests. Over an epoch six counters are kept for the leaders.
+keep their share of the sets and so of the requests. Over an epoch six counters
+are kept for the leaders.
 
 .. list-table::
    :header-rows: 1
