@@ -527,9 +527,9 @@ The window maximum is computed as a compare of every count against the
 capacity less ``u`` followed by an AND over the window, which is the same test
 as the maximum plus ``u``, and is split over P2 and P3. Because the row written
 in P3 is read again no earlier than the next P0 after it, a sample waits in the
-queue while the sample that left two cycles before it is of the same set. Samples of
-one sampled set therefore leave at most every four cycles, and samples of
-different sets every two.
+queue while the sample that left two cycles before it is of the same set.
+Samples of one sampled set therefore leave at most every four cycles, and
+samples of different sets every two.
 
 The history and occupancy rows sit in single-port RAMs, which read in P0 and
 write in P3, so reads and writes fall in cycles of opposite parity. The counter
