@@ -52,6 +52,7 @@ help:
 	@echo 'which exits non-zero when the test fails; a test with a known issue is added to KNOWN_FAIL too'
 	@echo 'sim_test and verilator_test pass when the log has a line starting with TEST PASSED'
 	@echo 'make test JOBS=N SEED=N; make synth; make mutants'
+	@echo 'make synth-UNIT and elab-UNIT read the unit alone from rtl/UNIT.f'
 
 .PHONY: help all lint lint-list lint-verilator lint-slang test elab synth mutants tool-names
 
@@ -119,6 +120,13 @@ synth:
 		SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) \
 		$(synth_cmd) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
 	@cat $(SYNTH_DIR)/worst_slack.rpt
+
+# one unit alone from its own file list rtl/UNIT.f, with the same constraints
+synth-%:
+	@$(MAKE) --no-print-directory synth TOP=$* RTL_LIST=rtl/$*.f SYNTH_DIR=$(BUILD)/synth_$*
+
+elab-%:
+	@$(MAKE) --no-print-directory elab TOP=$* RTL_LIST=rtl/$*.f
 
 # planted faults
 
