@@ -17,6 +17,18 @@ RRPV_BY_COUNTER = ((7, 7), (7, 7), (6, 0), (6, 0), (2, 0), (2, 0), (0, 0), (0, 0
 SRRIP_RRPV = (6, 0)
 
 READ, WRITE, FILL, TAG_ERROR, SCRUB = range(5)
+
+# training outcomes, counted for the stimulus coverage
+OUTCOME_FIT = "fit"
+OUTCOME_EXACT = "fit at capacity"
+OUTCOME_FULL = "over capacity"
+OUTCOME_OLD = "age 127"
+OUTCOME_LAST = "age 126"
+OUTCOME_OVERFLOW = "history overflow"
+OUTCOME_ZERO = "zero-line reuse"
+OUTCOME_WRAP = "window wraps"
+OUTCOMES = (OUTCOME_FIT, OUTCOME_EXACT, OUTCOME_FULL, OUTCOME_OLD, OUTCOME_LAST, OUTCOME_OVERFLOW,
+            OUTCOME_ZERO, OUTCOME_WRAP)
 KIND_NAMES = ("read", "write", "fill", "tag_error", "scrub")
 
 
@@ -65,11 +77,15 @@ class Predictor:
     def __init__(self, num_sets, num_ways):
         self.num_sets = num_sets
         self.capacity = 4 * num_ways
+        self.outcomes = {}
         self.reset()
 
     def reset(self):
         self.counters = [COUNTER_RESET] * TABLE_ENTRIES
         self.rows = {}
+
+    def note(self, outcome):
+        self.outcomes[outcome] = self.outcomes.get(outcome, 0) + 1
 
     def lookup(self, signature, enabled=True):
         if not enabled:
@@ -101,8 +117,17 @@ class Predictor:
             interval = found.age + 1
             units = max(found.size, 1)
             window = [(sampled.now - offset) % WINDOW for offset in range(1, interval + 1)]
-            fits = (found.age < AGE_MAX
-                    and max(sampled.counts[index] for index in window) + units <= self.capacity)
+            highest = max(sampled.counts[index] for index in window)
+            fits = found.age < AGE_MAX and highest + units <= self.capacity
+            self.note(OUTCOME_OLD if found.age == AGE_MAX else
+                      OUTCOME_EXACT if highest + units == self.capacity else
+                      OUTCOME_FIT if fits else OUTCOME_FULL)
+            if found.age == AGE_MAX - 1:
+                self.note(OUTCOME_LAST)
+            if found.size == 0:
+                self.note(OUTCOME_ZERO)
+            if window[-1] > window[0]:
+                self.note(OUTCOME_WRAP)
             if fits:
                 for index in window:
                     sampled.counts[index] += units
@@ -112,6 +137,7 @@ class Predictor:
         elif len(sampled.history) == HISTORY_ENTRIES:
             oldest = sampled.history.pop()
             writes.append(self.train(oldest.entry, False))
+            self.note(OUTCOME_OVERFLOW)
 
         # age, insert, advance
         for item in sampled.history:
@@ -237,6 +263,18 @@ class Stimulus:
             if self.random.chance(10):
                 self.other()
 
+    def age_edges(self, set_index, rounds):
+        # reuse after 125 to 128 other accesses, around the age limit
+        for number in range(rounds):
+            line_addr = self.line(set_index, 0x800 + number)
+            signature = self.random.pick(self.signatures)
+            self.add(READ, line_addr, signature, 1, self.size_of(line_addr))
+            for other in range((125, 126, 126, 127, 128)[number % 5]):
+                filler = self.line(set_index, 0x900 + other % 8)
+                self.add(READ, filler, self.random.pick(self.loop_signatures), 1,
+                         self.size_of(filler))
+            self.add(READ, line_addr, signature, 1, self.size_of(line_addr))
+
     def burst(self, set_index, count, pool):
         for _ in range(count):
             self.access(set_index, pool, 70, gap_percent=0, hit_percent=80)
@@ -255,6 +293,7 @@ class Stimulus:
         self.burst(sampled[2], 300, 20)
         self.loop(sampled[3], 600, 28)
         self.loop(sampled[4], 600, 50)
+        self.age_edges(sampled[5], 30)
         self.random_phase(1500, sampled, 300, 60)
         self.drain_fills()
         self.ops.append(("pred_en", 0))
@@ -272,7 +311,7 @@ class Stimulus:
         return self.ops
 
 
-def expected(ops, num_sets, num_ways):
+def expected(ops, num_sets, num_ways, outcomes=None):
     predictor = Predictor(num_sets, num_ways)
     enabled = True
     records = []
@@ -293,6 +332,8 @@ def expected(ops, num_sets, num_ways):
                 records.append(("cw", number, entry, value))
         elif kind == FILL:
             predictor.fill(line_addr, size)
+    if outcomes is not None:
+        outcomes.update(predictor.outcomes)
     return records
 
 
@@ -326,10 +367,13 @@ def main(argv=None):
     parser.add_argument("--expected", required=True)
     args = parser.parse_args(argv)
     ops = Stimulus(args.sets, args.seed).build()
-    records = expected(ops, args.sets, args.ways)
+    outcomes = {}
+    records = expected(ops, args.sets, args.ways, outcomes)
     write_files(ops, records, args.stimulus, args.expected)
     writes = sum(1 for record in records if record[0] == "cw")
     print("%d operations, %d counter writes" % (len(ops), writes))
+    for outcome in OUTCOMES:
+        print("%-18s %d" % (outcome, outcomes.get(outcome, 0)))
     return 0
 
 

@@ -166,6 +166,13 @@ class Stimulus(unittest.TestCase):
             self.assertEqual(len(lines), len(ops) + 1)
             self.assertTrue(all(len(text.split()) == 8 for text in lines))
 
+    def test_outcomes_covered(self):
+        for sets, ways in ((1024, 16), (64, 4), (16, 4)):
+            outcomes = {}
+            pred.expected(pred.Stimulus(sets, 1).build(), sets, ways, outcomes)
+            for outcome in pred.OUTCOMES:
+                self.assertGreater(outcomes.get(outcome, 0), 10, (sets, ways, outcome))
+
 
 if __name__ == "__main__":
     unittest.main()
