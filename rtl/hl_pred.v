@@ -4,7 +4,8 @@ module hl_pred #(
     parameter NUM_SETS = 1024,
     parameter NUM_WAYS = 16,
     parameter SET_W = $clog2(NUM_SETS),
-    parameter ENTRY_W = 11
+    parameter ENTRY_W = 11,
+    parameter SIZE_W = 3
 ) (
     input  wire clk,
     input  wire rst_n,
@@ -30,7 +31,7 @@ module hl_pred #(
     input wire [SET_W-1:0] op_set,
     input wire [`HL_LINE_ADDR_W-1:0] op_line_addr,
     input wire [`HL_SIG_W-1:0] op_sig,
-    input wire [2:0] op_size,
+    input wire [SIZE_W-1:0] op_size,
 
     // counter writes, two cycles after the table write
     output wire cw_valid,
@@ -38,16 +39,19 @@ module hl_pred #(
     output wire [`HL_RRPV_W-1:0] cw_value
 );
 
-  // sampler rows
-  localparam ROWS = (NUM_SETS >= 32) ? NUM_SETS / 16 : 2;
+  // sampler rows, one per 16 sets
+  localparam ROW_LSB = 4;
+  localparam ROWS = (NUM_SETS >= 32) ? NUM_SETS >> ROW_LSB : 2;
   localparam ROW_W = $clog2(ROWS);
+
+  // set index in the line address, above the line index and the bank fold
+  localparam LINE_SET_LSB = `HL_LINE_IDX_W + `HL_BANK_W;
 
   // history entry: valid, partial tag, signature, age, size
   localparam HIST_ENTRIES = 64;
   localparam TAG_W = 16;
   localparam TAG_SET_W = 14;
   localparam AGE_W = 7;
-  localparam SIZE_W = 3;
   localparam HIST_ENTRY_W = 1 + TAG_W + ENTRY_W + AGE_W + SIZE_W;
   localparam HIST_W = HIST_ENTRIES * HIST_ENTRY_W;
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
@@ -117,13 +121,15 @@ module hl_pred #(
   wire [ROW_W-1:0] op_row;
   generate
     if (NUM_SETS >= 32) begin : g_row
-      assign op_row = op_set[4+:ROW_W];
+      assign op_row = op_set[ROW_LSB+:ROW_W];
     end else begin : g_one_row
       assign op_row = {ROW_W{1'b0}};
     end
   endgenerate
 
-  wire [TAG_W-1:0] op_tag = {op_line_addr[4+SET_W+:TAG_SET_W], op_line_addr[1:0]};
+  wire [TAG_W-1:0] op_tag = {
+    op_line_addr[LINE_SET_LSB+SET_W+:TAG_SET_W], op_line_addr[`HL_LINE_IDX_W-1:0]
+  };
   wire unused_op = ^{op_set, op_line_addr};
 
   reg push_valid_reg;
