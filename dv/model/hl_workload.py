@@ -4,6 +4,8 @@ import argparse
 import json
 import sys
 
+import hl_pred_model as pred
+
 FULL_SETS = 1024
 NUM_BANKS = 4
 NUM_WAYS = 16
@@ -14,6 +16,7 @@ MASK64 = (1 << 64) - 1
 KINDS = ("loop", "scan_loop", "chase")
 CLASSES = ("raw", "2x", "4x", "zero")
 CLASS_LINES = {"raw": 1, "2x": 2, "4x": 4}
+CLASS_UNITS = {"raw": 4, "2x": 2, "4x": 1, "zero": 0}
 RRPV_MAX = 7
 RRPV_INSERT = 6
 RRPV_HIT = 0
@@ -222,9 +225,10 @@ class Way:
 
 
 class Cache:
-    def __init__(self, sets, compress):
+    def __init__(self, sets, compress, predict=False):
         self.sets = sets
         self.compress = compress
+        self.predictors = [pred.Predictor(sets, NUM_WAYS) for _ in range(NUM_BANKS)] if predict else None
         self.rows = {}
         self.hits = 0
         self.accesses = 0
@@ -240,22 +244,39 @@ class Cache:
             return "zero"
         return data_class if self.compress else "raw"
 
-    def access(self, line_addr, write, data_class):
+    def access(self, line_addr, write, data_class, signature=0):
         sb_addr = line_addr >> 2
         line = line_addr & 3
         row = self.row(sb_addr)
+        size = self.stored(data_class)
+        insert, promote = RRPV_INSERT, RRPV_HIT
+        predictor = None
+        if self.predictors is not None:
+            predictor = self.predictors[bank_of(sb_addr)]
+            insert, promote = predictor.lookup(signature)
+            if not pred.is_sampled((sb_addr >> 2) % self.sets):
+                predictor = None
         self.accesses += 1
         for way in row:
             if way.holds(sb_addr) and line in way.lines:
                 self.hits += 1
                 slot, _ = way.lines[line]
+                if predictor is not None:
+                    held = "zero" if slot is None else way.size
+                    predictor.access(line_addr, signature, 1, CLASS_UNITS[held])
                 if write and (slot is None or way.size != "raw"):
                     way.remove(line)
-                    self.place(row, sb_addr, line, self.stored(data_class))
+                    self.place(row, sb_addr, line, size, insert)
+                    if predictor is not None:
+                        predictor.fill(line_addr, CLASS_UNITS[size])
                 else:
-                    way.lines[line] = (slot, RRPV_HIT)
+                    way.lines[line] = (slot, promote)
                 return True
-        self.place(row, sb_addr, line, self.stored(data_class))
+        if predictor is not None:
+            predictor.access(line_addr, signature, 0, 0)
+        self.place(row, sb_addr, line, size, insert)
+        if predictor is not None:
+            predictor.fill(line_addr, CLASS_UNITS[size])
         return False
 
     def candidates(self, row, sb_addr, size):
@@ -273,11 +294,11 @@ class Cache:
                     yield 0, number, LINES_PER_SB, (way, "free", 0, None)
             yield way.keep(), number, LINES_PER_SB + 1, (way, "empty", 0, None)
 
-    def place(self, row, sb_addr, line, size):
+    def place(self, row, sb_addr, line, size, insert=RRPV_INSERT):
         if size == "zero":
             for way in row:
                 if way.holds(sb_addr):
-                    way.lines[line] = (None, RRPV_INSERT)
+                    way.lines[line] = (None, insert)
                     return
         best = min(self.candidates(row, sb_addr, size), key=lambda item: item[:3])
         way, action, slot, victim = best[3]
@@ -299,21 +320,21 @@ class Cache:
         if not way.lines:
             way.sb_addr = sb_addr
         if size == "zero":
-            way.lines[line] = (None, RRPV_INSERT)
+            way.lines[line] = (None, insert)
         else:
             way.size = size
-            way.lines[line] = (slot, RRPV_INSERT)
+            way.lines[line] = (slot, insert)
 
 
-def estimate(settings, sets):
+def estimate(settings, sets, predict=False):
     rates = []
     for compress in (False, True):
-        cache = Cache(sets, compress)
+        cache = Cache(sets, compress, predict)
         classes = {}
-        for line_addr, write, _ in trace(settings, sets):
+        for line_addr, write, signature in trace(settings, sets):
             if line_addr not in classes:
                 classes[line_addr] = line_class(settings, line_addr)
-            cache.access(line_addr, write, classes[line_addr])
+            cache.access(line_addr, write, classes[line_addr], signature)
         rates.append(100.0 * cache.hits / cache.accesses)
     return rates
 
@@ -327,11 +348,13 @@ def main(argv=None):
     trace_command.add_argument("settings")
     trace_command.add_argument("--sets", type=int, default=FULL_SETS, help="sets per bank")
     trace_command.add_argument("--out", default="-")
-    estimate_command = commands.add_parser("estimate", help="idealized SRRIP hit rates")
+    estimate_command = commands.add_parser("estimate", help="idealized hit rates")
     estimate_command.add_argument("settings", nargs="+")
     estimate_command.add_argument("--sets", type=int, default=64, help="sets per bank")
     estimate_command.add_argument("--gain", type=float, default=4.0,
                                   help="mean gain in points the set must show")
+    estimate_command.add_argument("--predictor", action="store_true",
+                                  help="also run with the signature predictor model")
     args = parser.parse_args(argv)
 
     if args.command == "trace":
@@ -343,20 +366,29 @@ def main(argv=None):
                 write_trace(settings, args.sets, handle)
         return 0
 
-    print("model estimate, not a hardware figure: plain 16-way SRRIP at %d sets per bank "
+    print("model estimate, not a hardware figure: idealized 16-way cache at %d sets per bank "
           "(%d lines), all accesses counted" % (args.sets, args.sets * NUM_BANKS * NUM_WAYS))
-    print("%-20s %-10s %8s %8s %8s %8s" % ("workload", "kind", "lines", "off %", "on %", "gain"))
+    print("compression off and on, with plain SRRIP%s" % (
+        " and with the signature predictor" if args.predictor else ""))
+    header = ["off %", "on %", "gain"] + (["pred off", "pred on", "gain"] if args.predictor else [])
+    print("%-20s %-10s %8s" % ("workload", "kind", "lines") + "".join(" %8s" % item for item in header))
     gains = []
     for path in args.settings:
         settings = load(path)
         off, on = estimate(settings, args.sets)
-        gains.append(on - off)
-        print("%-20s %-10s %8d %8.1f %8.1f %8.1f" % (
-            settings["name"], settings["kind"], scaled(settings["footprint_lines"], args.sets),
-            off, on, on - off))
-    mean = sum(gains) / len(gains)
-    print("mean gain %.2f points over %d workloads, target %.1f" % (mean, len(gains), args.gain))
-    return 0 if mean >= args.gain else 1
+        figures = [off, on, on - off]
+        if args.predictor:
+            predicted_off, predicted_on = estimate(settings, args.sets, predict=True)
+            figures += [predicted_off, predicted_on, predicted_on - predicted_off]
+        gains.append(figures)
+        print("%-20s %-10s %8d" % (settings["name"], settings["kind"],
+                                   scaled(settings["footprint_lines"], args.sets))
+              + "".join(" %8.1f" % item for item in figures))
+    means = [sum(column) / len(gains) for column in zip(*gains)]
+    print("%-40s" % "mean" + "".join(" %8.1f" % item for item in means))
+    print("mean SRRIP gain %.2f points over %d workloads, target %.1f" % (means[2], len(gains),
+                                                                         args.gain))
+    return 0 if means[2] >= args.gain else 1
 
 
 if __name__ == "__main__":
