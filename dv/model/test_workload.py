@@ -115,6 +115,22 @@ class IdealCache(unittest.TestCase):
         row = cache.row(first >> 2)
         self.assertEqual(row[0].lines, {1: (1, 6), 0: (0, 6)})
 
+    def test_predictor_values(self):
+        cache = work.Cache(16, compress=True, predict=True)
+        first = same_set_line(16, 0, 0)
+        predictor = cache.predictors[0]
+        predictor.counters[work.pred.signature_entry(0x0101)] = 6
+        predictor.counters[work.pred.signature_entry(0x0202)] = 0
+        cache.access(first, False, "4x", 0x0101)
+        cache.access(first + 1, False, "4x", 0x0202)
+        row = cache.row(first >> 2)
+        self.assertEqual(row[0].lines, {0: (0, 0), 1: (1, 7)})
+        self.assertTrue(cache.access(first + 1, False, "4x", 0x0303))
+        self.assertEqual(row[0].lines[1], (1, 0))
+        self.assertTrue(cache.access(first, False, "4x", 0x0202))
+        self.assertEqual(row[0].lines[0], (0, 7))
+        self.assertEqual(predictor.row(0).history[0].size, 1)
+
 
 if __name__ == "__main__":
     unittest.main()
