@@ -224,6 +224,8 @@ module tb;
   int gap_left = -1;
   int idle = 0;
   int lookups = 0;
+  int forwarded = 0;
+  int last_write[TABLE_ENTRIES];
   int writes = 0;
   int discarded = 0;
   int full_cycles = 0;
@@ -285,6 +287,7 @@ module tb;
       end
     end
     shadow[cw_entry] = int'(cw_value);
+    last_write[cw_entry] = cycle;
     exp_next++;
   endtask
 
@@ -296,7 +299,9 @@ module tb;
     while (pending_cycle.size() > 0 && pending_cycle[0] + 2 <= cycle) begin
       index = pending_index[0];
       value = shadow[signature_entry(rec_sig[index])];
-      expect_insert = pending_enabled[0] ? insert_rrpv(value) : 6;
+      // the table write of this event was in the cycle of the lookup
+      if (last_write[signature_entry(rec_sig[index])] == pending_cycle[0] + 2) forwarded++;
+      expect_insert  = pending_enabled[0] ? insert_rrpv(value) : 6;
       expect_promote = pending_enabled[0] ? promote_rrpv(value) : 0;
       lookups++;
       if (pending_insert[0] != expect_insert || pending_promote[0] != expect_promote)
@@ -503,7 +508,10 @@ module tb;
     full_at = new[WATCHDOG + 8];
     queued_diff = new[WATCHDOG + 8];
     foreach (reserved_at[at]) reserved_at[at] = -1;
-    for (int entry = 0; entry < TABLE_ENTRIES; entry++) shadow[entry] = COUNTER_RESET;
+    for (int entry = 0; entry < TABLE_ENTRIES; entry++) begin
+      shadow[entry] = COUNTER_RESET;
+      last_write[entry] = -1;
+    end
     for (int stage = 0; stage < 6; stage++) pipe[stage] = -1;
 
     reset_left = RESET_CYCLES;
@@ -515,6 +523,8 @@ module tb;
     check_queue();
     $display("%0d records, %0d counter writes, %0d lookups, %0d writes lost to reset",
              rec_kind.size(), writes, lookups, discarded);
+    $display("%0d lookups in the cycle of a write to their counter", forwarded);
+    if (forwarded == 0) report("no lookup met a counter write in its cycle");
     $display("sq_full %0d cycles, admission held %0d cycles", full_cycles, hold_cycles);
     if (full_cycles == 0) report("the sample queue never filled");
     if (errors != 0) $error("TEST FAILED: %0d errors", errors);
