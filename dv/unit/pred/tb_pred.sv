@@ -10,6 +10,8 @@ module tb;
   localparam int ENTRY_W = 11;
   localparam int TABLE_ENTRIES = 2048;
   localparam int COUNTER_RESET = 3;
+  localparam int SRRIP_INSERT = 6;
+  localparam int SRRIP_PROMOTE = 0;
   localparam int SAMPLE_PLACES = 8;
   localparam int INIT_CYCLES = 128;
   localparam int INIT_SLACK = 2;
@@ -301,8 +303,8 @@ module tb;
       value = shadow[signature_entry(rec_sig[index])];
       // the table write of this event was in the cycle of the lookup
       if (last_write[signature_entry(rec_sig[index])] == pending_cycle[0] + 2) forwarded++;
-      expect_insert  = pending_enabled[0] ? insert_rrpv(value) : 6;
-      expect_promote = pending_enabled[0] ? promote_rrpv(value) : 0;
+      expect_insert  = pending_enabled[0] ? insert_rrpv(value) : SRRIP_INSERT;
+      expect_promote = pending_enabled[0] ? promote_rrpv(value) : SRRIP_PROMOTE;
       lookups++;
       if (pending_insert[0] != expect_insert || pending_promote[0] != expect_promote)
         report($sformatf(
