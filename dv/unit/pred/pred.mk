@@ -20,7 +20,7 @@ PRED_VERILATOR := $(WORK)/pred_unit_verilator
 test-pred_unit:
 	@$(call pred_test,pred_unit/full,1024,16)
 	@$(call pred_test,pred_unit/mid,64,4)
-	@$(call pred_test,pred_unit/one_set,16,4)
+	@$(call pred_test,pred_unit/small,2,4)
 
 test-pred_unit_verilator:
 	@mkdir -p $(PRED_VERILATOR)
