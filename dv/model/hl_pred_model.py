@@ -275,6 +275,16 @@ class Stimulus:
                          self.size_of(filler))
             self.add(READ, line_addr, signature, 1, self.size_of(line_addr))
 
+    def old_history(self, set_index):
+        # a full history whose oldest entries all sit at age 127, then new lines
+        # that remove them one by one in access order
+        for number in range(HISTORY_ENTRIES):
+            self.add(READ, self.line(set_index, 0xC00 + number), 0x4000 + number, 1, 4)
+        for number in range(2 * WINDOW):
+            self.add(READ, self.line(set_index, 0xC00 + 48 + number % 16), 0x4800, 1, 4)
+        for number in range(8):
+            self.add(WRITE, self.line(set_index, 0xD00 + number), 0x4900, 0, 0)
+
     def burst(self, set_index, count, pool):
         for _ in range(count):
             self.access(set_index, pool, 70, gap_percent=0, hit_percent=80)
@@ -294,6 +304,7 @@ class Stimulus:
         self.loop(sampled[3], 600, 28)
         self.loop(sampled[4], 600, 50)
         self.age_edges(sampled[5], 30)
+        self.old_history(sampled[6])
         self.random_phase(1500, sampled, 300, 60)
         self.drain_fills()
         self.ops.append(("pred_en", 0))

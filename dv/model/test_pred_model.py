@@ -126,6 +126,17 @@ class Training(unittest.TestCase):
         self.assertEqual(len(model.row(SAMPLED).history), 64)
         self.assertEqual(model.access(line(0), 0x0100, 0, 4), [(0x101, 2)])
 
+    def test_oldest_of_equal_ages_leaves_first(self):
+        model = pred.Predictor(SETS, 16)
+        for number in range(64):
+            model.access(line(number), 0x0100 + number, 1, 4)
+        for number in range(200):
+            model.access(line(48 + number % 16), 0x0100 + 48 + number % 16, 1, 4)
+        ages = [item.age for item in model.row(SAMPLED).history]
+        self.assertEqual(ages[16:], [127] * 48)
+        self.assertEqual(model.access(line(100), 0x0500, 0, 4), [(0x100, 2)])
+        self.assertEqual(model.access(line(101), 0x0500, 0, 4), [(0x101, 2)])
+
     def test_partial_tag_alias_shares_entry(self):
         model = pred.Predictor(SETS, 16)
         model.access(line(0x00005), 0x0101, 0, 4)
