@@ -18,6 +18,8 @@ rtl/hl_pred.v
 rtl/hl_pred_hist.v
 rtl/hl_pred_match.v
 rtl/hl_pred_window.v
+rtl/hl_pwr.v
+rtl/hl_pwr_duel.v
 rtl/hl_ram_1r1w.v
 rtl/hl_ram_sp.v
 rtl/hl_repl.v

@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/hl_pwr_duel.v
+rtl/hl_pwr.v

@@ -1,0 +1,234 @@
+`include "hl_defs.vh"
+
+module hl_pwr_duel #(
+    parameter NUM_SETS = 1024,
+    parameter SET_W = $clog2(NUM_SETS),
+    parameter COUNT_W = 13,
+    parameter MACRO_COUNT_W = 15
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [1:0] comp_mode,
+
+    // requests leaving the tag pipeline, cycle 5
+    input wire duel_valid,
+    input wire [SET_W-1:0] duel_set,
+    input wire duel_hit,
+    input wire duel_write,
+    input wire [`HL_HIT_MACROS_W-1:0] duel_macros,
+    output wire duel_compress,
+    output wire duel_comp,
+
+    // decisions
+    output wire duel_log_valid,
+    output wire duel_log_comp,
+    output wire [COUNT_W-1:0] duel_log_miss_c,
+    output wire [COUNT_W-1:0] duel_log_miss_n,
+    output wire [COUNT_W-1:0] duel_log_hit_c,
+    output wire [COUNT_W-1:0] duel_log_hit_n,
+    output wire [MACRO_COUNT_W-1:0] duel_log_macro_c,
+    output wire [MACRO_COUNT_W-1:0] duel_log_macro_n
+);
+
+  localparam [1:0] MODE_DUEL = 2'd0;
+  localparam [1:0] MODE_ON = 2'd2;
+
+  // epoch of 4,096 requests
+  localparam EPOCH_W = 12;
+  localparam [EPOCH_W-1:0] EPOCH_LAST = {EPOCH_W{1'b1}};
+  localparam [EPOCH_W-1:0] EPOCH_ONE = 1;
+
+  // leader sets
+  localparam LEADER_W = 5;
+  localparam integer HALF_SETS = NUM_SETS / 2;
+  localparam [SET_W-1:0] HALF = HALF_SETS[SET_W-1:0];
+
+  // decision datapath
+  localparam MARGIN_W = COUNT_W - 2;
+  localparam FACTOR_W = MACRO_COUNT_W + 3;
+  localparam PRODUCT_W = COUNT_W + FACTOR_W;
+
+  // leader decode
+  wire [SET_W-1:0] partner_set = duel_set ^ HALF;
+  wire leader_c;
+  wire leader_n;
+
+  generate
+    if (SET_W >= 2 * LEADER_W) begin : g_leader_wide
+      assign leader_c = duel_set[LEADER_W-1:0] == duel_set[LEADER_W+:LEADER_W];
+      assign leader_n = partner_set[LEADER_W-1:0] == partner_set[LEADER_W+:LEADER_W];
+    end else if (SET_W > LEADER_W) begin : g_leader_mid
+      assign leader_c = duel_set[LEADER_W-1:0] ==
+          {{(2 * LEADER_W - SET_W) {1'b0}}, duel_set[SET_W-1:LEADER_W]};
+      assign leader_n = partner_set[LEADER_W-1:0] ==
+          {{(2 * LEADER_W - SET_W) {1'b0}}, partner_set[SET_W-1:LEADER_W]};
+    end else begin : g_leader_narrow
+      assign leader_c = duel_set == {SET_W{1'b0}};
+      assign leader_n = partner_set == {SET_W{1'b0}};
+    end
+  endgenerate
+
+  // choice for the miss of this cycle
+  reg  comp_reg;
+  wire dueling = comp_mode == MODE_DUEL;
+
+  assign duel_compress = (comp_mode == MODE_ON) || (dueling && (leader_c || (!leader_n && comp_reg)));
+  assign duel_comp = comp_reg;
+
+  // epoch counters
+  wire counted = duel_valid && dueling;
+  wire read_hit = duel_hit && !duel_write;
+  wire add_miss_c = counted && leader_c && !duel_hit;
+  wire add_miss_n = counted && leader_n && !duel_hit;
+  wire add_hit_c = counted && leader_c && read_hit;
+  wire add_hit_n = counted && leader_n && read_hit;
+  wire [MACRO_COUNT_W-1:0] macros = {{(MACRO_COUNT_W - `HL_HIT_MACROS_W) {1'b0}}, duel_macros};
+
+  reg [EPOCH_W-1:0] epoch_reg;
+  reg [COUNT_W-1:0] miss_c_reg;
+  reg [COUNT_W-1:0] miss_n_reg;
+  reg [COUNT_W-1:0] hit_c_reg;
+  reg [COUNT_W-1:0] hit_n_reg;
+  reg [MACRO_COUNT_W-1:0] macro_c_reg;
+  reg [MACRO_COUNT_W-1:0] macro_n_reg;
+
+  wire epoch_done = counted && (epoch_reg == EPOCH_LAST);
+  wire [COUNT_W-1:0] miss_c_next = miss_c_reg + {{(COUNT_W - 1) {1'b0}}, add_miss_c};
+  wire [COUNT_W-1:0] miss_n_next = miss_n_reg + {{(COUNT_W - 1) {1'b0}}, add_miss_n};
+  wire [COUNT_W-1:0] hit_c_next = hit_c_reg + {{(COUNT_W - 1) {1'b0}}, add_hit_c};
+  wire [COUNT_W-1:0] hit_n_next = hit_n_reg + {{(COUNT_W - 1) {1'b0}}, add_hit_n};
+  wire [MACRO_COUNT_W-1:0] macro_c_next = macro_c_reg + (add_hit_c ? macros : {MACRO_COUNT_W{1'b0}});
+  wire [MACRO_COUNT_W-1:0] macro_n_next = macro_n_reg + (add_hit_n ? macros : {MACRO_COUNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_reg   <= {EPOCH_W{1'b0}};
+      miss_c_reg  <= {COUNT_W{1'b0}};
+      miss_n_reg  <= {COUNT_W{1'b0}};
+      hit_c_reg   <= {COUNT_W{1'b0}};
+      hit_n_reg   <= {COUNT_W{1'b0}};
+      macro_c_reg <= {MACRO_COUNT_W{1'b0}};
+      macro_n_reg <= {MACRO_COUNT_W{1'b0}};
+    end else if (!dueling || epoch_done) begin
+      epoch_reg   <= {EPOCH_W{1'b0}};
+      miss_c_reg  <= {COUNT_W{1'b0}};
+      miss_n_reg  <= {COUNT_W{1'b0}};
+      hit_c_reg   <= {COUNT_W{1'b0}};
+      hit_n_reg   <= {COUNT_W{1'b0}};
+      macro_c_reg <= {MACRO_COUNT_W{1'b0}};
+      macro_n_reg <= {MACRO_COUNT_W{1'b0}};
+    end else if (counted) begin
+      epoch_reg   <= epoch_reg + EPOCH_ONE;
+      miss_c_reg  <= miss_c_next;
+      miss_n_reg  <= miss_n_next;
+      hit_c_reg   <= hit_c_next;
+      hit_n_reg   <= hit_n_next;
+      macro_c_reg <= macro_c_next;
+      macro_n_reg <= macro_n_next;
+    end
+  end
+
+  // counts of the completed epoch, held until the next one completes
+  reg [COUNT_W-1:0] last_miss_c_reg;
+  reg [COUNT_W-1:0] last_miss_n_reg;
+  reg [COUNT_W-1:0] last_hit_c_reg;
+  reg [COUNT_W-1:0] last_hit_n_reg;
+  reg [MACRO_COUNT_W-1:0] last_macro_c_reg;
+  reg [MACRO_COUNT_W-1:0] last_macro_n_reg;
+
+  always @(posedge clk) begin
+    if (epoch_done) begin
+      last_miss_c_reg  <= miss_c_next;
+      last_miss_n_reg  <= miss_n_next;
+      last_hit_c_reg   <= hit_c_next;
+      last_hit_n_reg   <= hit_n_next;
+      last_macro_c_reg <= macro_c_next;
+      last_macro_n_reg <= macro_n_next;
+    end
+  end
+
+  // decision pipeline
+  reg stage1_valid_reg;
+  reg stage2_valid_reg;
+  reg stage3_valid_reg;
+  reg log_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage1_valid_reg <= 1'b0;
+      stage2_valid_reg <= 1'b0;
+      stage3_valid_reg <= 1'b0;
+      log_valid_reg <= 1'b0;
+    end else begin
+      stage1_valid_reg <= epoch_done;
+      stage2_valid_reg <= stage1_valid_reg;
+      stage3_valid_reg <= stage2_valid_reg;
+      log_valid_reg <= stage3_valid_reg;
+    end
+  end
+
+  // stage 1: miss margin and the left factor of the macro test
+  wire [COUNT_W:0] miss_sum = {1'b0, last_miss_c_reg} + {1'b0, last_miss_n_reg};
+  wire unused_sum = ^miss_sum[2:0];
+  wire [FACTOR_W-1:0] factor_c = {1'b0, last_macro_c_reg, 2'b00} + {{(FACTOR_W - COUNT_W) {1'b0}}, last_hit_c_reg};
+
+  reg [MARGIN_W-1:0] margin_reg;
+  reg [FACTOR_W-1:0] factor_c_reg;
+
+  always @(posedge clk) begin
+    if (stage1_valid_reg) begin
+      margin_reg   <= miss_sum[COUNT_W:3];
+      factor_c_reg <= factor_c;
+    end
+  end
+
+  // stage 2: miss rules and products of the macro test
+  wire [COUNT_W:0] margin_wide = {3'b000, margin_reg};
+  wire [COUNT_W:0] bound_c = {1'b0, last_miss_c_reg} + margin_wide;
+  wire [COUNT_W:0] bound_n = {1'b0, last_miss_n_reg} + margin_wide;
+  wire [FACTOR_W-1:0] factor_n = {1'b0, last_macro_n_reg, 2'b00};
+
+  reg fewer_c_reg;
+  reg fewer_n_reg;
+  reg [PRODUCT_W-1:0] product_c_reg;
+  reg [PRODUCT_W-1:0] product_n_reg;
+
+  always @(posedge clk) begin
+    if (stage2_valid_reg) begin
+      fewer_c_reg   <= bound_c < {1'b0, last_miss_n_reg};
+      fewer_n_reg   <= bound_n < {1'b0, last_miss_c_reg};
+      product_c_reg <= {{FACTOR_W{1'b0}}, last_hit_n_reg} * {{COUNT_W{1'b0}}, factor_c_reg};
+      product_n_reg <= {{FACTOR_W{1'b0}}, last_hit_c_reg} * {{COUNT_W{1'b0}}, factor_n};
+    end
+  end
+
+  // stage 3: decision
+  wire both_hit = (last_hit_c_reg != {COUNT_W{1'b0}}) && (last_hit_n_reg != {COUNT_W{1'b0}});
+  wire fewer_macros_c = both_hit && (product_c_reg <= product_n_reg);
+  wire decision = fewer_c_reg || (!fewer_n_reg && fewer_macros_c);
+
+  reg  log_comp_reg;
+
+  always @(posedge clk) begin
+    if (stage3_valid_reg) log_comp_reg <= decision;
+  end
+
+  // new state from the cycle after the log event
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      comp_reg <= 1'b1;
+    end else if (log_valid_reg) begin
+      comp_reg <= log_comp_reg;
+    end
+  end
+
+  assign duel_log_valid = log_valid_reg;
+  assign duel_log_comp = log_comp_reg;
+  assign duel_log_miss_c = last_miss_c_reg;
+  assign duel_log_miss_n = last_miss_n_reg;
+  assign duel_log_hit_c = last_hit_c_reg;
+  assign duel_log_hit_n = last_hit_n_reg;
+  assign duel_log_macro_c = last_macro_c_reg;
+  assign duel_log_macro_n = last_macro_n_reg;
+
+endmodule
