@@ -104,7 +104,6 @@ class Predictor:
         return entry, value
 
     def access(self, line_addr, signature, hit, size):
-        """Sampled read or write; returns the counter writes it makes."""
         sampled = self.row(set_of(line_addr, self.num_sets))
         tag = partial_tag(line_addr, self.num_sets)
         writes = []

@@ -86,8 +86,8 @@ def scaled(lines, sets):
 
 
 def base_line(settings):
-    # Superblock-aligned, above 1 GiB so that the port-and-region signature has
-    # address bits set.
+    # superblock aligned and above 1 GiB, so the region signature has address bits
+    # set
     return (1 << 24) | ((mix64(settings["seed"]) & 0xFFFF) << 8)
 
 

@@ -16,8 +16,8 @@ module tb;
   localparam int INIT_CYCLES = 128;
   localparam int INIT_SLACK = 2;
   localparam int RESET_CYCLES = 4;
-  // A sample leaves the queue at most four cycles after the one ahead of it
-  // (same set), and its counter event follows five cycles after it leaves.
+  // a sample leaves the queue at most four cycles after the one ahead of it
+  // (same set), and its counter event follows five cycles after it leaves
   localparam int CW_LATENCY_MIN = 5;
   localparam int CW_LATENCY_MAX = 4 * SAMPLE_PLACES + 5;
   localparam int IDLE_CYCLES = CW_LATENCY_MAX + 8;
