@@ -352,8 +352,8 @@ order, and trains a table of 2,048 3-bit signature counters with the outcome.
 The counter of an operation's signature gives the RRPV of every fill (the
 insertion value) and of every hit (the promotion value). Set dueling, in
 ``hl_pwr``, decides per bank whether followers compress their fills. The
-predictor is built as a unit and is not yet connected to the tag pipeline, and
-set dueling is not built.
+predictor and set dueling are built as units and are not yet connected to the
+tag pipeline.
 
 Sampled sets
 ------------
@@ -559,7 +559,10 @@ Set ``s`` is a compressing leader when ``s mod 32 = floor(s / 32) mod 32``, and
 a non-compressing leader when ``s XOR NUM_SETS / 2`` is a compressing leader.
 At 1,024 sets there are 32 of each, and in general ``NUM_SETS / 32`` of each
 with at least one. Reduced set counts down to 32 therefore keep one sixteenth
-of the sets as leaders. Every other set is a follower.
+of the sets as leaders. Below 32 sets the leaders are set 0 and set
+``NUM_SETS / 2``, and at 2 sets there is no follower. Above 1,024 sets the two
+groups would overlap, so ``NUM_SETS`` is a power of two from 2 to 1,024. Every
+other set is a follower.
 
 A miss in a compressing leader compresses its fill and a miss in a
 non-compressing leader does not. A miss in a follower compresses when the
@@ -594,17 +597,30 @@ The request that completes an epoch decides, with the margin
    ``4 * K_c * H_n + H_c * H_n <= 4 * K_n * H_c``, which says that the
    compressing leaders enable at least a quarter of a macro fewer per read hit.
 
-The new state applies from the next operation of the bank, and every counter
-and the epoch count restart at 0. Each decision is logged after the ``op``
-record of the request that took it::
+Every counter and the epoch count restart at 0 with the next request. The
+decision takes four cycles, with the products of rule 3 in a register stage of
+their own. When the request that completes the epoch reaches cycle 5 in clock
+cycle ``T``, the decision is reported in cycle ``T + 4`` and the new state
+applies from cycle ``T + 5``. The requests of the bank in cycles ``T + 1`` to
+``T + 4`` therefore still take the old state. An epoch is far longer than the
+decision, so a bank has at most one decision in flight. Each decision is logged
+after the ``op`` records of cycle ``T + 4``, which is its cycle ``C``::
 
    duel cycle=C bank=B comp=1 miss_c=M miss_n=M hit_c=H hit_n=H macro_c=K macro_n=K
 
-Reset sets ``comp`` and clears the counters and the epoch count, so a reset in
-mid-epoch starts a full epoch. ``CTRL.COMP_MODE`` 1 and 2 force every set,
-leaders included, off or on. While the mode is 1 or 2 the counters and the
-epoch count stay at 0 and ``comp`` keeps its value, and a return to mode 0
-starts a new epoch.
+Replayed in log order, a ``duel`` record applies to every later ``op`` record
+of its bank.
+
+Reset sets ``comp``, clears the counters and the epoch count and drops a
+decision in flight, so a reset in mid-epoch starts a full epoch.
+``CTRL.COMP_MODE`` 1 and 2 force every set, leaders included, off or on. While
+the mode is 1 or 2 the counters and the epoch count stay at 0 and ``comp``
+keeps its value, and a return to mode 0 starts a new epoch. A request counts
+under the mode of its own cycle 5. A decision that is already in flight when
+the mode changes still applies, because its epoch was completed in mode 0.
+
+Counting macros as well as misses keeps compression on for a working set that
+fits with or without it, where compression still saves data macro energy.
 
 On incompressible traffic every read hit in both groups enables 4 macros, so
 ``K_c = 4 * H_c`` and ``K_n = 4 * H_n``, and the test of rule 3 becomes
@@ -685,6 +701,75 @@ with ``op_rsv`` set and neither of them gives its place back. ``op_size`` is
 the size of the hit or filled line, 4, 2, 1 or 0 for a zero line, and is
 ignored on a miss.
 
+Ports of hl_pwr
+---------------
+
+``hl_pwr`` holds one dueling engine (``hl_pwr_duel``) per bank. Every per-bank
+signal is a vector with one slice per bank, bank 0 in the low slice. Cycles are
+those of the bank's tag pipeline, and ``T`` is the cycle of the request that
+completed the epoch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width per bank
+     - Cycle
+     - Meaning
+   * - ``comp_mode``
+     - in
+     - 2, shared
+     - level
+     - ``CTRL.COMP_MODE``
+   * - ``duel_valid``
+     - in
+     - 1
+     - 5
+     - a read or write leaves the tag pipeline with a hit or miss result
+   * - ``duel_set``, ``duel_hit``, ``duel_write``
+     - in
+     - ``SET_W``, 1, 1
+     - 5
+     - its set, whether it hit and whether it is a write
+   * - ``duel_macros``
+     - in
+     - 3
+     - 5
+     - data macros enabled by a read hit (0, 1, 2 or 4), ignored otherwise
+   * - ``duel_compress``
+     - out
+     - 1
+     - 5
+     - a miss of ``duel_set`` decided in this cycle compresses its fill
+   * - ``duel_comp``
+     - out
+     - 1
+     - level
+     - the dueling state ``comp``
+   * - ``duel_log_valid``, ``duel_log_comp``
+     - out
+     - 1, 1
+     - ``T + 4``
+     - a decision and the state it sets
+   * - ``duel_log_miss_c``, ``duel_log_miss_n``, ``duel_log_hit_c``,
+       ``duel_log_hit_n``
+     - out
+     - 13 each
+     - ``T + 4``, held
+     - ``M_c``, ``M_n``, ``H_c`` and ``H_n`` of the completed epoch
+   * - ``duel_log_macro_c``, ``duel_log_macro_n``
+     - out
+     - 15, 15
+     - ``T + 4``, held
+     - ``K_c`` and ``K_n`` of the completed epoch
+
+``duel_compress`` depends only on ``duel_set``, the mode and ``comp``, so the
+bank can use it for an extraction as well as a miss. Fills, scrubs, poison and
+maintenance operations and requests that end with a tag error must not assert
+``duel_valid``. The counts stay on their outputs until the next epoch
+completes.
+
 Compressed storage
 ==================
 
@@ -762,13 +847,3 @@ pipeline and every victim-buffer entry that was occupied when its last operation
 passed has its B response. Without the first rule a write merged into an MSHR
 before the command would reach memory only after the command reported
 completion.
-
-Set dueling keeps 32 leader sets per bank that always compress and 32 that never
-do. Over each epoch it counts misses and data macros enabled by read hits in both
-groups. Followers compress when the compressing leaders missed fewer times than
-the others by the margin. When the miss counts are within the margin, followers
-keep compressing if the compressing leaders enabled fewer macros per hit by the
-macro margin, and stop otherwise. Counting macros as well as misses keeps
-compression on for working sets that fit either way, where it still saves data
-macro energy, while incompressible traffic, which ties on both counts, turns it
-off.
