@@ -36,6 +36,13 @@ Unit tests
    * - ``csr_unit``
      - every register, PSLVERR, W1C and RC fields, error log and overflow,
        injection, interrupt
+   * - ``pwr_unit``
+     - set dueling of all four banks at 1,024, 64 and 2 sets against a model
+       of the rules in the testbench: directed epochs on both sides of the
+       margin of rules 1 and 2, at the tie of rule 3 and one macro short of it,
+       without read hits in one group, at the largest counts, and with a mode
+       change and a reset while a decision is in flight, then random traffic on
+       leaders and followers with mode changes and resets in mid-epoch
    * - ``refmodel_unit``
      - the reference model on hand-made operation logs in ``dv/tests/cases``
 
