@@ -47,6 +47,10 @@ module hl_pwr_duel #(
   localparam MARGIN_W = COUNT_W - 2;
   localparam FACTOR_W = MACRO_COUNT_W + 3;
   localparam PRODUCT_W = COUNT_W + FACTOR_W;
+  localparam STEP_W = $clog2(COUNT_W);
+  localparam integer STEP_LAST_VALUE = COUNT_W - 1;
+  localparam [STEP_W-1:0] STEP_LAST = STEP_LAST_VALUE[STEP_W-1:0];
+  localparam [STEP_W-1:0] STEP_ONE = 1;
 
   // leader decode
   wire [SET_W-1:0] partner_set = duel_set ^ HALF;
@@ -75,14 +79,38 @@ module hl_pwr_duel #(
   assign duel_compress = (comp_mode == MODE_ON) || (dueling && (leader_c || (!leader_n && comp_reg)));
   assign duel_comp = comp_reg;
 
-  // epoch counters
-  wire counted = duel_valid && dueling;
+  // request registered for counting
+  reg dueling_reg;
+  reg counted_reg;
+  reg add_miss_c_reg;
+  reg add_miss_n_reg;
+  reg add_hit_c_reg;
+  reg add_hit_n_reg;
+  reg [`HL_HIT_MACROS_W-1:0] macros_reg;
+
   wire read_hit = duel_hit && !duel_write;
-  wire add_miss_c = counted && leader_c && !duel_hit;
-  wire add_miss_n = counted && leader_n && !duel_hit;
-  wire add_hit_c = counted && leader_c && read_hit;
-  wire add_hit_n = counted && leader_n && read_hit;
-  wire [MACRO_COUNT_W-1:0] macros = {{(MACRO_COUNT_W - `HL_HIT_MACROS_W) {1'b0}}, duel_macros};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dueling_reg <= 1'b1;
+      counted_reg <= 1'b0;
+      add_miss_c_reg <= 1'b0;
+      add_miss_n_reg <= 1'b0;
+      add_hit_c_reg <= 1'b0;
+      add_hit_n_reg <= 1'b0;
+    end else begin
+      dueling_reg <= dueling;
+      counted_reg <= duel_valid && dueling;
+      add_miss_c_reg <= duel_valid && dueling && leader_c && !duel_hit;
+      add_miss_n_reg <= duel_valid && dueling && leader_n && !duel_hit;
+      add_hit_c_reg <= duel_valid && dueling && leader_c && read_hit;
+      add_hit_n_reg <= duel_valid && dueling && leader_n && read_hit;
+    end
+    macros_reg <= duel_macros;
+  end
+
+  // epoch counters
+  wire [MACRO_COUNT_W-1:0] macros = {{(MACRO_COUNT_W - `HL_HIT_MACROS_W) {1'b0}}, macros_reg};
 
   reg [EPOCH_W-1:0] epoch_reg;
   reg [COUNT_W-1:0] miss_c_reg;
@@ -92,13 +120,13 @@ module hl_pwr_duel #(
   reg [MACRO_COUNT_W-1:0] macro_c_reg;
   reg [MACRO_COUNT_W-1:0] macro_n_reg;
 
-  wire epoch_done = counted && (epoch_reg == EPOCH_LAST);
-  wire [COUNT_W-1:0] miss_c_next = miss_c_reg + {{(COUNT_W - 1) {1'b0}}, add_miss_c};
-  wire [COUNT_W-1:0] miss_n_next = miss_n_reg + {{(COUNT_W - 1) {1'b0}}, add_miss_n};
-  wire [COUNT_W-1:0] hit_c_next = hit_c_reg + {{(COUNT_W - 1) {1'b0}}, add_hit_c};
-  wire [COUNT_W-1:0] hit_n_next = hit_n_reg + {{(COUNT_W - 1) {1'b0}}, add_hit_n};
-  wire [MACRO_COUNT_W-1:0] macro_c_next = macro_c_reg + (add_hit_c ? macros : {MACRO_COUNT_W{1'b0}});
-  wire [MACRO_COUNT_W-1:0] macro_n_next = macro_n_reg + (add_hit_n ? macros : {MACRO_COUNT_W{1'b0}});
+  wire epoch_done = counted_reg && (epoch_reg == EPOCH_LAST);
+  wire [COUNT_W-1:0] miss_c_next = miss_c_reg + {{(COUNT_W - 1) {1'b0}}, add_miss_c_reg};
+  wire [COUNT_W-1:0] miss_n_next = miss_n_reg + {{(COUNT_W - 1) {1'b0}}, add_miss_n_reg};
+  wire [COUNT_W-1:0] hit_c_next = hit_c_reg + {{(COUNT_W - 1) {1'b0}}, add_hit_c_reg};
+  wire [COUNT_W-1:0] hit_n_next = hit_n_reg + {{(COUNT_W - 1) {1'b0}}, add_hit_n_reg};
+  wire [MACRO_COUNT_W-1:0] macro_c_next = macro_c_reg + (add_hit_c_reg ? macros : {MACRO_COUNT_W{1'b0}});
+  wire [MACRO_COUNT_W-1:0] macro_n_next = macro_n_reg + (add_hit_n_reg ? macros : {MACRO_COUNT_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -109,7 +137,7 @@ module hl_pwr_duel #(
       hit_n_reg   <= {COUNT_W{1'b0}};
       macro_c_reg <= {MACRO_COUNT_W{1'b0}};
       macro_n_reg <= {MACRO_COUNT_W{1'b0}};
-    end else if (!dueling || epoch_done) begin
+    end else if (!dueling_reg || epoch_done) begin
       epoch_reg   <= {EPOCH_W{1'b0}};
       miss_c_reg  <= {COUNT_W{1'b0}};
       miss_n_reg  <= {COUNT_W{1'b0}};
@@ -117,7 +145,7 @@ module hl_pwr_duel #(
       hit_n_reg   <= {COUNT_W{1'b0}};
       macro_c_reg <= {MACRO_COUNT_W{1'b0}};
       macro_n_reg <= {MACRO_COUNT_W{1'b0}};
-    end else if (counted) begin
+    end else if (counted_reg) begin
       epoch_reg   <= epoch_reg + EPOCH_ONE;
       miss_c_reg  <= miss_c_next;
       miss_n_reg  <= miss_n_next;
@@ -149,21 +177,29 @@ module hl_pwr_duel #(
 
   // decision pipeline
   reg stage1_valid_reg;
-  reg stage2_valid_reg;
-  reg stage3_valid_reg;
+  reg multiply_busy_reg;
+  reg [STEP_W-1:0] step_reg;
+  reg decide_valid_reg;
   reg log_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       stage1_valid_reg <= 1'b0;
-      stage2_valid_reg <= 1'b0;
-      stage3_valid_reg <= 1'b0;
+      multiply_busy_reg <= 1'b0;
+      step_reg <= {STEP_W{1'b0}};
+      decide_valid_reg <= 1'b0;
       log_valid_reg <= 1'b0;
     end else begin
       stage1_valid_reg <= epoch_done;
-      stage2_valid_reg <= stage1_valid_reg;
-      stage3_valid_reg <= stage2_valid_reg;
-      log_valid_reg <= stage3_valid_reg;
+      decide_valid_reg <= multiply_busy_reg && (step_reg == {STEP_W{1'b0}});
+      log_valid_reg <= decide_valid_reg;
+      if (stage1_valid_reg) begin
+        multiply_busy_reg <= 1'b1;
+        step_reg <= STEP_LAST;
+      end else if (multiply_busy_reg) begin
+        if (step_reg == {STEP_W{1'b0}}) multiply_busy_reg <= 1'b0;
+        step_reg <= step_reg - STEP_ONE;
+      end
     end
   end
 
@@ -182,27 +218,50 @@ module hl_pwr_duel #(
     end
   end
 
-  // stage 2: miss rules and products of the macro test
+  // miss rules
   wire [COUNT_W:0] margin_wide = {3'b000, margin_reg};
   wire [COUNT_W:0] bound_c = {1'b0, last_miss_c_reg} + margin_wide;
   wire [COUNT_W:0] bound_n = {1'b0, last_miss_n_reg} + margin_wide;
-  wire [FACTOR_W-1:0] factor_n = {1'b0, last_macro_n_reg, 2'b00};
 
   reg fewer_c_reg;
   reg fewer_n_reg;
-  reg [PRODUCT_W-1:0] product_c_reg;
-  reg [PRODUCT_W-1:0] product_n_reg;
 
   always @(posedge clk) begin
-    if (stage2_valid_reg) begin
-      fewer_c_reg   <= bound_c < {1'b0, last_miss_n_reg};
-      fewer_n_reg   <= bound_n < {1'b0, last_miss_c_reg};
-      product_c_reg <= {{FACTOR_W{1'b0}}, last_hit_n_reg} * {{COUNT_W{1'b0}}, factor_c_reg};
-      product_n_reg <= {{FACTOR_W{1'b0}}, last_hit_c_reg} * {{COUNT_W{1'b0}}, factor_n};
+    if (multiply_busy_reg) begin
+      fewer_c_reg <= bound_c < {1'b0, last_miss_n_reg};
+      fewer_n_reg <= bound_n < {1'b0, last_miss_c_reg};
     end
   end
 
-  // stage 3: decision
+  // products of the macro test, one multiplier bit a cycle from the top
+  // Shift and add in place of multipliers, because a multiply of a hit count
+  // misses the cycle at the slow corner and a decision has a whole epoch to finish.
+  wire [ FACTOR_W-1:0] factor_n = {1'b0, last_macro_n_reg, 2'b00};
+  wire [PRODUCT_W-1:0] addend_c = {{COUNT_W{1'b0}}, factor_c_reg};
+  wire [PRODUCT_W-1:0] addend_n = {{COUNT_W{1'b0}}, factor_n};
+
+  reg  [  COUNT_W-1:0] multiplier_c_reg;
+  reg  [  COUNT_W-1:0] multiplier_n_reg;
+  reg  [PRODUCT_W-1:0] product_c_reg;
+  reg  [PRODUCT_W-1:0] product_n_reg;
+
+  always @(posedge clk) begin
+    if (stage1_valid_reg) begin
+      multiplier_c_reg <= last_hit_n_reg;
+      multiplier_n_reg <= last_hit_c_reg;
+      product_c_reg <= {PRODUCT_W{1'b0}};
+      product_n_reg <= {PRODUCT_W{1'b0}};
+    end else if (multiply_busy_reg) begin
+      multiplier_c_reg <= {multiplier_c_reg[COUNT_W-2:0], 1'b0};
+      multiplier_n_reg <= {multiplier_n_reg[COUNT_W-2:0], 1'b0};
+      product_c_reg <= {product_c_reg[PRODUCT_W-2:0], 1'b0} +
+          (multiplier_c_reg[COUNT_W-1] ? addend_c : {PRODUCT_W{1'b0}});
+      product_n_reg <= {product_n_reg[PRODUCT_W-2:0], 1'b0} +
+          (multiplier_n_reg[COUNT_W-1] ? addend_n : {PRODUCT_W{1'b0}});
+    end
+  end
+
+  // decision
   wire both_hit = (last_hit_c_reg != {COUNT_W{1'b0}}) && (last_hit_n_reg != {COUNT_W{1'b0}});
   wire fewer_macros_c = both_hit && (product_c_reg <= product_n_reg);
   wire decision = fewer_c_reg || (!fewer_n_reg && fewer_macros_c);
@@ -210,7 +269,7 @@ module hl_pwr_duel #(
   reg  log_comp_reg;
 
   always @(posedge clk) begin
-    if (stage3_valid_reg) log_comp_reg <= decision;
+    if (decide_valid_reg) log_comp_reg <= decision;
   end
 
   // new state from the cycle after the log event
