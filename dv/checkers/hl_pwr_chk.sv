@@ -19,6 +19,7 @@ module hl_pwr_chk #(
     input logic leader_c,
     input logic leader_n,
     input logic comp,
+    input logic dueling,
     input logic epoch_done,
     input logic [EPOCH_W-1:0] epoch,
     input logic [COUNT_W-1:0] miss_c,
@@ -28,8 +29,8 @@ module hl_pwr_chk #(
     input logic [MACRO_COUNT_W-1:0] macro_c,
     input logic [MACRO_COUNT_W-1:0] macro_n,
     input logic stage1_valid,
-    input logic stage2_valid,
-    input logic stage3_valid
+    input logic multiply_busy,
+    input logic decide_valid
 );
 
   localparam int EPOCH = 4096;
@@ -92,7 +93,7 @@ module hl_pwr_chk #(
   // counters
   a_counters_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
-    comp_mode != 2'd0 |=> epoch == '0 && miss_c == '0 && miss_n == '0 && hit_c == '0
+    !dueling |=> epoch == '0 && miss_c == '0 && miss_n == '0 && hit_c == '0
       && hit_n == '0 && macro_c == '0 && macro_n == '0)
   else $error("dueling counters kept while COMP_MODE forces the choice");
 
@@ -109,12 +110,12 @@ module hl_pwr_chk #(
   // decision pipeline
   a_one_decision_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-    epoch_done |-> !(stage1_valid || stage2_valid || stage3_valid || duel_log_valid))
+    epoch_done |-> !(stage1_valid || multiply_busy || decide_valid || duel_log_valid))
   else $error("epoch completes while a decision is in flight");
 
   a_log_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) epoch_done |-> ##4 duel_log_valid)
-  else $error("decision not reported four cycles after its epoch completed");
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_done |-> ##16 duel_log_valid)
+  else $error("decision not reported 16 cycles after its epoch completed");
 
   a_comp_after_log :
   assert property (@(posedge clk) rst_n && $past(
@@ -150,6 +151,7 @@ bind hl_pwr_duel hl_pwr_chk #(
     .leader_c(leader_c),
     .leader_n(leader_n),
     .comp(comp_reg),
+    .dueling(dueling_reg),
     .epoch_done(epoch_done),
     .epoch(epoch_reg),
     .miss_c(miss_c_reg),
@@ -159,6 +161,6 @@ bind hl_pwr_duel hl_pwr_chk #(
     .macro_c(macro_c_reg),
     .macro_n(macro_n_reg),
     .stage1_valid(stage1_valid_reg),
-    .stage2_valid(stage2_valid_reg),
-    .stage3_valid(stage3_valid_reg)
+    .multiply_busy(multiply_busy_reg),
+    .decide_valid(decide_valid_reg)
 );
