@@ -11,7 +11,7 @@ module tb;
   localparam COUNT_W = 13;
   localparam MACRO_COUNT_W = 15;
   localparam EPOCH = 4096;
-  localparam LOG_DELAY = 4;
+  localparam LOG_DELAY = 17;
   localparam WATCHDOG = RANDOM_CYCLES + 150000;
   localparam MAX_REPORTS = 20;
 
@@ -459,7 +459,7 @@ module tb;
       else rst_n = 1'b0;
       idle(1);
       rst_n = 1'b1;
-      idle(3);
+      idle(LOG_DELAY);
       comp_mode = MODE_DUEL;
     end
     idle(LOG_DELAY + 2);
@@ -480,6 +480,34 @@ module tb;
                ));
     end
     $display("%s: comp %b after the decision", name, model_comp[0]);
+  endtask
+
+  // the request that would complete the epoch comes while the mode is forced
+  task automatic run_cut_epoch();
+    int decisions_before[NUM_BANKS];
+
+    idle(LOG_DELAY + 2);
+    comp_mode = MODE_OFF;
+    idle(1);
+    comp_mode = MODE_DUEL;
+    for (int b = 0; b < NUM_BANKS; b++) decisions_before[b] = decisions[b];
+
+    for (int i = 0; i < EPOCH; i++) begin
+      if (i == EPOCH - 1) comp_mode = MODE_OFF;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        current[b] = idle_request();
+        current[b].valid = 1'b1;
+        current[b].macros = 1 << $urandom_range(2);
+      end
+      step();
+    end
+    comp_mode = MODE_DUEL;
+    idle(LOG_DELAY + 2);
+
+    for (int b = 0; b < NUM_BANKS; b++)
+      if (decisions[b] != decisions_before[b])
+        report($sformatf("bank %0d decided on an epoch cut by a mode change", b));
+    if (epoch_count[0] != 0) report("epoch count kept across a mode change");
   endtask
 
   task automatic run_random();
@@ -573,6 +601,7 @@ module tb;
                  RULE_MISS_CLEAR, 0, FLIGHT_RESET);
     if (model_comp[0] != 1'b1) report("decision in flight applied after reset");
 
+    run_cut_epoch();
     run_random();
     idle(LOG_DELAY + 2);
 
