@@ -597,14 +597,15 @@ The request that completes an epoch decides, with the margin
    ``4 * K_c * H_n + H_c * H_n <= 4 * K_n * H_c``, which says that the
    compressing leaders enable at least a quarter of a macro fewer per read hit.
 
-Every counter and the epoch count restart at 0 with the next request. The
-decision takes four cycles, with the products of rule 3 in a register stage of
-their own. When the request that completes the epoch reaches cycle 5 in clock
-cycle ``T``, the decision is reported in cycle ``T + 4`` and the new state
-applies from cycle ``T + 5``. The requests of the bank in cycles ``T + 1`` to
-``T + 4`` therefore still take the old state. An epoch is far longer than the
-decision, so a bank has at most one decision in flight. Each decision is logged
-after the ``op`` records of cycle ``T + 4``, which is its cycle ``C``::
+Every counter and the epoch count restart at 0 with the next request. A
+request is counted in the cycle after its cycle 5, and the products of rule 3
+are formed by shift and add, one bit of the hit count a cycle. When the
+request that completes the epoch reaches cycle 5 in clock cycle ``T``, the
+decision is reported in cycle ``T + 17`` and the new state applies from cycle
+``T + 18``. The requests of the bank in cycles ``T + 1`` to ``T + 17``
+therefore still take the old state. An epoch is far longer than the decision,
+so a bank has at most one decision in flight. Each decision is logged after the
+``op`` records of cycle ``T + 17``, which is its cycle ``C``::
 
    duel cycle=C bank=B comp=1 miss_c=M miss_n=M hit_c=H hit_n=H macro_c=K macro_n=K
 
@@ -626,11 +627,11 @@ On incompressible traffic every read hit in both groups enables 4 macros, so
 ``K_c = 4 * H_c`` and ``K_n = 4 * H_n``, and the test of rule 3 becomes
 ``17 * H_c * H_n <= 16 * H_c * H_n``, which fails. Unless the compressing
 leaders miss fewer times by more than the margin, the first decision of a bank
-clears ``comp`` at its 4,096th request. With the accesses shared equally by
-the four banks that is the 16,384th access. The requirement of 65,536 accesses
-is met while every bank receives at least one sixteenth of the accesses, and
-at equal shares each bank then takes four decisions, so one epoch lost to a
-chance miss difference still leaves three.
+clears ``comp`` 18 cycles after its 4,096th request. With the accesses shared
+equally by the four banks that is the 16,384th access. The requirement of
+65,536 accesses is met while every bank receives at least one sixteenth of the
+accesses, and at equal shares each bank then takes four decisions, so one epoch
+lost to a chance miss difference still leaves three.
 
 Ports of hl_pred
 ----------------
@@ -750,18 +751,18 @@ completed the epoch.
    * - ``duel_log_valid``, ``duel_log_comp``
      - out
      - 1, 1
-     - ``T + 4``
+     - ``T + 17``
      - a decision and the state it sets
    * - ``duel_log_miss_c``, ``duel_log_miss_n``, ``duel_log_hit_c``,
        ``duel_log_hit_n``
      - out
      - 13 each
-     - ``T + 4``, held
+     - ``T + 17``, held
      - ``M_c``, ``M_n``, ``H_c`` and ``H_n`` of the completed epoch
    * - ``duel_log_macro_c``, ``duel_log_macro_n``
      - out
      - 15, 15
-     - ``T + 4``, held
+     - ``T + 17``, held
      - ``K_c`` and ``K_n`` of the completed epoch
 
 ``duel_compress`` depends only on ``duel_set``, the mode and ``comp``, so the
