@@ -203,7 +203,7 @@ module hl_pwr_duel #(
     end
   end
 
-  // stage 1: miss margin and the left factor of the macro test
+  // miss margin and the left factor of the macro test
   wire [COUNT_W:0] miss_sum = {1'b0, last_miss_c_reg} + {1'b0, last_miss_n_reg};
   wire unused_sum = ^miss_sum[2:0];
   wire [FACTOR_W-1:0] factor_c = {1'b0, last_macro_c_reg, 2'b00} + {{(FACTOR_W - COUNT_W) {1'b0}}, last_hit_c_reg};
