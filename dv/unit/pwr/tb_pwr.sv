@@ -339,7 +339,7 @@ module tb;
     return request;
   endfunction
 
-  // followers and non-read-hits carry any macro value, which must be ignored
+  // misses and write hits carry any macro value, which must be ignored
   function automatic request_t random_request(int b);
     request_t request = idle_request();
     int group = $urandom_range(99);
