@@ -230,11 +230,12 @@ not used are returned at the decision.
 The MSHR and read-target reservations are counted against ``mshr_free`` and
 ``target_free``, which show an allocation from the cycle after the MSHR stage.
 Every port request in cycles 1 to 3 counts, and so does a miss in cycle 5. A
-request in cycle 4 counts unless it is a read that hit in cycle 3 while the
-operation ahead of it was of another set, because nothing is then forwarded to
-it in cycle 4 and its decision is a hit (``read_hit4``). A bank that streams
-read hits therefore holds at most three reservations, and with four MSHRs free
-it still admits one hit per cycle.
+request in cycle 4 counts unless it hit in cycle 3 while the operation ahead of
+it was of another set, and is a read or a write to an uncompressed line
+(``plain_hit4``). Nothing is then forwarded to it in cycle 4, so its decision
+is that hit, which takes no MSHR. A bank that streams hits therefore holds at
+most three reservations, and with four MSHRs free it still admits one hit per
+cycle.
 
 No write is ever dropped from a tag write queue. For each half, admission
 counts the queued writes, the cycle-5 write to that half and the operations in

@@ -110,7 +110,7 @@ module hl_bank #(
   // unit wiring
 
   wire tag_init_done;
-  wire read_hit4;
+  wire plain_hit4;
 
   wire adm_valid;
   reg [`HL_OP_W-1:0] adm_kind;
@@ -271,8 +271,8 @@ module hl_bank #(
   wire rsp_ok = (rsp_used + {{RSP_CNT_W{1'b0}}, sv_take}) < RSP_LIMIT;
 
   // port requests in cycles 1 to 5, and those of them that may still take an MSHR and a target:
-  // every request in cycles 1 to 3, one in cycle 4 unless it is a read known to hit, and a miss
-  // in cycle 5
+  // every request in cycles 1 to 3, one in cycle 4 unless it is known to hit without one, and a
+  // miss in cycle 5
   reg [2:0] in_flight;
   reg [2:0] miss_owed;
   integer f;
@@ -282,7 +282,7 @@ module hl_bank #(
       in_flight = in_flight + {2'b00, port_op_sr[f]};
     end
     miss_owed = {2'b00, port_op_sr[0]} + {2'b00, port_op_sr[1]} + {2'b00, port_op_sr[2]}
-        + {2'b00, port_op_sr[3] && !read_hit4} + {2'b00, mq_valid};
+        + {2'b00, port_op_sr[3] && !plain_hit4} + {2'b00, mq_valid};
   end
 
   wire mshr_ok = {{MSHR_CNT_W{1'b0}}, miss_owed} < {3'b000, mshr_free};
@@ -533,7 +533,7 @@ module hl_bank #(
       .inj_mask(inj_mask),
       .inj_done(tag_inj_done),
       .wq_hold(wq_hold),
-      .read_hit4(read_hit4)
+      .plain_hit4(plain_hit4)
   );
 
   assign init_done = tag_init_done;

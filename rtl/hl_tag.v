@@ -99,8 +99,8 @@ module hl_tag #(
     // admission hold per half of the sets, bit 0 even
     output reg [1:0] wq_hold,
 
-    // the operation in cycle 4 is a read that decides a hit
-    output wire read_hit4
+    // the operation in cycle 4 is a port request that decides a hit without an MSHR
+    output wire plain_hit4
 );
 
   localparam TAG_W = 30 - SET_W;
@@ -542,26 +542,32 @@ module hl_tag #(
     row3 = (fwd3 && wr_row_en_reg) ? wr_row_reg : row3_reg;
   end
 
-  // A read that hits in cycle 3 decides a hit in cycle 4 unless the operation ahead of it, of the
-  // same set, forwards its tag writes, so admission need not hold an MSHR for it in cycle 4.
-  reg [NUM_WAYS-1:0] line_valid3;
+  // A hit in cycle 3 is decided as the same hit in cycle 4 unless the operation ahead of it, of
+  // the same set, forwards its tag writes. A read hit, and a write hit on an uncompressed line,
+  // take no MSHR, so admission need not hold one for them in cycle 4.
+  wire read3 = kind_reg[3] == `HL_OP_READ;
+  wire write3 = kind_reg[3] == `HL_OP_WRITE;
+  wire [1:0] line3 = line_reg[3][1:0];
+  reg [NUM_WAYS-1:0] plain3;
   integer v;
   always @* begin
     for (v = 0; v < NUM_WAYS; v = v + 1) begin
-      line_valid3[v] = entry3[v*ENTRY_W+LS_LO+line_reg[3][1:0]*`HL_LSTATE_W+`HL_LSTATE_VALID];
+      plain3[v] = match3[v] && entry3[v*ENTRY_W+LS_LO+line3*`HL_LSTATE_W+`HL_LSTATE_VALID]
+          && (read3 || (!entry3[v*ENTRY_W+LS_LO+line3*`HL_LSTATE_W+`HL_LSTATE_ZERO]
+          && entry3[v*ENTRY_W+TAG_W+:`HL_CLASS_W] == `HL_CLASS_64));
     end
   end
 
-  reg read_hit4_reg;
+  reg plain_hit4_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_hit4_reg <= 1'b0;
+      plain_hit4_reg <= 1'b0;
     end else begin
-      read_hit4_reg <= valid_reg[3] && kind_reg[3] == `HL_OP_READ && |(match3 & line_valid3)
+      plain_hit4_reg <= valid_reg[3] && (read3 || write3) && |plain3
           && !(valid_reg[4] && set_reg[4] == set_reg[3]);
     end
   end
-  assign read_hit4 = read_hit4_reg;
+  assign plain_hit4 = plain_hit4_reg;
 
   reg [EN_W-1:0] entry4_reg;
   reg [NUM_WAYS-1:0] match4_reg;

@@ -25,7 +25,7 @@ module hl_bank_chk #(
     input logic [RSP_CNT_W-1:0] rspq_count,
     input logic [VB_CNT_W:0] vb_credit,
     input logic [2:0] in_flight,
-    input logic read_hit4,
+    input logic plain_hit4,
     input logic mq_valid,
     input logic mp_rsp_valid,
     input logic res_release,
@@ -85,9 +85,9 @@ module hl_bank_chk #(
   a_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 5);
 
-  // a read counted as a hit from cycle 4 never reaches the MSHR stage
-  a_read_hit4 :
-  assert property (@(posedge clk) disable iff (!rst_n) read_hit4 |=> !mq_valid);
+  // a request counted as a hit from cycle 4 never reaches the MSHR stage
+  a_plain_hit4 :
+  assert property (@(posedge clk) disable iff (!rst_n) plain_hit4 |=> !mq_valid);
 
   a_mp_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) mp_rsp_valid |-> res_release);
@@ -142,7 +142,7 @@ bind hl_bank hl_bank_chk #(
     .rspq_count(rspq_count),
     .vb_credit(vb_credit_reg),
     .in_flight(in_flight),
-    .read_hit4(read_hit4),
+    .plain_hit4(plain_hit4),
     .mq_valid(mq_valid),
     .mp_rsp_valid(mp_rsp_valid),
     .res_release(res_release),

@@ -119,7 +119,7 @@ takes about two minutes on 8 cores.
 | Timing is met only by the synthesis tool's estimate | The netlist report before buffering misses by 2,037 ps. Layout, the equivalence check and the gate-level test (`make pnr`) are not built. |
 | The tag unit test does not exercise the tag write queues | `tag_unit` keeps an empty admission slot after every tag write, as the bank did before the queues. The queues are exercised by the top-level tests only. |
 | Two reads of one way with one failing are not tested at the top level | Every responding data operation carries the index of its own error record, and the data unit test checks that each error event returns the index of its operation, also for two reads of one way with only one failing. No top-level test yet keeps two reads of one way in flight with only the younger, or only the older, failing. |
-| Hits under misses are not measured by a test | A bank that streams read hits holds at most three MSHR reservations (`doc/microarchitecture.rst`, Admission), so with four MSHRs free it can still admit one hit per cycle. No test of the suite yet holds most MSHRs with slow memory and counts hits per cycle. Write hits keep their reservation until their decision, so with four MSHRs free a bank admits write hits in four cycles of five. |
+| Hits under misses are not measured by a test | A bank that streams hits holds at most three MSHR reservations (`doc/microarchitecture.rst`, Admission), so with four MSHRs free it can still admit one hit per cycle. No test of the suite yet holds most MSHRs with slow memory and counts hits per cycle. A hit that follows an operation on its own set keeps its reservation until its decision. |
 | Three planted-fault rows lost their lines | Rows M005, M025 and M026 of `dv/mutants/table.tsv` named lines of the error-record search in `hl_bank_iq`, which the record indices replaced, and are marked `line-gone`. M025 was the only survivor. Two further rows are proven equivalent and two are waived with a reason in `dv/mutants/waivers.tsv`. |
 | Reference model limits | The model does not check read data, response codes, counters or latency. The scoreboard checks read data and responses. |
 | Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
