@@ -21,6 +21,9 @@ for other in "$root"/rtl/hl_*.v; do
   [ "$other" = "$root/$file" ] || echo "read_verilog -lib -sv -I $root/rtl $other"
 done >"$work/boxes.ys"
 
+# registers become explicit logic before matching, because the plain sat strategy
+# passed a changed reset value and an inverted next state
+
 # loop variables hold their final count, which no logic reads
 nomatch=$(sed -n 's/^ *integer \([a-z_0-9, ]*\);.*/\1/p' "$root/$file" | tr ', ' '\n\n' | grep . |
   sed 's/.*/gold-nomatch &\ngate-nomatch &/')
@@ -30,11 +33,17 @@ cat >"$work/proof.eqy" <<END
 read_verilog -sv -I $root/rtl $root/$file
 script $work/boxes.ys
 prep -top $top
+async2sync
+dffunmap
+clk2fflogic
 
 [gate]
 read_verilog -sv -I $root/rtl $work/gate.v
 script $work/boxes.ys
 prep -top $top
+async2sync
+dffunmap
+clk2fflogic
 
 [match *]
 $nomatch
