@@ -134,4 +134,4 @@ mutants:
 	dv/mutants/run.sh dv/mutants/table.tsv
 
 tool-names:
-	@echo verilator slang timeout g++ $(TOOL_NAMES)
+	@echo verilator slang timeout g++ python3 flock eqy $(TOOL_NAMES)
