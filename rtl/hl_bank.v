@@ -64,6 +64,8 @@ module hl_bank #(
 
     // register block
     input wire [`HL_NUM_PORTS*`HL_WAY_MASK_W-1:0] part_mask,
+    input wire [`HL_COMP_MODE_W-1:0] comp_mode,
+    input wire zero_en,
     input wire inj_arm,
     input wire inj_target_data,
     input wire [`HL_INJ_MASK_W-1:0] inj_mask,
@@ -172,6 +174,8 @@ module hl_bank #(
   wire [`HL_LINE_W-1:0] mq_wdata;
   wire [`HL_MASK_W-1:0] mq_wmask;
   wire mq_no_alloc;
+  wire mq_comp;
+  wire mq_zdet;
 
   wire mp_rsp_valid;
   wire [`HL_PORT_W-1:0] mp_rsp_port;
@@ -197,6 +201,8 @@ module hl_bank #(
   wire [`HL_LINE_W-1:0] fill_data;
   wire fill_dirty;
   wire fill_poison;
+  wire fill_comp;
+  wire fill_zdet;
   wire [`HL_PORT_W-1:0] fill_port;
   wire [`HL_SIG_W-1:0] fill_signature;
   wire fill_done_valid;
@@ -462,10 +468,14 @@ module hl_bank #(
       .adm_fill_id(fill_id),
       .adm_fill_dirty(fill_dirty),
       .adm_fill_poison(fill_poison),
+      .adm_fill_comp(fill_comp),
+      .adm_fill_zdet(fill_zdet),
       .adm_way(adm_way),
       .adm_macro(adm_macro),
       .adm_lines(adm_lines),
       .part_mask(part_mask),
+      .comp_mode(comp_mode),
+      .zero_en(zero_en),
       .dop_valid(tag_dop_valid),
       .dop_kind(tag_dop_kind),
       .dop_set(tag_dop_set),
@@ -488,6 +498,8 @@ module hl_bank #(
       .mq_wdata(mq_wdata),
       .mq_wmask(mq_wmask),
       .mq_no_alloc(mq_no_alloc),
+      .mq_comp(mq_comp),
+      .mq_zdet(mq_zdet),
       .fill_done_valid(fill_done_valid),
       .fill_done_id(fill_done_id),
       .fill_done_placed(fill_done_placed),
@@ -632,6 +644,8 @@ module hl_bank #(
       .mq_wdata(mq_wdata),
       .mq_wmask(mq_wmask),
       .mq_no_alloc(mq_no_alloc),
+      .mq_comp(mq_comp),
+      .mq_zdet(mq_zdet),
       .mp_rsp_valid(mp_rsp_valid),
       .mp_rsp_port(mp_rsp_port),
       .mp_rsp_index(mp_rsp_index),
@@ -654,6 +668,8 @@ module hl_bank #(
       .fill_data(fill_data),
       .fill_dirty(fill_dirty),
       .fill_poison(fill_poison),
+      .fill_comp(fill_comp),
+      .fill_zdet(fill_zdet),
       .fill_port(fill_port),
       .fill_signature(fill_signature),
       .fill_done_valid(fill_done_valid),

@@ -60,6 +60,11 @@
 `define HL_CLASS_16 2'd2
 `define HL_CLASS_NONE 2'd3
 
+// CTRL.COMP_MODE, 0 and 2 compress, 3 acts as 1
+`define HL_COMP_MODE_W 2
+`define HL_COMP_MODE_OFF 2'd1
+`define HL_COMP_MODE_OFF_ALSO 2'd3
+
 // per-line tag fields, one group per line of the superblock
 `define HL_SLOT_W 2
 `define HL_LSTATE_VALID 0

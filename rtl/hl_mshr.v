@@ -21,6 +21,8 @@ module hl_mshr #(
     input wire [`HL_LINE_W-1:0] mq_wdata,
     input wire [`HL_MASK_W-1:0] mq_wmask,
     input wire mq_no_alloc,
+    input wire mq_comp,
+    input wire mq_zdet,
 
     // response in the same cycle as mq_valid, into a reserved place
     output wire mp_rsp_valid,
@@ -53,6 +55,8 @@ module hl_mshr #(
     output wire [`HL_LINE_W-1:0] fill_data,
     output wire fill_dirty,
     output wire fill_poison,
+    output wire fill_comp,
+    output wire fill_zdet,
     output wire [`HL_PORT_W-1:0] fill_port,
     output wire [`HL_SIG_W-1:0] fill_signature,
 
@@ -94,6 +98,8 @@ module hl_mshr #(
   reg [NUM_MSHRS-1:0] written_reg;
   reg [NUM_MSHRS-1:0] draining_reg;
   reg [NUM_MSHRS-1:0] no_alloc_reg;
+  reg [NUM_MSHRS-1:0] comp_reg;
+  reg [NUM_MSHRS-1:0] zdet_reg;
   reg [`HL_MASK_W-1:0] wmask_reg[0:NUM_MSHRS-1];
   reg [`HL_LINE_ADDR_W-1:0] line_reg[0:NUM_MSHRS-1];
   reg [`HL_PORT_W-1:0] port_reg[0:NUM_MSHRS-1];
@@ -351,6 +357,8 @@ module hl_mshr #(
   always @(posedge clk) begin
     if (alloc) begin
       line_reg[free_id] <= mq_line_addr;
+      comp_reg[free_id] <= mq_comp;
+      zdet_reg[free_id] <= mq_zdet;
       port_reg[free_id] <= mq_port;
       signature_reg[free_id] <= mq_signature;
     end
@@ -412,6 +420,8 @@ module hl_mshr #(
       .move_data(drain_next),
       .move_dirty(drain_dirty),
       .move_poison(drain_error),
+      .move_comp(comp_reg[drain_id_reg]),
+      .move_zdet(zdet_reg[drain_id_reg]),
       .move_port(port_reg[drain_id_reg]),
       .move_signature(signature_reg[drain_id_reg]),
       .move_no_alloc(no_alloc_reg[drain_id_reg]),
@@ -424,6 +434,8 @@ module hl_mshr #(
       .fill_data(fill_data),
       .fill_dirty(fill_dirty),
       .fill_poison(fill_poison),
+      .fill_comp(fill_comp),
+      .fill_zdet(fill_zdet),
       .fill_port(fill_port),
       .fill_signature(fill_signature),
       .fill_done_valid(fill_done_valid),

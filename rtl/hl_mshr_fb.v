@@ -24,6 +24,8 @@ module hl_mshr_fb #(
     input wire [`HL_LINE_W-1:0] move_data,
     input wire move_dirty,
     input wire move_poison,
+    input wire move_comp,
+    input wire move_zdet,
     input wire [`HL_PORT_W-1:0] move_port,
     input wire [`HL_SIG_W-1:0] move_signature,
     input wire move_no_alloc,
@@ -38,6 +40,8 @@ module hl_mshr_fb #(
     output wire [`HL_LINE_W-1:0] fill_data,
     output wire fill_dirty,
     output wire fill_poison,
+    output wire fill_comp,
+    output wire fill_zdet,
     output wire [`HL_PORT_W-1:0] fill_port,
     output wire [`HL_SIG_W-1:0] fill_signature,
 
@@ -75,6 +79,8 @@ module hl_mshr_fb #(
   reg [FILL_ENTRIES-1:0] dirty_reg;
   reg [FILL_ENTRIES-1:0] poison_reg;
   reg [FILL_ENTRIES-1:0] no_alloc_reg;
+  reg [FILL_ENTRIES-1:0] comp_reg;
+  reg [FILL_ENTRIES-1:0] zdet_reg;
   reg [`HL_PORT_W-1:0] port_reg[0:FILL_ENTRIES-1];
   reg [`HL_SIG_W-1:0] signature_reg[0:FILL_ENTRIES-1];
 
@@ -142,6 +148,8 @@ module hl_mshr_fb #(
   assign fill_data = data_reg[offer_id];
   assign fill_dirty = dirty_reg[offer_id];
   assign fill_poison = poison_reg[offer_id];
+  assign fill_comp = comp_reg[offer_id];
+  assign fill_zdet = zdet_reg[offer_id];
   assign fill_port = port_reg[offer_id];
   assign fill_signature = signature_reg[offer_id];
 
@@ -197,6 +205,8 @@ module hl_mshr_fb #(
       line_reg[free_id] <= move_line_addr;
       data_reg[free_id] <= move_data;
       poison_reg[free_id] <= move_poison;
+      comp_reg[free_id] <= move_comp;
+      zdet_reg[free_id] <= move_zdet;
       no_alloc_reg[free_id] <= move_no_alloc;
       port_reg[free_id] <= move_port;
       signature_reg[free_id] <= move_signature;

@@ -26,11 +26,15 @@ module hl_tag #(
     input wire [FB_W-1:0] adm_fill_id,
     input wire adm_fill_dirty,
     input wire adm_fill_poison,
+    input wire adm_fill_comp,
+    input wire adm_fill_zdet,
     input wire [WAY_W-1:0] adm_way,
     input wire [1:0] adm_macro,
     input wire [`HL_LINES_PER_SB-1:0] adm_lines,
 
     input wire [`HL_NUM_PORTS*`HL_WAY_MASK_W-1:0] part_mask,
+    input wire [`HL_COMP_MODE_W-1:0] comp_mode,
+    input wire zero_en,
 
     // data operations
     output wire dop_valid,
@@ -57,6 +61,8 @@ module hl_tag #(
     output wire [`HL_LINE_W-1:0] mq_wdata,
     output wire [`HL_MASK_W-1:0] mq_wmask,
     output reg mq_no_alloc,
+    output reg mq_comp,
+    output reg mq_zdet,
 
     // fills and victims, cycle 5
     output reg fill_done_valid,
@@ -133,6 +139,8 @@ module hl_tag #(
   reg [FB_W-1:0] fill_id_reg[1:5];
   reg [5:1] fill_dirty_reg;
   reg [5:1] fill_poison_reg;
+  reg [5:1] fill_comp_reg;
+  reg [5:1] fill_zdet_reg;
   reg [WAY_W-1:0] way_reg[1:5];
   reg [1:0] macro_reg[1:5];
   reg [LINES-1:0] lines_reg[1:5];
@@ -175,6 +183,8 @@ module hl_tag #(
     fill_id_reg[1] <= adm_fill_id;
     fill_dirty_reg[1] <= adm_fill_dirty;
     fill_poison_reg[1] <= adm_fill_poison;
+    fill_comp_reg[1] <= adm_fill_comp;
+    fill_zdet_reg[1] <= adm_fill_zdet;
     way_reg[1] <= adm_way;
     macro_reg[1] <= adm_macro;
     lines_reg[1] <= adm_lines & ~cancel(adm_set, adm_way);
@@ -190,6 +200,8 @@ module hl_tag #(
       fill_id_reg[s] <= fill_id_reg[s-1];
       fill_dirty_reg[s] <= fill_dirty_reg[s-1];
       fill_poison_reg[s] <= fill_poison_reg[s-1];
+      fill_comp_reg[s] <= fill_comp_reg[s-1];
+      fill_zdet_reg[s] <= fill_zdet_reg[s-1];
       way_reg[s] <= way_reg[s-1];
       macro_reg[s] <= macro_reg[s-1];
       lines_reg[s] <= lines_reg[s-1] & ~cancel(set_reg[s-1], way_reg[s-1]);
@@ -701,6 +713,8 @@ module hl_tag #(
   reg [15:0] log_invalidate_ways;
   reg log_fill_dirty;
   reg log_fill_poison;
+  reg log_fill_comp;
+  reg log_fill_zdet;
   reg [63:0] log_wmask;
   reg [511:0] log_wdata;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -760,6 +774,8 @@ module hl_tag #(
     dop_a_data_reg <= n_dop_a_data;
     dop_b_data_reg <= n_dop_b_data;
     mq_no_alloc <= port_mask4 == {NUM_WAYS{1'b0}};
+    mq_comp <= comp_mode != `HL_COMP_MODE_OFF && comp_mode != `HL_COMP_MODE_OFF_ALSO;
+    mq_zdet <= zero_en;
     fill_done_placed <= n_placed;
     vic_alloc_line_addr <= n_vic_line;
     res_way <= n_way;
@@ -786,6 +802,8 @@ module hl_tag #(
     log_invalidate_ways <= wide_invalidate;
     log_fill_dirty <= kind4 == `HL_OP_FILL && fill_dirty_reg[4];
     log_fill_poison <= kind4 == `HL_OP_FILL && fill_poison_reg[4];
+    log_fill_comp <= kind4 == `HL_OP_FILL && fill_comp_reg[4];
+    log_fill_zdet <= kind4 == `HL_OP_FILL && fill_zdet_reg[4];
     log_wmask <= kind4 == `HL_OP_WRITE ? wmask_reg[4] : {`HL_MASK_W{1'b0}};
     log_wdata <= kind4 == `HL_OP_WRITE ? wdata_reg[4] : {`HL_LINE_W{1'b0}};
   end

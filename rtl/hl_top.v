@@ -370,6 +370,8 @@ module hl_top #(
           .wbq_poison(wbq_poison[b]),
           .vb_release(vb_release[b]),
           .part_mask(part_mask),
+          .comp_mode(comp_mode),
+          .zero_en(zero_en),
           .inj_arm(inj_arm[b]),
           .inj_target_data(inj_target_data),
           .inj_mask(inj_mask),
@@ -510,6 +512,6 @@ module hl_top #(
 
   // Compression, zero detection and the predictor are not built, so the
   // control fields have no load yet.
-  wire unused_ctrl = ^{comp_mode, zero_en, pred_en};
+  wire unused_ctrl = pred_en;
 
 endmodule
