@@ -127,9 +127,31 @@ and is not reset.
      - fills
      - ``log_placed``, ``log_alloc_mask``, ``log_fill_dirty``,
        ``log_fill_poison``, ``log_victim_valid``
-   * - ``victim_sb``, ``victim_lines``, ``victim_dirty``
+   * - ``comp``, ``zdet``
+     - fills
+     - 1 when the line is compressed (``CTRL.COMP_MODE`` other than 1) and
+       when zero detection applies (``CTRL.ZERO_EN``), as sampled at the
+       decision of its miss or extraction
+   * - ``class``, ``slot``
+     - fills with ``placed=1``, reads and writes with ``result=hit``
+     - class of the placed or hit line (0 64 B, 1 32 B, 2 16 B, 3 zero line)
+       and its slot, decimal, where a 64 B line and a zero line give slot 0
+   * - ``zero``
+     - fills with ``placed=1``
+     - 1 when the line is placed as a zero line, which then has ``class=3``
+   * - ``extract``
+     - writes with ``result=hit``
+     - 1 when the write extracts a 16 B, 32 B or zero line, 0 for a write
+       performed in place
+   * - ``victim_sb``, ``victim_lines``, ``victim_dirty``, ``victim_zero``
      - fills with ``victim=1``
-     - hexadecimal
+     - hexadecimal, the superblock of the way that gives up lines, and of its
+       lines the evicted data lines, the evicted dirty lines (data or zero) and
+       the evicted zero lines
+   * - ``victim_slots``
+     - fills with ``victim=1``
+     - two hexadecimal digits, the slot of evicted data line ``i`` in bits
+       ``[2i+1:2i]`` and 0 for every other line
    * - ``inval``
      - ``result=tag_error``
      - ``log_invalidate_ways``
@@ -141,8 +163,15 @@ and is not reset.
 For example::
 
    reset cycle=0 bank=2 sets=2 ways=4
-   op cycle=7 bank=0 op=fill line=0x000000028 port=0 index=0x00 result=none way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=0
+   op cycle=7 bank=0 op=fill line=0x000000028 port=0 index=0x00 result=none way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=1 zdet=1 class=1 slot=0 zero=0
+   op cycle=8 bank=0 op=read line=0x000000028 port=1 index=0x00 result=hit way=0 alloc=0xffff class=1 slot=0
    op cycle=9 bank=0 op=read line=0x000000046 port=0 index=0x00 result=tag_error way=0 alloc=0xffff inval=0x0002
+   op cycle=40 bank=0 op=fill line=0x00000002a port=0 index=0x01 result=none way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=1 zdet=1 class=1 slot=1 zero=0
+
+``victim`` is 1 when the fill evicts at least one line, either the line in
+the slot it takes or every resident line of the way it empties. A write hit
+with ``extract=1`` takes the line out of its way, and the line returns by a
+later fill record with ``dirty=1``, as after a write miss.
 
 A signal that is unknown in simulation is written with ``x`` or ``z`` digits,
 which makes the record unreadable. A reader must refuse a record kind, a field or a value it does not
@@ -154,13 +183,6 @@ features that are not built add these fields:
 
    * - Feature
      - Fields
-   * - compression
-     - ``class`` (line class 0 to 2) and ``slot`` on fills and hits,
-       ``victim_slots`` on fills that give up single slots, and extraction of a
-       compressed line by a write as ``result=hit extract=1``
-   * - zero lines
-     - ``zero=1`` on fills of a zero line, ``victim_zero`` (zero lines of the
-       evicted way)
    * - signature predictor
      - ``rrpv`` (insertion or promotion value) on fills and hits, and a record
        ``pred`` with ``cycle``, ``bank``, ``entry`` and ``value`` for every
@@ -179,7 +201,7 @@ Reference model
 ``dv/model/hl_refmodel.py`` replays an operation log and needs Python 3 and
 its standard library only::
 
-   python3 dv/model/hl_refmodel.py --log PATH [--shadow SHADOW] --sets N --ways N
+   python3 dv/model/hl_refmodel.py --log PATH [--shadow SHADOW] [--mix R,H,Q,Z] --sets N --ways N
 
 It keeps, for every bank, set and way, the superblock, the valid, dirty and
 poison bits of each line and the RRPV of each line, and for every line its
@@ -274,16 +296,73 @@ clears the bytes the testbench cannot settle, such as racing writes from two
 ports, and a missing ``known`` means every byte. Lines in which no byte can be
 compared are counted in the summary as ``shadow_unknown``.
 
-Memory pattern
---------------
+Memory contents
+---------------
 
-Memory that was never written holds a pattern that the testbench memory model
-and the reference model compute the same way. For byte address ``A``, with
-every product taken modulo 2\ :sup:`32`::
+Memory that was never written holds contents that the testbench memory model
+and the reference model compute the same way. By default every line holds a
+pattern. For byte address ``A``, with every product taken modulo
+2\ :sup:`32`::
 
    h = A[39:6] * 0x9E3779B1
    h = h ^ (h >> 15)
    byte = (h[7:0] + A[5:0] * 37) mod 256
+
+A pattern line codes to 560 bits and is stored as a 64 B line. To exercise
+compression, a mix of four percentages ``R,H,Q,Z`` adding to 100 makes some
+lines compressible. It is given to the testbench as ``+mix=R,H,Q,Z`` and to
+the reference model as ``--mix R,H,Q,Z``, and both must be given the same
+mix. Without a mix every line holds the pattern. With a mix, line address
+``a`` (``A[39:6]``) takes one of four kinds::
+
+   h = ((a * 0x2545F491) mod 2^32) >> 7
+   k = h mod 100
+   kind = raw if k < R, 2x if k < R + H, 4x if k < R + H + Q, zero otherwise
+
+The words of a line are numbered as in the interface specification (Line
+compression), word ``i`` being bytes ``4i`` to ``4i + 3``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Words
+     - Length
+     - Class
+   * - raw
+     - the pattern above
+     - 560 bits
+     - 64 B
+   * - 2x
+     - ``w0 = 0xA5000000 | h[23:0]``, ``w[i] = {w0[31:8], (w0 + 17i)[7:0]}``
+       for ``i`` from 1 to 7, ``w[i] = 1 + ((h >> 3) + i) mod 100`` for ``i``
+       from 8 to 15
+     - 236 bits
+     - 32 B
+   * - 4x
+     - ``w0`` to ``w3`` as for 2x, ``w4`` to ``w15`` zero
+     - 104 bits
+     - 16 B
+   * - zero
+     - every word zero
+     - 32 bits
+     - zero line with zero detection on, 16 B otherwise
+
+The classes hold with compression on. The mix decides only the contents before
+the first write, so a write can still move a line to another class.
+
+Compressor
+----------
+
+The model has its own compressor, written from the interface specification
+(Line compression) without reference to the RTL. ``encode(line)`` returns the
+class the line takes with compression on, its payload and its length in bits,
+and ``decode(payload)`` returns the line and the length of its codes.
+``line_class(line, compress, zero_detect)`` adds the zero line and the
+uncompressed case. A line is given as an integer with byte 0 in the least
+significant bits, and a payload with its bit 0 in the least significant bit.
+The unit testbench of ``hl_cmp`` and ``hl_dcmp`` takes its expected classes
+and payloads from ``encode``.
 
 Not checked
 -----------
@@ -306,7 +385,13 @@ A log with maintenance operations or with fields of the features that are not
 built is refused.
 
 The model's own tests are ``dv/model/test_refmodel.py`` (``make
-test-refmodel_unit``). They replay the hand-made logs
+test-refmodel_unit``). The compressor tests compare the payload of hand-made
+lines with codes written out bit by bit from the code table (an all-zero line,
+a raw word followed by matches, byte codes of both signs, upper-three and
+upper-two codes with the lowest index, and lines of exactly 128, 129, 256 and
+257 bits), decode 3000 random and crafted lines back, and check that every
+kind of the memory mix takes its class and length. They also replay the
+hand-made logs
 ``dv/tests/cases/refmodel_*.oplog``, which cover placement ties, aging that
 changes a victim, dirty victims from write misses and from writes merged into
 a miss, allocation masks, misses with an empty mask, writes with no strobe

@@ -11,6 +11,26 @@ RRPV_INSERT = 6
 RRPV_HIT = 0
 FULL_MASK = (1 << LINE_BYTES) - 1
 
+CLASS_64 = 0
+CLASS_32 = 1
+CLASS_16 = 2
+CLASS_ZERO = 3
+CLASS_SLOTS = {CLASS_64: 1, CLASS_32: 2, CLASS_16: 4}
+CLASS_BITS = {CLASS_16: 128, CLASS_32: 256}
+
+LINE_WORDS = 16
+WORD_MASK = 0xFFFFFFFF
+
+# prefix bits as laid out, the leftmost written bit at bit 0
+CODE_ZERO = (0b00, 2)
+CODE_MATCH = (0b10, 2)
+CODE_BYTE = (0b001, 3)
+CODE_UPPER3 = (0b101, 3)
+CODE_UPPER2 = (0b011, 3)
+CODE_RAW = (0b111, 3)
+
+MIX_KINDS = ("raw", "2x", "4x", "zero")
+
 OPS = ("read", "write", "fill", "scrub_tag", "scrub_data", "poison", "maint")
 RESULTS = ("hit", "miss", "tag_error", "none")
 
@@ -38,9 +58,157 @@ def pattern_byte(line_addr, offset):
     return ((value & 0xFF) + offset * 37) & 0xFF
 
 
-def memory_line(line_addr):
+def pattern_line(line_addr):
     return int.from_bytes(bytes(pattern_byte(line_addr, offset) for offset in range(LINE_BYTES)),
                           "little")
+
+
+def parse_mix(text):
+    try:
+        shares = [int(part) for part in text.split(",")]
+    except ValueError:
+        raise ValueError("mix %r is not four whole percentages" % text)
+    if len(shares) != len(MIX_KINDS) or min(shares) < 0 or sum(shares) != 100:
+        raise ValueError("mix %r must be four percentages adding to 100" % text)
+    return tuple(shares)
+
+
+def mix_hash(line_addr):
+    return ((line_addr * 0x2545F491) & 0xFFFFFFFF) >> 7
+
+
+def mix_kind(line_addr, mix):
+    bucket = mix_hash(line_addr) % 100
+    bound = 0
+    for kind, share in zip(MIX_KINDS, mix):
+        bound += share
+        if bucket < bound:
+            return kind
+    raise ValueError("mix %r does not add to 100" % (mix,))
+
+
+def words_line(words):
+    line = 0
+    for index, word in enumerate(words):
+        line |= (word & WORD_MASK) << (32 * index)
+    return line
+
+
+def line_words(line):
+    return [(line >> (32 * index)) & WORD_MASK for index in range(LINE_WORDS)]
+
+
+def mix_words(line_addr, kind):
+    hashed = mix_hash(line_addr)
+    first = 0xA5000000 | (hashed & 0x00FFFFFF)
+    near = [(first & 0xFFFFFF00) | ((first + 17 * index) & 0xFF) for index in range(1, 8)]
+    if kind == "2x":
+        small = [1 + ((hashed >> 3) + index) % 100 for index in range(8, 16)]
+        return [first] + near + small
+    if kind == "4x":
+        return [first] + near[:3] + [0] * 12
+    return [0] * LINE_WORDS
+
+
+def memory_line(line_addr, mix=None):
+    kind = "raw" if mix is None else mix_kind(line_addr, mix)
+    if kind == "raw":
+        return pattern_line(line_addr)
+    return words_line(mix_words(line_addr, kind))
+
+
+# line compression
+
+def byte_sign(word):
+    if word <= 0xFF:
+        return 0
+    if word >= 0xFFFFFF80:
+        return 1
+    return None
+
+
+def word_code(words, index):
+    word = words[index]
+    earlier = words[:index]
+    if word == 0:
+        return [CODE_ZERO]
+    for position, other in enumerate(earlier):
+        if other == word:
+            return [CODE_MATCH, (position, 4)]
+    sign = byte_sign(word)
+    if sign is not None:
+        return [CODE_BYTE, (sign, 1), (word & 0xFF, 8)]
+    for position, other in enumerate(earlier):
+        if other >> 8 == word >> 8:
+            return [CODE_UPPER3, (position, 4), (word & 0xFF, 8)]
+    for position, other in enumerate(earlier):
+        if other >> 16 == word >> 16:
+            return [CODE_UPPER2, (position, 4), (word & 0xFFFF, 16)]
+    return [CODE_RAW, (word, 32)]
+
+
+def encode(line):
+    """Payload of a line and its length in bits, and the class it takes with compression on."""
+    words = line_words(line)
+    payload = 0
+    length = 0
+    for index in range(LINE_WORDS):
+        for value, width in word_code(words, index):
+            payload |= value << length
+            length += width
+    if length <= CLASS_BITS[CLASS_16]:
+        line_class = CLASS_16
+    elif length <= CLASS_BITS[CLASS_32]:
+        line_class = CLASS_32
+    else:
+        line_class = CLASS_64
+    return line_class, payload, length
+
+
+def decode(payload):
+    """Line of a payload, and the length of its codes in bits."""
+    position = 0
+
+    def take(width):
+        nonlocal position
+        value = (payload >> position) & ((1 << width) - 1)
+        position += width
+        return value
+
+    def earlier():
+        index = take(4)
+        if index >= len(words):
+            raise ValueError("word %d refers to word %d" % (len(words), index))
+        return words[index]
+
+    words = []
+    for _ in range(LINE_WORDS):
+        if take(1) == 0:
+            word = earlier() if take(1) else 0
+            words.append(word)
+            continue
+        prefix = 1 | take(2) << 1
+        if prefix == CODE_BYTE[0]:
+            sign = take(1)
+            word = take(8)
+            if sign and word & 0x80:
+                word |= 0xFFFFFF00
+        elif prefix == CODE_UPPER3[0]:
+            word = (earlier() & 0xFFFFFF00) | take(8)
+        elif prefix == CODE_UPPER2[0]:
+            word = (earlier() & 0xFFFF0000) | take(16)
+        else:
+            word = take(32)
+        words.append(word)
+    return words_line(words), position
+
+
+def line_class(line, compress, zero_detect):
+    if zero_detect and line == 0:
+        return CLASS_ZERO
+    if not compress:
+        return CLASS_64
+    return encode(line)[0]
 
 
 def expand_mask(byte_mask):
@@ -224,13 +392,14 @@ def merge_outcomes(outcomes):
 
 
 class Model:
-    def __init__(self, num_sets, num_ways):
+    def __init__(self, num_sets, num_ways, mix=None):
         if num_sets < 2 or num_sets & (num_sets - 1):
             raise ValueError("sets must be a power of two from 2")
         if not 4 <= num_ways <= 16:
             raise ValueError("ways must be 4 to 16")
         self.num_sets = num_sets
         self.num_ways = num_ways
+        self.mix = mix
         self.set_bits = num_sets.bit_length() - 1
         self.banks = [Bank(bank, num_sets, num_ways) for bank in range(NUM_BANKS)]
         self.data = {}
@@ -242,7 +411,7 @@ class Model:
 
     def line_data(self, line_addr):
         if line_addr not in self.data:
-            return memory_line(line_addr), FULL_MASK
+            return memory_line(line_addr, self.mix), FULL_MASK
         return self.data[line_addr], self.known[line_addr]
 
     def write_data(self, line_addr, wdata, wmask):
@@ -549,8 +718,8 @@ class Model:
         return compared, skipped
 
 
-def run(log_path, num_sets, num_ways, shadow_path=None, out=None):
-    model = Model(num_sets, num_ways)
+def run(log_path, num_sets, num_ways, shadow_path=None, out=None, mix=None):
+    model = Model(num_sets, num_ways, mix)
     for record in read_log(log_path):
         model.apply(record)
     summary = " ".join("%s=%d" % item for item in model.stats.items())
@@ -567,9 +736,11 @@ def main(argv=None):
     parser.add_argument("--shadow")
     parser.add_argument("--sets", type=int, required=True)
     parser.add_argument("--ways", type=int, required=True)
+    parser.add_argument("--mix", help="memory contents mix R,H,Q,Z in percent")
     args = parser.parse_args(argv)
     try:
-        run(args.log, args.sets, args.ways, args.shadow)
+        mix = parse_mix(args.mix) if args.mix is not None else None
+        run(args.log, args.sets, args.ways, args.shadow, mix=mix)
     except (Mismatch, LogError, ValueError, OSError) as error:
         print("refmodel FAIL: %s" % error, file=sys.stderr)
         return 1

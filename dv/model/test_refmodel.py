@@ -1,5 +1,6 @@
 import io
 import os
+import random
 import sys
 import tempfile
 import unittest
@@ -70,6 +71,181 @@ class AddressMapping(unittest.TestCase):
     def test_expand_mask(self):
         self.assertEqual(ref.expand_mask(0b101), 0xFF00FF)
         self.assertEqual(ref.expand_mask(ref.FULL_MASK), (1 << 512) - 1)
+
+
+def layout(*codes):
+    """Payload from codes given as (prefix text, (value, width), ...), lowest bit first."""
+    bits = ""
+    for code in codes:
+        bits += code[0]
+        for value, width in code[1:]:
+            bits += "".join(str((value >> bit) & 1) for bit in range(width))
+    return int(bits[::-1], 2), len(bits)
+
+
+def craft(kinds):
+    # word 0 is raw and every later word takes the code named by its letter
+    first = 0x81234567
+    words = [first]
+    for count, kind in enumerate(kinds):
+        words.append({
+            "z": 0,
+            "m": first,
+            "b": 1 + count,
+            "u": (first & 0xFFFFFF00) | (0x10 + count),
+            "t": (first & 0xFFFF0000) | ((1 + count) << 8),
+            "r": ((0x9000 + count) << 16) | 0x5555,
+        }[kind])
+    return ref.words_line(words)
+
+
+class Compressor(unittest.TestCase):
+    def check(self, words, codes):
+        line = ref.words_line(words + [0] * (16 - len(words)))
+        codes = list(codes) + [("00",)] * (16 - len(words))
+        payload, length = layout(*codes)
+        self.assertEqual(ref.encode(line)[1:], (payload, length))
+        self.assertEqual(ref.decode(payload), (line, length))
+        return payload
+
+    def test_zero_line(self):
+        self.assertEqual(ref.encode(0), (ref.CLASS_16, 0, 32))
+        self.assertEqual(ref.decode(0), (0, 32))
+        self.assertEqual(ref.line_class(0, True, True), ref.CLASS_ZERO)
+        self.assertEqual(ref.line_class(0, False, True), ref.CLASS_ZERO)
+        self.assertEqual(ref.line_class(0, True, False), ref.CLASS_16)
+        self.assertEqual(ref.line_class(0, False, False), ref.CLASS_64)
+
+    def test_raw_then_matches(self):
+        line = ref.words_line([0x12345678] * 16)
+        expected = 0x7 | 0x12345678 << 3
+        for index in range(15):
+            expected |= 0x2 << (35 + 6 * index)
+        self.assertEqual(ref.encode(line), (ref.CLASS_16, expected, 125))
+        self.check([0x12345678] * 16, [("111", (0x12345678, 32))] + [("01", (0, 4))] * 15)
+
+    def test_byte_codes(self):
+        payload = self.check(
+            [0x80, 0xFFFFFF80, 0x7F, 0xFFFFFFFF, 0x100],
+            [("100", (0, 1), (0x80, 8)), ("100", (1, 1), (0x80, 8)), ("100", (0, 1), (0x7F, 8)),
+             ("100", (1, 1), (0xFF, 8)), ("110", (0, 4), (0x100, 16))])
+        self.assertEqual(payload & 0xFFFFFFFFF, 0x7F1809801)
+
+    def test_upper_codes(self):
+        self.check(
+            [0xCAFE1234, 0xCAFE12AB, 0xCAFE9999, 0x00012345, 0x000123FF, 0xCAFE12AB],
+            [("111", (0xCAFE1234, 32)), ("101", (0, 4), (0xAB, 8)), ("110", (0, 4), (0x9999, 16)),
+             ("111", (0x00012345, 32)), ("101", (3, 4), (0xFF, 8)), ("01", (1, 4))])
+
+    def test_lowest_index(self):
+        self.check(
+            [0x11112222, 0x11113333, 0x11113344, 0x11114444, 0x11113333, 0x11112222],
+            [("111", (0x11112222, 32)), ("110", (0, 4), (0x3333, 16)), ("101", (1, 4), (0x44, 8)),
+             ("110", (0, 4), (0x4444, 16)), ("01", (1, 4)), ("01", (0, 4))])
+
+    def test_match_before_byte(self):
+        self.check([0x5, 0x5, 0xFFFFFFF0, 0xFFFFFFF0],
+                   [("100", (0, 1), (0x5, 8)), ("01", (0, 4)), ("100", (1, 1), (0xF0, 8)),
+                    ("01", (2, 4))])
+
+    def test_class_bounds(self):
+        for kinds, length, line_class in (("zzzzzzzzzzzzttt", 128, ref.CLASS_16),
+                                          ("zzzzzzzzzzzzbtr", 129, ref.CLASS_32),
+                                          ("zzzzzzzzuurrrrr", 256, ref.CLASS_32),
+                                          ("zzzzzzzmburrrrr", 257, ref.CLASS_64)):
+            with self.subTest(kinds=kinds):
+                line = craft(kinds)
+                self.assertEqual(ref.encode(line)[::2], (line_class, length))
+                self.assertEqual(ref.line_class(line, True, True), line_class)
+                self.assertEqual(ref.line_class(line, False, True), ref.CLASS_64)
+
+    def test_longest_payload(self):
+        line = craft("r" * 15)
+        self.assertEqual(ref.encode(line)[::2], (ref.CLASS_64, 560))
+        self.assertEqual(ref.encode(ref.pattern_line(0x123))[::2], (ref.CLASS_64, 560))
+
+    def test_round_trip(self):
+        generator = random.Random(7)
+        for count in range(3000):
+            kind = count % 4
+            if kind == 0:
+                words = [generator.getrandbits(32) for _ in range(16)]
+            elif kind == 1:
+                pool = [generator.getrandbits(32) for _ in range(3)]
+                words = [generator.choice(pool) ^ generator.choice((0, generator.getrandbits(8),
+                                                                   generator.getrandbits(16)))
+                         for _ in range(16)]
+            elif kind == 2:
+                words = [generator.choice((0, generator.getrandbits(8),
+                                           0xFFFFFF00 | generator.getrandbits(8)))
+                         for _ in range(16)]
+            else:
+                words = ref.mix_words(generator.getrandbits(34), generator.choice(("2x", "4x")))
+            line = ref.words_line(words)
+            line_class, payload, length = ref.encode(line)
+            with self.subTest(line="0x%0128x" % line):
+                self.assertTrue(32 <= length <= 560)
+                self.assertLess(payload, 1 << length)
+                self.assertEqual(ref.decode(payload), (line, length))
+                bound = {ref.CLASS_16: 128, ref.CLASS_32: 256, ref.CLASS_64: 560}[line_class]
+                self.assertLessEqual(length, bound)
+
+    def test_bad_index(self):
+        payload, _ = layout(("01", (3, 4)))
+        with self.assertRaisesRegex(ValueError, "refers to word 3"):
+            ref.decode(payload)
+
+
+class MemoryMix(unittest.TestCase):
+    MIX = (30, 40, 20, 10)
+
+    def test_parse(self):
+        self.assertEqual(ref.parse_mix("30,40,20,10"), self.MIX)
+        for text in ("30,40,20", "30,40,20,20", "a,b,c,d", "110,-10,0,0"):
+            with self.assertRaises(ValueError):
+                ref.parse_mix(text)
+
+    def test_hash(self):
+        self.assertEqual(ref.mix_hash(1), 0x2545F491 >> 7)
+        self.assertEqual(ref.mix_hash(1 << 32), 0)
+        self.assertEqual(ref.mix_hash(1) % 100, 81)
+        self.assertEqual(ref.mix_kind(1, self.MIX), "4x")
+        self.assertEqual(ref.mix_kind(1 << 32, self.MIX), "raw")
+
+    def test_kinds_land_in_class(self):
+        seen = set()
+        for line_addr in range(0, 1 << 34, 0x1000003):
+            kind = ref.mix_kind(line_addr, self.MIX)
+            seen.add(kind)
+            line = ref.memory_line(line_addr, self.MIX)
+            line_class, _, length = ref.encode(line)
+            if kind == "raw":
+                self.assertEqual(line, ref.memory_line(line_addr))
+                self.assertEqual(line_class, ref.CLASS_64)
+            elif kind == "2x":
+                self.assertEqual((line_class, length), (ref.CLASS_32, 236))
+            elif kind == "4x":
+                self.assertEqual((line_class, length), (ref.CLASS_16, 104))
+            else:
+                self.assertEqual(line, 0)
+                self.assertEqual(ref.line_class(line, True, True), ref.CLASS_ZERO)
+        self.assertEqual(seen, set(ref.MIX_KINDS))
+
+    def test_mix_words(self):
+        words = ref.line_words(ref.memory_line(1, (0, 100, 0, 0)))
+        hashed = 0x2545F491 >> 7
+        self.assertEqual(words[0], 0xA5000000 | (hashed & 0xFFFFFF))
+        self.assertEqual(words[3], (words[0] & 0xFFFFFF00) | ((words[0] + 51) & 0xFF))
+        self.assertEqual(words[8], 1 + ((hashed >> 3) + 8) % 100)
+        words = ref.line_words(ref.memory_line(1, (0, 0, 100, 0)))
+        self.assertEqual(words[4:], [0] * 12)
+
+    def test_shares(self):
+        counts = dict.fromkeys(ref.MIX_KINDS, 0)
+        for line_addr in range(20000):
+            counts[ref.mix_kind(line_addr, self.MIX)] += 1
+        for kind, share in zip(ref.MIX_KINDS, self.MIX):
+            self.assertAlmostEqual(counts[kind] / 20000, share / 100, delta=0.02)
 
 
 class CaseLogs(LogFiles):
