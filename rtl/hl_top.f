@@ -4,9 +4,12 @@ rtl/hl_bank.v
 rtl/hl_bank_iq.v
 rtl/hl_bank_mpq.v
 rtl/hl_clock_gate.v
+rtl/hl_cmp.v
 rtl/hl_csr.v
 rtl/hl_data.v
 rtl/hl_data_evq.v
+rtl/hl_dcmp.v
+rtl/hl_dcmp_step.v
 rtl/hl_fifo.v
 rtl/hl_mshr.v
 rtl/hl_mshr_fb.v
