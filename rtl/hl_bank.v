@@ -47,10 +47,12 @@ module hl_bank #(
 
     // dirty victims: address at the tag write, data later in the same order
     output wire vic_alloc_valid,
-    output wire [`HL_LINE_ADDR_W-1:0] vic_alloc_line_addr,
+    output wire [2:0] vic_alloc_count,
+    output wire [`HL_LINES_PER_SB*`HL_LINE_ADDR_W-1:0] vic_alloc_line_addr,
     output wire vic_data_valid,
     output wire [`HL_LINE_W-1:0] vic_data,
     output wire vic_data_poison,
+    output wire [`HL_CLASS_W-1:0] vic_data_class,
 
     // whole-line write-backs of lines that are not placed
     output wire wbq_valid,
@@ -102,7 +104,7 @@ module hl_bank #(
   localparam DOPQ_DEPTH = 8;
   localparam DOPQ_CNT_W = $clog2(DOPQ_DEPTH + 1);
   localparam [4:0] DOPQ_ROOM = DOPQ_DEPTH;
-  localparam DOP_W = `HL_DOP_W + SET_W + WAY_W + `HL_MACROS_PER_WAY + `HL_LINE_W +
+  localparam DOP_W = `HL_CLASS_W + `HL_VICS_W + `HL_DOP_W + SET_W + WAY_W + `HL_MACROS_PER_WAY + `HL_LINE_W +
   `HL_MASK_W
   + `HL_LINE_ADDR_W + 1 + `HL_PORT_W + `HL_IDX_W + 1;
 
@@ -135,6 +137,8 @@ module hl_bank #(
   wire [`HL_PORT_W-1:0] dop_port;
   wire [`HL_IDX_W-1:0] dop_index;
   wire dop_poison;
+  wire [`HL_CLASS_W-1:0] dop_class;
+  wire [`HL_VICS_W-1:0] dop_victims;
   wire tag_dop_valid;
   wire [`HL_DOP_W-1:0] tag_dop_kind;
   wire [SET_W-1:0] tag_dop_set;
@@ -147,6 +151,8 @@ module hl_bank #(
   wire [`HL_PORT_W-1:0] tag_dop_port;
   wire [`HL_IDX_W-1:0] tag_dop_index;
   wire tag_dop_poison;
+  wire [`HL_CLASS_W-1:0] tag_dop_class;
+  wire [`HL_VICS_W-1:0] tag_dop_victims;
   wire dq_ready;
   wire [3:0] dop_backlog;
 
@@ -155,6 +161,8 @@ module hl_bank #(
   wire [`HL_IDX_W-1:0] drsp_index;
   wire [`HL_LINE_W-1:0] drsp_data;
   wire drsp_error;
+  wire [`HL_CLASS_W-1:0] drsp_class;
+  wire unused_drsp_class = ^drsp_class;
 
   wire ecc_valid;
   wire ecc_uncorrectable;
@@ -202,6 +210,7 @@ module hl_bank #(
   wire fill_dirty;
   wire fill_poison;
   wire fill_comp;
+  wire [`HL_CLASS_W-1:0] fill_class;
   wire fill_zdet;
   wire [`HL_PORT_W-1:0] fill_port;
   wire [`HL_SIG_W-1:0] fill_signature;
@@ -469,6 +478,7 @@ module hl_bank #(
       .adm_fill_dirty(fill_dirty),
       .adm_fill_poison(fill_poison),
       .adm_fill_comp(fill_comp),
+      .adm_fill_class(fill_class),
       .adm_fill_zdet(fill_zdet),
       .adm_way(adm_way),
       .adm_macro(adm_macro),
@@ -488,6 +498,8 @@ module hl_bank #(
       .dop_port(tag_dop_port),
       .dop_index(tag_dop_index),
       .dop_poison(tag_dop_poison),
+      .dop_class(tag_dop_class),
+      .dop_victims(tag_dop_victims),
       .dop_backlog(dop_backlog),
       .mq_valid(mq_valid),
       .mq_write(mq_write),
@@ -504,6 +516,7 @@ module hl_bank #(
       .fill_done_id(fill_done_id),
       .fill_done_placed(fill_done_placed),
       .vic_alloc_valid(vic_alloc_valid),
+      .vic_alloc_count(vic_alloc_count),
       .vic_alloc_line_addr(vic_alloc_line_addr),
       .res_release(res_release),
       .res_vb_return(res_vb_return),
@@ -536,6 +549,8 @@ module hl_bank #(
   // The data queue only takes an operation while it reports room, so the admission
   // reservations count against this queue and a busy data array never holds a fill.
   wire [DOP_W-1:0] tag_dop = {
+    tag_dop_class,
+    tag_dop_victims,
     tag_dop_kind,
     tag_dop_set,
     tag_dop_way,
@@ -570,6 +585,8 @@ module hl_bank #(
 
   assign dop_valid = dq_ready && (!dopq_empty || tag_dop_valid);
   assign {
+    dop_class,
+    dop_victims,
     dop_kind,
     dop_set,
     dop_way,
@@ -603,15 +620,19 @@ module hl_bank #(
       .dop_port(dop_port),
       .dop_index(dop_index),
       .dop_poison(dop_poison),
+      .dop_class(dop_class),
+      .dop_victims(dop_victims),
       .dq_ready(dq_ready),
       .drsp_valid(drsp_valid),
       .drsp_port(drsp_port),
       .drsp_index(drsp_index),
       .drsp_data(drsp_data),
       .drsp_error(drsp_error),
+      .drsp_class(drsp_class),
       .vic_valid(vic_data_valid),
       .vic_data(vic_data),
       .vic_poison(vic_data_poison),
+      .vic_class(vic_data_class),
       .ecc_valid(ecc_valid),
       .ecc_uncorrectable(ecc_uncorrectable),
       .ecc_kind(ecc_kind),
@@ -669,6 +690,7 @@ module hl_bank #(
       .fill_dirty(fill_dirty),
       .fill_poison(fill_poison),
       .fill_comp(fill_comp),
+      .fill_class(fill_class),
       .fill_zdet(fill_zdet),
       .fill_port(fill_port),
       .fill_signature(fill_signature),

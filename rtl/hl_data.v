@@ -22,6 +22,8 @@ module hl_data #(
     input wire [`HL_PORT_W-1:0] dop_port,
     input wire [`HL_IDX_W-1:0] dop_index,
     input wire dop_poison,
+    input wire [`HL_CLASS_W-1:0] dop_class,
+    input wire [`HL_VICS_W-1:0] dop_victims,
     output wire dq_ready,
 
     // responses for reads and writes
@@ -30,11 +32,13 @@ module hl_data #(
     output wire [`HL_IDX_W-1:0] drsp_index,
     output wire [`HL_LINE_W-1:0] drsp_data,
     output wire drsp_error,
+    output wire [`HL_CLASS_W-1:0] drsp_class,
 
     // victim data, in order of the victim operations
     output wire vic_valid,
     output wire [`HL_LINE_W-1:0] vic_data,
     output wire vic_poison,
+    output wire [`HL_CLASS_W-1:0] vic_class,
 
     // errors found by the macro check
     output wire ecc_valid,
@@ -66,7 +70,7 @@ module hl_data #(
   localparam EVQ_DEPTH = 4;
   localparam EVQ_COUNT_W = $clog2(EVQ_DEPTH + 1);
   localparam OP_W = `HL_DOP_W + SET_W + WAY_W + 4 * MACROS + `HL_LINE_W + `HL_MASK_W +
-      `HL_LINE_ADDR_W + 1 + `HL_PORT_W + `HL_IDX_W + 1;
+      `HL_LINE_ADDR_W + 1 + `HL_PORT_W + `HL_IDX_W + 1 + `HL_CLASS_W + `HL_VICS_W;
 
   // macro use of a new operation, decoded before the queue to keep it off the issue path
   wire new_read = dop_kind == `HL_DOP_READ;
@@ -124,7 +128,9 @@ module hl_data #(
         dop_respond,
         dop_port,
         dop_index,
-        dop_poison
+        dop_poison,
+        dop_class,
+        dop_victims
       }),
       .pop(queue_pop),
       .pop_data(queue_head),
@@ -148,10 +154,12 @@ module hl_data #(
   wire [`HL_PORT_W-1:0] head_port;
   wire [`HL_IDX_W-1:0] head_index;
   wire head_poison;
+  wire [`HL_CLASS_W-1:0] head_class;
+  wire [`HL_VICS_W-1:0] head_victims;
 
   assign {head_kind, head_set, head_way, head_touch, head_read_mask, head_direct_mask,
           head_late_mask, head_wdata, head_wmask, head_line_addr, head_respond, head_port,
-          head_index, head_poison} = queue_head;
+          head_index, head_poison, head_class, head_victims} = queue_head;
 
   wire cand_valid = queue_empty ? dop_valid : 1'b1;
   wire [`HL_DOP_W-1:0] cand_kind = queue_empty ? dop_kind : head_kind;
@@ -168,6 +176,8 @@ module hl_data #(
   wire [`HL_PORT_W-1:0] cand_port = queue_empty ? dop_port : head_port;
   wire [`HL_IDX_W-1:0] cand_index = queue_empty ? dop_index : head_index;
   wire cand_poison = queue_empty ? dop_poison : head_poison;
+  wire [`HL_CLASS_W-1:0] cand_class = queue_empty ? dop_class : head_class;
+  wire [`HL_VICS_W-1:0] cand_victims = queue_empty ? dop_victims : head_victims;
 
   // pipeline registers
   reg s1_valid_reg;
@@ -183,6 +193,8 @@ module hl_data #(
   reg [`HL_PORT_W-1:0] s1_port_reg;
   reg [`HL_IDX_W-1:0] s1_index_reg;
   reg s1_poison_reg;
+  reg [`HL_CLASS_W-1:0] s1_class_reg;
+  reg [`HL_VICS_W-1:0] s1_victims_reg;
 
   reg s2_valid_reg;
   reg [`HL_DOP_W-1:0] s2_kind_reg;
@@ -197,6 +209,8 @@ module hl_data #(
   reg [`HL_PORT_W-1:0] s2_port_reg;
   reg [`HL_IDX_W-1:0] s2_index_reg;
   reg s2_poison_reg;
+  reg [`HL_CLASS_W-1:0] s2_class_reg;
+  reg [`HL_VICS_W-1:0] s2_victims_reg;
   reg [MACROS*MACRO_W-1:0] s2_code_reg;
   reg [MACROS*SYN_W-1:0] s2_syndrome_reg;
 
@@ -221,7 +235,11 @@ module hl_data #(
   wire [EVQ_COUNT_W:0] evq_claim = {1'b0, evq_count} + s1_claim + s2_claim;
   wire evq_room = evq_claim < EVQ_DEPTH;
 
-  wire issue = cand_valid & ~s1_hazard & ~s2_hazard & ~s3_hazard & evq_room;
+  // a victim operation waits until the victims of the one before it have left
+  wire unroll_busy;
+  wire victim_block = (cand_kind == `HL_DOP_VICTIM) & unroll_busy;
+
+  wire issue = cand_valid & ~s1_hazard & ~s2_hazard & ~s3_hazard & evq_room & ~victim_block;
   wire bypass = queue_empty & issue;
 
   assign queue_push = dop_valid & ~bypass;
@@ -392,6 +410,8 @@ module hl_data #(
       s1_port_reg <= cand_port;
       s1_index_reg <= cand_index;
       s1_poison_reg <= cand_poison;
+      s1_class_reg <= cand_class;
+      s1_victims_reg <= cand_victims;
     end
   end
 
@@ -405,6 +425,8 @@ module hl_data #(
       s2_port_reg <= s1_port_reg;
       s2_index_reg <= s1_index_reg;
       s2_poison_reg <= s1_poison_reg;
+      s2_class_reg <= s1_class_reg;
+      s2_victims_reg <= s1_victims_reg;
       s2_code_reg <= s1_code;
       s2_syndrome_reg <= s1_syndrome;
     end
@@ -482,17 +504,14 @@ module hl_data #(
   reg drsp_error_reg;
   reg [`HL_PORT_W-1:0] drsp_port_reg;
   reg [`HL_IDX_W-1:0] drsp_index_reg;
-  reg vic_valid_reg;
-  reg vic_poison_reg;
+  reg [`HL_CLASS_W-1:0] drsp_class_reg;
   reg [`HL_LINE_W-1:0] line_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       drsp_valid_reg <= 1'b0;
-      vic_valid_reg  <= 1'b0;
     end else begin
       drsp_valid_reg <= s2_valid_reg & s2_respond_reg & (s2_read | s2_write);
-      vic_valid_reg  <= s2_valid_reg & s2_victim;
     end
   end
 
@@ -501,12 +520,12 @@ module hl_data #(
       drsp_error_reg <= s2_bad_any | (s2_read & s2_poison_reg);
       drsp_port_reg  <= s2_port_reg;
       drsp_index_reg <= s2_index_reg;
-      vic_poison_reg <= s2_bad_any | s2_poison_reg;
+      drsp_class_reg <= s2_write ? `HL_CLASS_64 : s2_class_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (s2_valid_reg & (s2_read | s2_victim)) begin
+    if (s2_valid_reg & s2_read) begin
       for (macro = 0; macro < MACROS; macro = macro + 1) begin
         line_reg[macro*MACRO_DATA_W+:MACRO_DATA_W] <= s2_read_mask_reg[macro] ?
             s2_data[macro*MACRO_DATA_W+:MACRO_DATA_W] : {MACRO_DATA_W{1'b0}};
@@ -519,9 +538,62 @@ module hl_data #(
   assign drsp_index = drsp_index_reg;
   assign drsp_data  = line_reg;
   assign drsp_error = drsp_error_reg;
-  assign vic_valid  = vic_valid_reg;
-  assign vic_data   = line_reg;
-  assign vic_poison = vic_poison_reg;
+  assign drsp_class = drsp_class_reg;
+
+  // victims of one operation leave one per cycle in list order
+  // A double-bit error in any macro read by the operation poisons every victim of it, because
+  // the lines of a compressed way share its macros.
+  reg [`HL_VICS_W-1:0] unroll_reg;
+  reg [`HL_CLASS_W-1:0] unroll_class_reg;
+  reg unroll_bad_reg;
+  reg [`HL_LINE_W-1:0] unroll_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unroll_reg <= {`HL_VICS_W{1'b0}};
+    end else if (s2_valid_reg & s2_victim) begin
+      unroll_reg <= s2_victims_reg;
+    end else begin
+      unroll_reg <= {{`HL_VIC_W{1'b0}}, unroll_reg[`HL_VICS_W-1:`HL_VIC_W]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_valid_reg & s2_victim) begin
+      unroll_class_reg <= s2_class_reg;
+      unroll_bad_reg   <= s2_bad_any;
+      for (macro = 0; macro < MACROS; macro = macro + 1) begin
+        unroll_line_reg[macro*MACRO_DATA_W+:MACRO_DATA_W] <= s2_read_mask_reg[macro] ?
+            s2_data[macro*MACRO_DATA_W+:MACRO_DATA_W] : {MACRO_DATA_W{1'b0}};
+      end
+    end
+  end
+
+  wire [`HL_VIC_W-1:0] unroll_head = unroll_reg[0+:`HL_VIC_W];
+  wire unroll_zero = unroll_head[`HL_VIC_ZERO];
+  wire [`HL_SLOT_W-1:0] unroll_slot = unroll_head[`HL_VIC_SLOT+:`HL_SLOT_W];
+  wire unused_unroll_line = ^unroll_head[`HL_VIC_LINE+:2];
+  reg [`HL_LINE_W-1:0] unroll_data;
+  always @(*) begin
+    unroll_data = {`HL_LINE_W{1'b0}};
+    if (!unroll_zero) begin
+      case (unroll_class_reg)
+        `HL_CLASS_32:
+        unroll_data[0+:2*MACRO_DATA_W] = unroll_line_reg[unroll_slot[0]*2*MACRO_DATA_W+:2*MACRO_DATA_W];
+        `HL_CLASS_16:
+        unroll_data[0+:MACRO_DATA_W] = unroll_line_reg[unroll_slot*MACRO_DATA_W+:MACRO_DATA_W];
+        default: unroll_data = unroll_line_reg;
+      endcase
+    end
+  end
+
+  assign unroll_busy = (s1_valid_reg & (s1_kind_reg == `HL_DOP_VICTIM))
+      | (s2_valid_reg & s2_victim) | unroll_reg[3*`HL_VIC_W+`HL_VIC_VALID];
+
+  assign vic_valid = unroll_head[`HL_VIC_VALID];
+  assign vic_data = unroll_data;
+  assign vic_poison = unroll_head[`HL_VIC_POISON] | unroll_bad_reg;
+  assign vic_class = unroll_zero ? `HL_CLASS_64 : unroll_class_reg;
 
   // error events, scrubs report nothing new
   wire evq_push = s2_valid_reg & ~s2_scrub & (|s2_error);

@@ -81,6 +81,22 @@
 `define HL_RRPV_INSERT 3'd6
 `define HL_RRPV_HIT 3'd0
 
+// placement candidate taken by a fill
+`define HL_PLACE_W 2
+`define HL_PLACE_SLOT 2'd0
+`define HL_PLACE_OPEN 2'd1
+`define HL_PLACE_EMPTY 2'd2
+`define HL_PLACE_JOIN 2'd3
+
+// dirty victims of one fill in write-back order: data lines by slot, then zero lines
+`define HL_VIC_SLOT 0
+`define HL_VIC_LINE 2
+`define HL_VIC_POISON 4
+`define HL_VIC_ZERO 5
+`define HL_VIC_VALID 6
+`define HL_VIC_W 7
+`define HL_VICS_W (`HL_LINES_PER_SB * `HL_VIC_W)
+
 // bank operation kinds
 `define HL_OP_W 3
 `define HL_OP_READ 3'd0

@@ -41,6 +41,7 @@ module hl_mshr_fb #(
     output wire fill_dirty,
     output wire fill_poison,
     output wire fill_comp,
+    output wire [`HL_CLASS_W-1:0] fill_class,
     output wire fill_zdet,
     output wire [`HL_PORT_W-1:0] fill_port,
     output wire [`HL_SIG_W-1:0] fill_signature,
@@ -149,6 +150,7 @@ module hl_mshr_fb #(
   assign fill_dirty = dirty_reg[offer_id];
   assign fill_poison = poison_reg[offer_id];
   assign fill_comp = comp_reg[offer_id];
+  assign fill_class = `HL_CLASS_64;
   assign fill_zdet = zdet_reg[offer_id];
   assign fill_port = port_reg[offer_id];
   assign fill_signature = signature_reg[offer_id];

@@ -20,7 +20,7 @@ module hl_repl #(
     input wire [SET_W-1:0] wr_set,
     input wire [ROW_W-1:0] wr_row,
 
-    // scorer, cycle 3
+    // scorer, cycle 3; a zero line has class HL_CLASS_NONE
     input wire [NUM_WAYS*ENTRY_W-1:0] score_entry,
     input wire [ROW_W-1:0] score_row,
     input wire [TAG_W-1:0] score_tag,
@@ -32,12 +32,16 @@ module hl_repl #(
     output wire [NUM_WAYS-1:0] place_onehot,
     output reg [WAY_W-1:0] place_way,
     output reg [`HL_SLOT_W-1:0] place_slot,
+    output reg [`HL_PLACE_W-1:0] place_kind,
     output wire place_evict,
+    output reg [`HL_LINES_PER_SB-1:0] place_evict_lines,
+    output reg [`HL_VICS_W-1:0] place_victims,
     output reg [ROW_W-1:0] place_row
 );
 
   localparam LINES = `HL_LINES_PER_SB;
   localparam COST_W = 5;
+  localparam LS_LO = TAG_W + `HL_CLASS_W;
 
   // rrpv array
   hl_ram_1r1w #(
@@ -54,25 +58,9 @@ module hl_repl #(
       .sleep(1'b0)
   );
 
-  // cost per way
-  reg [NUM_WAYS*COST_W-1:0] cost;
-  reg [NUM_WAYS-1:0] held;
-  reg [NUM_WAYS*`HL_SLOT_W-1:0] slot;
-  reg [NUM_WAYS-1:0] fits;
-  reg [NUM_WAYS*LINES-1:0] line_valid;
+  wire zero_line = score_class == `HL_CLASS_NONE;
 
-  reg [ENTRY_W-1:0] entry;
-  reg [LINES-1:0] present;
-  reg [LINES-1:0] used_slots;
   reg [LINES-1:0] class_slots;
-  reg [LINES-1:0] free_slots;
-  reg [`HL_SLOT_W-1:0] first_free;
-  reg [COST_W-1:0] keep;
-  reg [`HL_RRPV_W-1:0] rrpv;
-  reg line_valid_bit;
-  reg line_zero_bit;
-  reg [`HL_SLOT_W-1:0] line_slot;
-
   always @* begin
     case (score_class)
       `HL_CLASS_64: class_slots = 4'b0001;
@@ -82,64 +70,170 @@ module hl_repl #(
     endcase
   end
 
+  // best candidate of each way, ties to the earlier candidate
+  reg [NUM_WAYS*COST_W-1:0] cost;
+  reg [NUM_WAYS*`HL_PLACE_W-1:0] kind;
+  reg [NUM_WAYS*`HL_SLOT_W-1:0] slot;
+  reg [NUM_WAYS*LINES-1:0] evict;
+  reg [NUM_WAYS-1:0] holds;
+  reg [NUM_WAYS*LINES-1:0] resident;
+  reg [NUM_WAYS*`HL_VICS_W-1:0] victims;
+
+  reg [ENTRY_W-1:0] entry;
+  reg [`HL_CLASS_W-1:0] way_class;
+  reg [LINES-1:0] valid;
+  reg [LINES-1:0] way_resident;
+  reg [LINES*COST_W-1:0] keep;
+  reg [COST_W-1:0] keep_sum;
+  reg [LINES*LINES-1:0] occupant;
+  reg [LINES*COST_W-1:0] slot_cost;
+  reg [COST_W-1:0] best_cost;
+  reg [`HL_SLOT_W-1:0] best_slot;
+  reg best_found;
+  reg slot_offered;
+  reg open_offered;
+  reg [`HL_SLOT_W-1:0] line_slot;
+  reg [LINES-1:0] dirty;
+  reg [LINES-1:0] zero;
+  reg [LINES-1:0] poison;
+  reg [LINES-1:0] leaving;
+  reg [2:0] count;
+
   integer w;
   integer i;
+  integer t;
   always @* begin
     cost = {NUM_WAYS * COST_W{1'b0}};
-    held = {NUM_WAYS{1'b0}};
+    kind = {NUM_WAYS * `HL_PLACE_W{1'b0}};
     slot = {NUM_WAYS * `HL_SLOT_W{1'b0}};
-    fits = {NUM_WAYS{1'b0}};
-    line_valid = {NUM_WAYS * LINES{1'b0}};
+    evict = {NUM_WAYS * LINES{1'b0}};
+    holds = {NUM_WAYS{1'b0}};
+    resident = {NUM_WAYS * LINES{1'b0}};
+    victims = {NUM_WAYS * `HL_VICS_W{1'b0}};
+    dirty = {LINES{1'b0}};
+    zero = {LINES{1'b0}};
+    poison = {LINES{1'b0}};
+    leaving = {LINES{1'b0}};
+    count = 3'd0;
     entry = {ENTRY_W{1'b0}};
-    present = {LINES{1'b0}};
-    used_slots = {LINES{1'b0}};
-    free_slots = {LINES{1'b0}};
-    first_free = {`HL_SLOT_W{1'b0}};
-    keep = {COST_W{1'b0}};
-    rrpv = {`HL_RRPV_W{1'b0}};
-    line_valid_bit = 1'b0;
-    line_zero_bit = 1'b0;
+    way_class = `HL_CLASS_NONE;
+    valid = {LINES{1'b0}};
+    way_resident = {LINES{1'b0}};
+    keep = {LINES * COST_W{1'b0}};
+    keep_sum = {COST_W{1'b0}};
+    occupant = {LINES * LINES{1'b0}};
+    slot_cost = {LINES * COST_W{1'b0}};
+    best_cost = {COST_W{1'b0}};
+    best_slot = {`HL_SLOT_W{1'b0}};
+    best_found = 1'b0;
+    slot_offered = 1'b0;
+    open_offered = 1'b0;
     line_slot = {`HL_SLOT_W{1'b0}};
     for (w = 0; w < NUM_WAYS; w = w + 1) begin
       entry = score_entry[w*ENTRY_W+:ENTRY_W];
-      used_slots = {LINES{1'b0}};
-      keep = {COST_W{1'b0}};
+      way_class = entry[TAG_W+:`HL_CLASS_W];
+
+      // line state and keep values
+      occupant = {LINES * LINES{1'b0}};
+      keep_sum = {COST_W{1'b0}};
       for (i = 0; i < LINES; i = i + 1) begin
-        line_valid_bit = entry[TAG_W+`HL_CLASS_W+i*`HL_LSTATE_W+`HL_LSTATE_VALID];
-        line_zero_bit = entry[TAG_W+`HL_CLASS_W+i*`HL_LSTATE_W+`HL_LSTATE_ZERO];
-        line_slot = entry[TAG_W+`HL_CLASS_W+i*`HL_LSTATE_W+`HL_LSTATE_SLOT+:`HL_SLOT_W];
-        rrpv = score_row[(w*LINES+i)*`HL_RRPV_W+:`HL_RRPV_W];
-        present[i] = line_valid_bit | line_zero_bit;
-        line_valid[w*LINES+i] = line_valid_bit;
-        if (line_valid_bit && !line_zero_bit) begin
-          used_slots = used_slots | (4'b0001 << line_slot);
-        end
-        if (present[i]) begin
-          keep = keep + {2'b00, `HL_RRPV_MAX - rrpv};
+        valid[i] = entry[LS_LO+i*`HL_LSTATE_W+`HL_LSTATE_VALID];
+        zero[i] = entry[LS_LO+i*`HL_LSTATE_W+`HL_LSTATE_ZERO];
+        dirty[i] = entry[LS_LO+i*`HL_LSTATE_W+`HL_LSTATE_DIRTY];
+        poison[i] = entry[LS_LO+i*`HL_LSTATE_W+`HL_LSTATE_POISON];
+        way_resident[i] = valid[i] | zero[i];
+        line_slot = entry[LS_LO+i*`HL_LSTATE_W+`HL_LSTATE_SLOT+:`HL_SLOT_W];
+        keep[i*COST_W+:COST_W] = {
+          2'b00, `HL_RRPV_MAX - score_row[(w*LINES+i)*`HL_RRPV_W+:`HL_RRPV_W]
+        };
+        if (way_resident[i]) keep_sum = keep_sum + keep[i*COST_W+:COST_W];
+        for (t = 0; t < LINES; t = t + 1) begin
+          if (valid[i] && line_slot == t[`HL_SLOT_W-1:0]) begin
+            occupant[t*LINES+i] = 1'b1;
+          end
         end
       end
-      free_slots = class_slots & ~used_slots;
-      first_free = free_slots[0] ? 2'd0 : free_slots[1] ? 2'd1 : free_slots[2] ? 2'd2 : 2'd3;
-      held[w] = |present;
-      fits[w] = held[w] && (entry[TAG_W-1:0] == score_tag)
-          && (entry[TAG_W+:`HL_CLASS_W] == score_class) && (|free_slots);
-      if (fits[w]) begin
-        slot[w*`HL_SLOT_W+:`HL_SLOT_W] = first_free;
+      resident[w*LINES+:LINES] = way_resident;
+      holds[w] = (|way_resident) && entry[TAG_W-1:0] == score_tag;
+
+      // slot candidates of a way holding the superblock in the line's class
+      slot_offered = !zero_line && holds[w] && way_class == score_class;
+      best_found = 1'b0;
+      best_cost = {COST_W{1'b0}};
+      best_slot = {`HL_SLOT_W{1'b0}};
+      for (t = 0; t < LINES; t = t + 1) begin
+        slot_cost[t*COST_W+:COST_W] = {COST_W{1'b0}};
+        for (i = 0; i < LINES; i = i + 1) begin
+          if (occupant[t*LINES+i]) slot_cost[t*COST_W+:COST_W] = keep[i*COST_W+:COST_W];
+        end
+        if (class_slots[t] && (!best_found || slot_cost[t*COST_W+:COST_W] < best_cost)) begin
+          best_found = 1'b1;
+          best_cost  = slot_cost[t*COST_W+:COST_W];
+          best_slot  = t[`HL_SLOT_W-1:0];
+        end
       end
-      if (held[w] && !fits[w]) begin
-        cost[w*COST_W+:COST_W] = keep;
+      open_offered = !zero_line && (!(|way_resident) || holds[w] && way_class == `HL_CLASS_NONE);
+
+      // the way emptied is always offered, and is the only choice of a zero line outside its
+      // superblock
+      cost[w*COST_W+:COST_W] = keep_sum;
+      kind[w*`HL_PLACE_W+:`HL_PLACE_W] = `HL_PLACE_EMPTY;
+      evict[w*LINES+:LINES] = way_resident;
+      if (zero_line && holds[w]) begin
+        cost[w*COST_W+:COST_W] = {COST_W{1'b0}};
+        kind[w*`HL_PLACE_W+:`HL_PLACE_W] = `HL_PLACE_JOIN;
+        evict[w*LINES+:LINES] = {LINES{1'b0}};
+      end
+      if (open_offered) begin
+        cost[w*COST_W+:COST_W] = {COST_W{1'b0}};
+        kind[w*`HL_PLACE_W+:`HL_PLACE_W] = `HL_PLACE_OPEN;
+        evict[w*LINES+:LINES] = {LINES{1'b0}};
+      end
+      if (slot_offered && best_cost <= cost[w*COST_W+:COST_W]) begin
+        cost[w*COST_W+:COST_W] = best_cost;
+        kind[w*`HL_PLACE_W+:`HL_PLACE_W] = `HL_PLACE_SLOT;
+        slot[w*`HL_SLOT_W+:`HL_SLOT_W] = best_slot;
+        for (i = 0; i < LINES; i = i + 1) begin
+          evict[w*LINES+i] = occupant[best_slot*LINES+i];
+        end
+      end
+
+      // dirty victims in write-back order
+      leaving = evict[w*LINES+:LINES] & dirty;
+      count   = 3'd0;
+      for (t = 0; t < LINES; t = t + 1) begin
+        for (i = 0; i < LINES; i = i + 1) begin
+          if (occupant[t*LINES+i] && leaving[i]) begin
+            victims[w*`HL_VICS_W+count*`HL_VIC_W+:`HL_VIC_W] = {
+              1'b1, 1'b0, poison[i], i[1:0], t[`HL_SLOT_W-1:0]
+            };
+            count = count + 3'd1;
+          end
+        end
+      end
+      for (i = 0; i < LINES; i = i + 1) begin
+        if (zero[i] && leaving[i]) begin
+          victims[w*`HL_VICS_W+count*`HL_VIC_W+:`HL_VIC_W] = {
+            1'b1, 1'b1, poison[i], i[1:0], {`HL_SLOT_W{1'b0}}
+          };
+          count = count + 3'd1;
+        end
       end
     end
   end
 
-  // highest rrpv of a valid line, one bit at a time
+  // a zero line whose superblock has a way in the mask goes there
+  wire [NUM_WAYS-1:0] masked_holds = score_mask & holds;
+  wire [NUM_WAYS-1:0] candidates = (zero_line && |masked_holds) ? masked_holds : score_mask;
+
+  // highest rrpv of a resident line, one bit at a time
   reg [`HL_RRPV_W-1:0] max_rrpv;
   reg [NUM_WAYS*LINES-1:0] still;
   reg [NUM_WAYS*LINES-1:0] next_still;
   integer b;
   integer k;
   always @* begin
-    still = line_valid;
+    still = resident;
     next_still = {NUM_WAYS * LINES{1'b0}};
     max_rrpv = {`HL_RRPV_W{1'b0}};
     for (b = `HL_RRPV_W - 1; b >= 0; b = b - 1) begin
@@ -153,13 +247,13 @@ module hl_repl #(
     end
   end
 
-  // aged copy of the row, valid lines only
+  // aged copy of the row, resident lines only
   reg [ROW_W-1:0] aged_row;
   integer n;
   always @* begin
     aged_row = score_row;
     for (n = 0; n < NUM_WAYS * LINES; n = n + 1) begin
-      if (line_valid[n]) begin
+      if (resident[n]) begin
         aged_row[n*`HL_RRPV_W+:`HL_RRPV_W] = score_row[n*`HL_RRPV_W+:`HL_RRPV_W]
             + (`HL_RRPV_MAX - max_rrpv);
       end
@@ -169,9 +263,10 @@ module hl_repl #(
   // cycle 3 to 4
   reg [NUM_WAYS*COST_W-1:0] cost_reg;
   reg [NUM_WAYS-1:0] cand_reg;
-  reg [NUM_WAYS-1:0] held_reg;
-  reg [NUM_WAYS-1:0] fits_reg;
+  reg [NUM_WAYS*`HL_PLACE_W-1:0] kind_reg;
   reg [NUM_WAYS*`HL_SLOT_W-1:0] slot_reg;
+  reg [NUM_WAYS*LINES-1:0] evict_reg;
+  reg [NUM_WAYS*`HL_VICS_W-1:0] victims_reg;
   reg [ROW_W-1:0] row_reg;
   reg [ROW_W-1:0] aged_row_reg;
 
@@ -179,12 +274,13 @@ module hl_repl #(
     if (!rst_n) begin
       cand_reg <= {NUM_WAYS{1'b0}};
     end else begin
-      cand_reg <= score_mask;
+      cand_reg <= candidates;
     end
     cost_reg <= cost;
-    held_reg <= held;
-    fits_reg <= fits;
+    kind_reg <= kind;
     slot_reg <= slot;
+    evict_reg <= evict;
+    victims_reg <= victims;
     row_reg <= score_row;
     aged_row_reg <= aged_row;
   end
@@ -209,31 +305,37 @@ module hl_repl #(
 
   assign place_any = |cand_reg;
   assign place_onehot = win;
-  assign place_evict = |(win & held_reg & ~fits_reg);
 
   integer v;
   always @* begin
-    place_way  = {WAY_W{1'b0}};
+    place_way = {WAY_W{1'b0}};
     place_slot = {`HL_SLOT_W{1'b0}};
+    place_kind = {`HL_PLACE_W{1'b0}};
+    place_evict_lines = {LINES{1'b0}};
+    place_victims = {`HL_VICS_W{1'b0}};
     for (v = 0; v < NUM_WAYS; v = v + 1) begin
       if (win[v]) begin
-        place_way  = place_way | v[WAY_W-1:0];
+        place_way = place_way | v[WAY_W-1:0];
         place_slot = place_slot | slot_reg[v*`HL_SLOT_W+:`HL_SLOT_W];
+        place_kind = place_kind | kind_reg[v*`HL_PLACE_W+:`HL_PLACE_W];
+        place_evict_lines = place_evict_lines | evict_reg[v*LINES+:LINES];
+        place_victims = place_victims | victims_reg[v*`HL_VICS_W+:`HL_VICS_W];
       end
     end
   end
 
-  // evicted lines are cleared, the rest age when the chosen way held lines
-  wire age = |(win & held_reg);
+  assign place_evict = |place_evict_lines;
+
+  // a fill that evicts ages every other resident line, evicted lines restart at 0
   integer z;
   integer j;
   always @* begin
     place_row = row_reg;
     for (z = 0; z < NUM_WAYS; z = z + 1) begin
       for (j = 0; j < LINES; j = j + 1) begin
-        if (win[z] && held_reg[z] && !fits_reg[z]) begin
+        if (win[z] && place_evict_lines[j]) begin
           place_row[(z*LINES+j)*`HL_RRPV_W+:`HL_RRPV_W] = {`HL_RRPV_W{1'b0}};
-        end else if (age) begin
+        end else if (place_evict) begin
           place_row[(z*LINES+j)*`HL_RRPV_W+:`HL_RRPV_W] =
               aged_row_reg[(z*LINES+j)*`HL_RRPV_W+:`HL_RRPV_W];
         end

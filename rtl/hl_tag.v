@@ -27,6 +27,7 @@ module hl_tag #(
     input wire adm_fill_dirty,
     input wire adm_fill_poison,
     input wire adm_fill_comp,
+    input wire [`HL_CLASS_W-1:0] adm_fill_class,
     input wire adm_fill_zdet,
     input wire [WAY_W-1:0] adm_way,
     input wire [1:0] adm_macro,
@@ -49,6 +50,8 @@ module hl_tag #(
     output wire [`HL_PORT_W-1:0] dop_port,
     output wire [`HL_IDX_W-1:0] dop_index,
     output wire dop_poison,
+    output wire [`HL_CLASS_W-1:0] dop_class,
+    output wire [`HL_VICS_W-1:0] dop_victims,
     output wire [3:0] dop_backlog,
 
     // miss stage, cycle 5
@@ -69,7 +72,8 @@ module hl_tag #(
     output wire [FB_W-1:0] fill_done_id,
     output reg fill_done_placed,
     output reg vic_alloc_valid,
-    output reg [`HL_LINE_ADDR_W-1:0] vic_alloc_line_addr,
+    output reg [2:0] vic_alloc_count,
+    output reg [`HL_LINES_PER_SB*`HL_LINE_ADDR_W-1:0] vic_alloc_line_addr,
 
     // outcome toward admission, cycle 5
     output reg res_release,
@@ -121,7 +125,7 @@ module hl_tag #(
   localparam WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam HALF_DEPTH = NUM_SETS < 4 ? 2 : NUM_SETS / 2;
   localparam HALF_W = $clog2(HALF_DEPTH);
-  localparam DOP_ENTRY_W = 1 + `HL_IDX_W + `HL_PORT_W + 1 + `HL_LINE_ADDR_W +
+  localparam DOP_ENTRY_W = `HL_CLASS_W + `HL_VICS_W + 1 + `HL_IDX_W + `HL_PORT_W + 1 + `HL_LINE_ADDR_W +
   `HL_MASK_W
   + `HL_LINE_W + `HL_MACROS_PER_WAY + WAY_W + SET_W + `HL_DOP_W;
 
@@ -140,6 +144,7 @@ module hl_tag #(
   reg [5:1] fill_dirty_reg;
   reg [5:1] fill_poison_reg;
   reg [5:1] fill_comp_reg;
+  reg [`HL_CLASS_W-1:0] fill_class_reg[1:5];
   reg [5:1] fill_zdet_reg;
   reg [WAY_W-1:0] way_reg[1:5];
   reg [1:0] macro_reg[1:5];
@@ -184,6 +189,7 @@ module hl_tag #(
     fill_dirty_reg[1] <= adm_fill_dirty;
     fill_poison_reg[1] <= adm_fill_poison;
     fill_comp_reg[1] <= adm_fill_comp;
+    fill_class_reg[1] <= adm_fill_class;
     fill_zdet_reg[1] <= adm_fill_zdet;
     way_reg[1] <= adm_way;
     macro_reg[1] <= adm_macro;
@@ -201,6 +207,7 @@ module hl_tag #(
       fill_dirty_reg[s] <= fill_dirty_reg[s-1];
       fill_poison_reg[s] <= fill_poison_reg[s-1];
       fill_comp_reg[s] <= fill_comp_reg[s-1];
+      fill_class_reg[s] <= fill_class_reg[s-1];
       fill_zdet_reg[s] <= fill_zdet_reg[s-1];
       way_reg[s] <= way_reg[s-1];
       macro_reg[s] <= macro_reg[s-1];
@@ -403,7 +410,10 @@ module hl_tag #(
   wire [WAY_W-1:0] place_way;
   wire [`HL_SLOT_W-1:0] place_slot;
   wire place_any;
+  wire [`HL_PLACE_W-1:0] place_kind;
   wire place_evict;
+  wire [LINES-1:0] place_evict_lines;
+  wire [`HL_VICS_W-1:0] place_victims;
   wire [ROW_W-1:0] place_row;
   wire [NUM_WAYS-1:0] port_mask3 = part_mask[port_reg[3]*`HL_WAY_MASK_W+:NUM_WAYS];
   wire [NUM_WAYS-1:0] alloc_mask3 =
@@ -424,13 +434,16 @@ module hl_tag #(
       .score_entry(entry3),
       .score_row(row3),
       .score_tag(tag3),
-      .score_class(`HL_CLASS_64),
+      .score_class(fill_class_reg[3]),
       .score_mask(alloc_mask3),
       .place_any(place_any),
       .place_onehot(place_onehot),
       .place_way(place_way),
       .place_slot(place_slot),
+      .place_kind(place_kind),
       .place_evict(place_evict),
+      .place_evict_lines(place_evict_lines),
+      .place_victims(place_victims),
       .place_row(place_row)
   );
 
@@ -598,7 +611,8 @@ module hl_tag #(
   wire n_fill_done;
   wire n_placed;
   wire n_vic;
-  wire [`HL_LINE_ADDR_W-1:0] n_vic_line;
+  wire [2:0] n_vic_count;
+  wire [LINES*`HL_LINE_ADDR_W-1:0] n_vic_lines;
   wire n_release;
   wire [2:0] n_vb_return;
   wire n_rsp_error;
@@ -612,6 +626,10 @@ module hl_tag #(
   wire [`HL_SB_ADDR_W-1:0] n_victim_sb;
   wire [LINES-1:0] n_victim_lines;
   wire [LINES-1:0] n_victim_dirty;
+  wire [LINES-1:0] n_victim_zero;
+  wire [LINES*`HL_SLOT_W-1:0] n_victim_slots;
+  wire [`HL_CLASS_W-1:0] n_class;
+  wire [`HL_SLOT_W-1:0] n_slot;
   wire [NUM_WAYS-1:0] n_invalidate;
   wire [`HL_EV_W-1:0] n_ev;
   wire [`HL_HIT_MACROS_W-1:0] n_hit_macros;
@@ -638,6 +656,7 @@ module hl_tag #(
       .wmask(wmask_reg[4]),
       .fill_dirty(fill_dirty_reg[4]),
       .fill_poison(fill_poison_reg[4]),
+      .fill_class(fill_class_reg[4]),
       .way(way_reg[4]),
       .macro(macro_reg[4]),
       .lines(lines4),
@@ -651,7 +670,10 @@ module hl_tag #(
       .place_onehot(place_onehot),
       .place_way(place_way),
       .place_slot(place_slot),
+      .place_kind(place_kind),
       .place_evict(place_evict),
+      .place_evict_lines(place_evict_lines),
+      .place_victims(place_victims),
       .place_row(place_row),
       .dec_uncorrectable(n_uncorrectable),
       .dec_error_way(n_error_way),
@@ -667,7 +689,8 @@ module hl_tag #(
       .dec_fill_done(n_fill_done),
       .dec_placed(n_placed),
       .dec_vic(n_vic),
-      .dec_vic_line(n_vic_line),
+      .dec_vic_count(n_vic_count),
+      .dec_vic_lines(n_vic_lines),
       .dec_release(n_release),
       .dec_vb_return(n_vb_return),
       .dec_rsp_error(n_rsp_error),
@@ -681,6 +704,10 @@ module hl_tag #(
       .dec_victim_sb(n_victim_sb),
       .dec_victim_lines(n_victim_lines),
       .dec_victim_dirty(n_victim_dirty),
+      .dec_victim_zero(n_victim_zero),
+      .dec_victim_slots(n_victim_slots),
+      .dec_class(n_class),
+      .dec_slot(n_slot),
       .dec_invalidate(n_invalidate),
       .dec_ev(n_ev),
       .dec_hit_macros(n_hit_macros),
@@ -710,6 +737,10 @@ module hl_tag #(
   reg [31:0] log_victim_sb;
   reg [3:0] log_victim_lines;
   reg [3:0] log_victim_dirty;
+  reg [3:0] log_victim_zero;
+  reg [7:0] log_victim_slots;
+  reg [1:0] log_class;
+  reg [1:0] log_slot;
   reg [15:0] log_invalidate_ways;
   reg log_fill_dirty;
   reg log_fill_poison;
@@ -777,7 +808,8 @@ module hl_tag #(
     mq_comp <= comp_mode != `HL_COMP_MODE_OFF && comp_mode != `HL_COMP_MODE_OFF_ALSO;
     mq_zdet <= zero_en;
     fill_done_placed <= n_placed;
-    vic_alloc_line_addr <= n_vic_line;
+    vic_alloc_count <= n_vic_count;
+    vic_alloc_line_addr <= n_vic_lines;
     res_way <= n_way;
     dw_way <= n_dw_way;
     dw_lines <= n_dw_lines;
@@ -799,6 +831,10 @@ module hl_tag #(
     log_victim_sb <= n_victim_sb;
     log_victim_lines <= n_victim_lines;
     log_victim_dirty <= n_victim_dirty;
+    log_victim_zero <= n_victim_zero;
+    log_victim_slots <= n_victim_slots;
+    log_class <= n_class;
+    log_slot <= n_slot;
     log_invalidate_ways <= wide_invalidate;
     log_fill_dirty <= kind4 == `HL_OP_FILL && fill_dirty_reg[4];
     log_fill_poison <= kind4 == `HL_OP_FILL && fill_poison_reg[4];
@@ -860,6 +896,8 @@ module hl_tag #(
   end
   assign dop_backlog = backlog;
   assign {
+    dop_class,
+    dop_victims,
     dop_poison,
     dop_index,
     dop_port,

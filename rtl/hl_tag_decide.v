@@ -10,7 +10,7 @@ module hl_tag_decide #(
     parameter ENTRY_W = TAG_W + `HL_CLASS_W + `HL_LINE_STATE_W,
     parameter CHECK_W = `HL_SECDED_CHECK_W(ENTRY_W),
     parameter ROW_W = NUM_WAYS * `HL_LINES_PER_SB * `HL_RRPV_W,
-    parameter DOP_ENTRY_W = 1 + `HL_IDX_W + `HL_PORT_W + 1 + `HL_LINE_ADDR_W +
+    parameter DOP_ENTRY_W = `HL_CLASS_W + `HL_VICS_W + 1 + `HL_IDX_W + `HL_PORT_W + 1 + `HL_LINE_ADDR_W +
     `HL_MASK_W
     + `HL_LINE_W + `HL_MACROS_PER_WAY + WAY_W + SET_W +
     `HL_DOP_W
@@ -26,6 +26,7 @@ module hl_tag_decide #(
     input wire [`HL_MASK_W-1:0] wmask,
     input wire fill_dirty,
     input wire fill_poison,
+    input wire [`HL_CLASS_W-1:0] fill_class,
     input wire [WAY_W-1:0] way,
     input wire [1:0] macro,
     input wire [`HL_LINES_PER_SB-1:0] lines,
@@ -43,7 +44,10 @@ module hl_tag_decide #(
     input wire [NUM_WAYS-1:0] place_onehot,
     input wire [WAY_W-1:0] place_way,
     input wire [`HL_SLOT_W-1:0] place_slot,
+    input wire [`HL_PLACE_W-1:0] place_kind,
     input wire place_evict,
+    input wire [`HL_LINES_PER_SB-1:0] place_evict_lines,
+    input wire [`HL_VICS_W-1:0] place_victims,
     input wire [ROW_W-1:0] place_row,
 
     // decision
@@ -61,7 +65,8 @@ module hl_tag_decide #(
     output reg dec_fill_done,
     output reg dec_placed,
     output reg dec_vic,
-    output reg [`HL_LINE_ADDR_W-1:0] dec_vic_line,
+    output reg [2:0] dec_vic_count,
+    output reg [`HL_LINES_PER_SB*`HL_LINE_ADDR_W-1:0] dec_vic_lines,
     output reg dec_release,
     output reg [2:0] dec_vb_return,
     output reg dec_rsp_error,
@@ -75,6 +80,10 @@ module hl_tag_decide #(
     output reg [`HL_SB_ADDR_W-1:0] dec_victim_sb,
     output reg [`HL_LINES_PER_SB-1:0] dec_victim_lines,
     output reg [`HL_LINES_PER_SB-1:0] dec_victim_dirty,
+    output reg [`HL_LINES_PER_SB-1:0] dec_victim_zero,
+    output reg [`HL_LINES_PER_SB*`HL_SLOT_W-1:0] dec_victim_slots,
+    output reg [`HL_CLASS_W-1:0] dec_class,
+    output reg [`HL_SLOT_W-1:0] dec_slot,
     output reg [NUM_WAYS-1:0] dec_invalidate,
     output reg [`HL_EV_W-1:0] dec_ev,
     output reg [`HL_HIT_MACROS_W-1:0] dec_hit_macros,
@@ -126,6 +135,19 @@ module hl_tag_decide #(
     end
   endfunction
 
+  // a payload is copied to every slot, the macro enables pick the slot
+  function [`HL_LINE_W-1:0] slot_data;
+    input [`HL_CLASS_W-1:0] class_code;
+    input [`HL_LINE_W-1:0] data;
+    begin
+      case (class_code)
+        `HL_CLASS_32: slot_data = {2{data[0+:2*`HL_MACRO_DATA_W]}};
+        `HL_CLASS_16: slot_data = {4{data[0+:`HL_MACRO_DATA_W]}};
+        default: slot_data = data;
+      endcase
+    end
+  endfunction
+
   wire [1:0] line4 = line_addr[1:0];
   wire [TAG_W-1:0] tag4 = line_addr[`HL_LINE_ADDR_W-1-:TAG_W];
   wire any_unc4 = |unc;
@@ -153,7 +175,8 @@ module hl_tag_decide #(
     unc_found = 1'b0;
     corr_found = 1'b0;
     for (h = 0; h < NUM_WAYS; h = h + 1) begin
-      hit_vec[h] = match[h] && entry[h*ENTRY_W+LS_LO+line4*`HL_LSTATE_W+`HL_LSTATE_VALID];
+      hit_vec[h] = match[h] && (entry[h*ENTRY_W+LS_LO+line4*`HL_LSTATE_W+`HL_LSTATE_VALID]
+          || entry[h*ENTRY_W+LS_LO+line4*`HL_LSTATE_W+`HL_LSTATE_ZERO]);
       if (hit_vec[h]) begin
         hit_way   = hit_way | h[WAY_W-1:0];
         hit_entry = hit_entry | entry[h*ENTRY_W+:ENTRY_W];
@@ -175,8 +198,10 @@ module hl_tag_decide #(
   wire hit4 = |hit_vec;
   wire hit_poison = hit_entry[LS_LO+line4*`HL_LSTATE_W+`HL_LSTATE_POISON];
   wire [`HL_SLOT_W-1:0] hit_slot = hit_entry[LS_LO+line4*`HL_LSTATE_W+`HL_LSTATE_SLOT+:`HL_SLOT_W];
-  wire [`HL_CLASS_W-1:0] hit_class = hit_entry[TAG_W+:`HL_CLASS_W];
+  wire hit_zero = hit_entry[LS_LO+line4*`HL_LSTATE_W+`HL_LSTATE_ZERO];
+  wire [`HL_CLASS_W-1:0] hit_class = hit_zero ? `HL_CLASS_NONE : hit_entry[TAG_W+:`HL_CLASS_W];
   wire [`HL_MACROS_PER_WAY-1:0] hit_macros = slot_macros(hit_class, hit_slot);
+  wire fill_zero = fill_class == `HL_CLASS_NONE;
 
   reg [`HL_MACROS_PER_WAY-1:0] write_macros;
   integer m;
@@ -190,7 +215,7 @@ module hl_tag_decide #(
   reg [ENTRY_W-1:0] new_entry;
   reg [`HL_LSTATE_W-1:0] new_state;
   reg [LINES-1:0] poison_lines;
-  reg victim_taken;
+  reg [`HL_MACROS_PER_WAY-1:0] victim_macros;
   integer l;
   integer e;
 
@@ -207,7 +232,12 @@ module hl_tag_decide #(
     dec_fill_done = 1'b0;
     dec_placed = 1'b0;
     dec_vic = 1'b0;
-    dec_vic_line = {`HL_LINE_ADDR_W{1'b0}};
+    dec_vic_count = 3'd0;
+    dec_vic_lines = {LINES * `HL_LINE_ADDR_W{1'b0}};
+    dec_victim_zero = {LINES{1'b0}};
+    dec_victim_slots = {LINES * `HL_SLOT_W{1'b0}};
+    dec_class = `HL_CLASS_64;
+    dec_slot = {`HL_SLOT_W{1'b0}};
     dec_release = 1'b0;
     dec_vb_return = 3'd0;
     dec_rsp_error = 1'b0;
@@ -230,7 +260,7 @@ module hl_tag_decide #(
     new_entry = {ENTRY_W{1'b0}};
     new_state = {`HL_LSTATE_W{1'b0}};
     poison_lines = {LINES{1'b0}};
-    victim_taken = 1'b0;
+    victim_macros = {`HL_MACROS_PER_WAY{1'b0}};
 
     if (valid) begin
       // tag error report, scrubs excluded
@@ -262,6 +292,8 @@ module hl_tag_decide #(
           end else if (hit4) begin
             dec_result = `HL_RESULT_HIT;
             dec_way = hit_way;
+            dec_class = hit_class;
+            dec_slot = hit_zero ? {`HL_SLOT_W{1'b0}} : hit_slot;
             dec_record = 1'b1;
             dec_row_en = 1'b1;
             dec_row[(hit_way*LINES+{30'd0, line4})*`HL_RRPV_W+:`HL_RRPV_W] = `HL_RRPV_HIT;
@@ -271,6 +303,8 @@ module hl_tag_decide #(
               dec_hit_macros = {2'b00, hit_macros[0]} + {2'b00, hit_macros[1]} + {2'b00, hit_macros[2]}
                   + {2'b00, hit_macros[3]};
               dec_dop_b_data = {
+                hit_class,
+                {`HL_VICS_W{1'b0}},
                 hit_poison,
                 index,
                 port,
@@ -296,6 +330,8 @@ module hl_tag_decide #(
               dec_dw_way = hit_way;
               dec_dw_lines[line4] = 1'b1;
               dec_dop_b_data = {
+                hit_class,
+                {`HL_VICS_W{1'b0}},
                 hit_poison,
                 index,
                 port,
@@ -329,53 +365,89 @@ module hl_tag_decide #(
           end else if (place_any) begin
             dec_placed = 1'b1;
             dec_way = place_way;
+            dec_class = fill_class;
+            dec_slot = place_slot;
             dec_ev[`HL_EV_FILL] = 1'b1;
 
-            // victims: every line of an emptied way, one data read per dirty line
+            // evicted lines leave the tag now, the dirty ones go to the write-back unit
+            dec_victim_sb = rebuild_sb(place_entry[TAG_W-1:0], set);
             if (place_evict) begin
               dec_victim_valid = 1'b1;
-              dec_victim_sb = rebuild_sb(place_entry[TAG_W-1:0], set);
               for (l = 0; l < LINES; l = l + 1) begin
                 new_state = lstate(place_entry, l[1:0]);
-                dec_victim_lines[l] = new_state[`HL_LSTATE_VALID] | new_state[`HL_LSTATE_ZERO];
-                dec_victim_dirty[l] = dec_victim_lines[l] & new_state[`HL_LSTATE_DIRTY];
-                if (!victim_taken && new_state[`HL_LSTATE_VALID] && !new_state[`HL_LSTATE_ZERO]
-                    && new_state[`HL_LSTATE_DIRTY]) begin
-                  victim_taken = 1'b1;
-                  dec_vb_return = 3'd3;
-                  dec_vic = 1'b1;
-                  dec_vic_line = {dec_victim_sb, l[1:0]};
-                  dec_dop_a = 1'b1;
-                  dec_dop_a_data = {
-                    new_state[`HL_LSTATE_POISON],
-                    {`HL_IDX_W{1'b0}},
-                    {`HL_PORT_W{1'b0}},
-                    1'b0,
-                    dec_victim_sb,
-                    l[1:0],
-                    {`HL_MASK_W{1'b0}},
-                    {`HL_LINE_W{1'b0}},
-                    slot_macros(
-                      place_entry[TAG_W+:`HL_CLASS_W], new_state[`HL_LSTATE_SLOT+:`HL_SLOT_W]
-                    ),
-                    place_way,
-                    set,
-                    `HL_DOP_VICTIM
-                  };
+                if (place_evict_lines[l]) begin
+                  dec_victim_lines[l] = new_state[`HL_LSTATE_VALID];
+                  dec_victim_zero[l]  = new_state[`HL_LSTATE_ZERO];
+                  dec_victim_dirty[l] = new_state[`HL_LSTATE_DIRTY];
+                  if (new_state[`HL_LSTATE_VALID]) begin
+                    dec_victim_slots[l*`HL_SLOT_W+:`HL_SLOT_W] =
+                        new_state[`HL_LSTATE_SLOT+:`HL_SLOT_W];
+                  end
                 end
               end
             end
+            for (l = 0; l < LINES; l = l + 1) begin
+              if (place_victims[l*`HL_VIC_W+`HL_VIC_VALID]) begin
+                dec_vic = 1'b1;
+                dec_vic_count = dec_vic_count + 3'd1;
+                dec_vic_lines[l*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W] = {
+                  dec_victim_sb, place_victims[l*`HL_VIC_W+`HL_VIC_LINE+:2]
+                };
+                if (!place_victims[l*`HL_VIC_W+`HL_VIC_ZERO]) begin
+                  victim_macros = victim_macros | slot_macros(
+                      place_entry[TAG_W+:`HL_CLASS_W], place_victims[l*`HL_VIC_W+`HL_VIC_SLOT+:2]);
+                end
+              end
+            end
+            dec_vb_return = 3'd4 - dec_vic_count;
+
+            // one read of the way for every dirty victim, dirty zero lines need no macro
+            if (dec_vic) begin
+              dec_dop_a = 1'b1;
+              dec_dop_a_data = {
+                place_entry[TAG_W+:`HL_CLASS_W],
+                place_victims,
+                1'b0,
+                {`HL_IDX_W{1'b0}},
+                {`HL_PORT_W{1'b0}},
+                1'b0,
+                dec_vic_lines[0+:`HL_LINE_ADDR_W],
+                {`HL_MASK_W{1'b0}},
+                {`HL_LINE_W{1'b0}},
+                victim_macros,
+                place_way,
+                set,
+                `HL_DOP_VICTIM
+              };
+            end
 
             // new entry
-            if (place_evict || !place_entry_held(place_entry)) begin
-              new_entry = {ENTRY_W{1'b0}};
-              new_entry[TAG_W-1:0] = tag4;
-              new_entry[TAG_W+:`HL_CLASS_W] = `HL_CLASS_64;
-            end else begin
-              new_entry = place_entry;
-            end
+            case (place_kind)
+              `HL_PLACE_SLOT: begin
+                new_entry = place_entry;
+                for (l = 0; l < LINES; l = l + 1) begin
+                  if (place_evict_lines[l]) begin
+                    new_entry[LS_LO+l*`HL_LSTATE_W+:`HL_LSTATE_W] = {`HL_LSTATE_W{1'b0}};
+                  end
+                end
+              end
+              `HL_PLACE_OPEN: begin
+                new_entry = place_entry_held(place_entry) ? place_entry : {ENTRY_W{1'b0}};
+                new_entry[TAG_W-1:0] = tag4;
+                new_entry[TAG_W+:`HL_CLASS_W] = fill_class;
+              end
+              `HL_PLACE_JOIN: begin
+                new_entry = place_entry;
+              end
+              default: begin
+                new_entry = {ENTRY_W{1'b0}};
+                new_entry[TAG_W-1:0] = tag4;
+                new_entry[TAG_W+:`HL_CLASS_W] = fill_class;
+              end
+            endcase
             new_state = {`HL_LSTATE_W{1'b0}};
-            new_state[`HL_LSTATE_VALID] = 1'b1;
+            new_state[`HL_LSTATE_VALID] = !fill_zero;
+            new_state[`HL_LSTATE_ZERO] = fill_zero;
             new_state[`HL_LSTATE_DIRTY] = fill_dirty;
             new_state[`HL_LSTATE_POISON] = fill_poison;
             new_state[`HL_LSTATE_SLOT+:`HL_SLOT_W] = place_slot;
@@ -387,27 +459,31 @@ module hl_tag_decide #(
             dec_row = place_row;
             dec_row[(place_way*LINES+{30'd0, line4})*`HL_RRPV_W+:`HL_RRPV_W] = `HL_RRPV_INSERT;
 
-            dec_dw = 1'b1;
-            dec_dw_way = place_way;
-            dec_dw_lines[line4] = 1'b1;
+            // a zero line writes no data
+            if (!fill_zero) begin
+              dec_dw = 1'b1;
+              dec_dw_way = place_way;
+              dec_dw_lines[line4] = 1'b1;
 
-            dec_dop_b = 1'b1;
-            dec_dop_b_data = {
-              fill_poison,
-              {`HL_IDX_W{1'b0}},
-              {`HL_PORT_W{1'b0}},
-              1'b0,
-              line_addr,
-              {`HL_MASK_W{1'b1}},
-              wdata,
-              slot_macros(new_entry[TAG_W+:`HL_CLASS_W], place_slot),
-              place_way,
-              set,
-              `HL_DOP_WRITE
-            };
+              dec_dop_b = 1'b1;
+              dec_dop_b_data = {
+                fill_class,
+                {`HL_VICS_W{1'b0}},
+                fill_poison,
+                {`HL_IDX_W{1'b0}},
+                {`HL_PORT_W{1'b0}},
+                1'b0,
+                line_addr,
+                {`HL_MASK_W{1'b1}},
+                slot_data(fill_class, wdata),
+                slot_macros(fill_class, place_slot),
+                place_way,
+                set,
+                `HL_DOP_WRITE
+              };
+            end
           end
         end
-
         `HL_OP_SCRUB_TAG: begin
           for (e = 0; e < NUM_WAYS; e = e + 1) begin
             if (unc[e]) begin
@@ -421,6 +497,8 @@ module hl_tag_decide #(
           dec_way = way;
           dec_dop_b = 1'b1;
           dec_dop_b_data = {
+            `HL_CLASS_64,
+            {`HL_VICS_W{1'b0}},
             1'b0,
             {`HL_IDX_W{1'b0}},
             {`HL_PORT_W{1'b0}},

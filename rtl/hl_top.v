@@ -305,7 +305,9 @@ module hl_top #(
   wire [NUM_MASTERS*LINE_W-1:0] mem_rsp_data;
   wire [NUM_MASTERS-1:0] mem_rsp_error;
   wire [NUM_BANKS-1:0] vic_alloc_valid;
-  wire [NUM_BANKS*LINE_ADDR_W-1:0] vic_alloc_line_addr;
+  wire [NUM_BANKS*3-1:0] vic_alloc_count;
+  wire [NUM_BANKS*`HL_LINES_PER_SB*LINE_ADDR_W-1:0] vic_alloc_line_addr;
+  wire [NUM_BANKS*`HL_CLASS_W-1:0] vic_data_class;
   wire [NUM_BANKS-1:0] vic_data_valid;
   wire [NUM_BANKS*LINE_W-1:0] vic_data;
   wire [NUM_BANKS-1:0] vic_data_poison;
@@ -359,7 +361,9 @@ module hl_top #(
           .mem_rsp_data(mem_rsp_data[MASTER*LINE_W+:LINE_W]),
           .mem_rsp_error(mem_rsp_error[MASTER]),
           .vic_alloc_valid(vic_alloc_valid[b]),
-          .vic_alloc_line_addr(vic_alloc_line_addr[b*LINE_ADDR_W+:LINE_ADDR_W]),
+          .vic_alloc_count(vic_alloc_count[b*3+:3]),
+          .vic_alloc_line_addr(vic_alloc_line_addr[b*`HL_LINES_PER_SB*LINE_ADDR_W+:`HL_LINES_PER_SB*LINE_ADDR_W]),
+          .vic_data_class(vic_data_class[b*`HL_CLASS_W+:`HL_CLASS_W]),
           .vic_data_valid(vic_data_valid[b]),
           .vic_data(vic_data[b*LINE_W+:LINE_W]),
           .vic_data_poison(vic_data_poison[b]),
@@ -414,7 +418,9 @@ module hl_top #(
           .mem_rsp_data(mem_rsp_data[m*LINE_W+:LINE_W]),
           .mem_rsp_error(mem_rsp_error[m]),
           .vic_alloc_valid(vic_alloc_valid[2*m+:2]),
-          .vic_alloc_line_addr(vic_alloc_line_addr[2*m*LINE_ADDR_W+:2*LINE_ADDR_W]),
+          .vic_alloc_count(vic_alloc_count[2*m*3+:2*3]),
+          .vic_alloc_line_addr(vic_alloc_line_addr[2*m*`HL_LINES_PER_SB*LINE_ADDR_W+:2*`HL_LINES_PER_SB*LINE_ADDR_W]),
+          .vic_data_class(vic_data_class[2*m*`HL_CLASS_W+:2*`HL_CLASS_W]),
           .vic_data_valid(vic_data_valid[2*m+:2]),
           .vic_data(vic_data[2*m*LINE_W+:2*LINE_W]),
           .vic_data_poison(vic_data_poison[2*m+:2]),

@@ -18,11 +18,14 @@ module hl_wb #(
     output wire [`HL_LINE_W-1:0] mem_rsp_data,
     output wire mem_rsp_error,
 
+    // up to four victims of one fill per bank, data later in the same order
     input wire [1:0] vic_alloc_valid,
-    input wire [2*`HL_LINE_ADDR_W-1:0] vic_alloc_line_addr,
+    input wire [2*3-1:0] vic_alloc_count,
+    input wire [2*`HL_LINES_PER_SB*`HL_LINE_ADDR_W-1:0] vic_alloc_line_addr,
     input wire [1:0] vic_data_valid,
     input wire [2*`HL_LINE_W-1:0] vic_data,
     input wire [1:0] vic_data_poison,
+    input wire [2*`HL_CLASS_W-1:0] vic_data_class,
 
     input wire [1:0] wbq_valid,
     output wire [1:0] wbq_ready,
@@ -81,6 +84,9 @@ module hl_wb #(
   localparam MSHR_W = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1;
   localparam LINE_ADDR_W = `HL_LINE_ADDR_W;
   localparam VB_W = `HL_LINE_W + 1;
+  localparam LINES = `HL_LINES_PER_SB;
+  localparam FREE_W = $clog2(VB_ENTRIES + 1);
+  localparam DCMP_TAG_W = 1 + ENTRY_W + 1;
   localparam ERR_DEPTH = 4;
   localparam ERR_CNT_W = $clog2(ERR_DEPTH + 1);
   localparam [ERR_CNT_W-1:0] ERR_LIMIT = ERR_DEPTH[ERR_CNT_W-1:0];
@@ -107,46 +113,63 @@ module hl_wb #(
   reg b_bank_reg;
   reg [ENTRY_W-1:0] b_entry_reg;
 
-  // per-bank entry search
-  reg [ENTRY_W-1:0] vic_id[0:1];
+  // per-bank entry search, victims take the lowest free entries and a queued line the highest
+  reg [ENTRY_W-1:0] alloc_id[0:2*LINES-1];
+  reg [LINE_ADDR_W-1:0] alloc_line[0:2*LINES-1];
+  reg [2*LINES-1:0] alloc;
+  reg [2*LINES-1:0] vic_prior;
+  reg [ENTRY_W-1:0] vic_prior_id[0:2*LINES-1];
   reg [ENTRY_W-1:0] wbq_id[0:1];
-  reg [1:0] two_free;
-  reg [1:0] any_free;
-  reg [1:0] vic_prior;
+  reg [FREE_W-1:0] free_count[0:1];
+  reg [FREE_W-1:0] found;
   reg [1:0] wbq_prior;
-  reg [ENTRY_W-1:0] vic_prior_id[0:1];
   reg [ENTRY_W-1:0] wbq_prior_id[0:1];
-  reg [1:0] hazard;
+  reg [1:0] wbq_after_vic;
+  reg [ENTRY_W-1:0] wbq_after_id[0:1];
+  reg [1:0] held_read;
   reg [ENTRIES-1:0] eligible;
+  reg [ENTRIES-1:0] freeing;
+  reg [ENTRIES-1:0] comp_reg;
+  reg dcmp_busy_reg;
 
   wire [1:0] wbq_fire = wbq_valid & wbq_ready;
+  integer j;
 
   always @* begin
+    for (u = 0; u < ENTRIES; u = u + 1) begin
+      freeing[u] = b_valid_reg && {b_bank_reg, b_entry_reg} == u[ENTRY_W:0];
+    end
     for (k = 0; k < 2; k = k + 1) begin
-      vic_id[k] = {ENTRY_W{1'b0}};
       wbq_id[k] = {ENTRY_W{1'b0}};
-      vic_prior_id[k] = {ENTRY_W{1'b0}};
       wbq_prior_id[k] = {ENTRY_W{1'b0}};
-      any_free[k] = 1'b0;
-      two_free[k] = 1'b0;
-      vic_prior[k] = 1'b0;
+      wbq_after_id[k] = {ENTRY_W{1'b0}};
+      found = {FREE_W{1'b0}};
       wbq_prior[k] = 1'b0;
-      hazard[k] = 1'b0;
-      for (u = VB_ENTRIES - 1; u >= 0; u = u - 1) begin
-        if (!valid_reg[k*VB_ENTRIES+u]) vic_id[k] = u[ENTRY_W-1:0];
+      wbq_after_vic[k] = 1'b0;
+      held_read[k] = 1'b0;
+      for (j = 0; j < LINES; j = j + 1) begin
+        alloc_id[k*LINES+j] = {ENTRY_W{1'b0}};
+        alloc_line[k*LINES+j] = vic_alloc_line_addr[(k*LINES+j)*LINE_ADDR_W+:LINE_ADDR_W];
+        alloc[k*LINES+j] = vic_alloc_valid[k] && j < vic_alloc_count[k*3+:3];
+        vic_prior[k*LINES+j] = 1'b0;
+        vic_prior_id[k*LINES+j] = {ENTRY_W{1'b0}};
       end
       for (u = 0; u < VB_ENTRIES; u = u + 1) begin
         if (!valid_reg[k*VB_ENTRIES+u]) begin
-          if (any_free[k]) two_free[k] = 1'b1;
-          any_free[k] = 1'b1;
-          wbq_id[k]   = u[ENTRY_W-1:0];
+          for (j = 0; j < LINES; j = j + 1) begin
+            if (found == j[FREE_W-1:0]) alloc_id[k*LINES+j] = u[ENTRY_W-1:0];
+          end
+          found = found + 1'b1;
+          wbq_id[k] = u[ENTRY_W-1:0];
         end
+
         // an entry freed in this cycle can no longer be waited on
-        if (valid_reg[k*VB_ENTRIES+u] && tail_reg[k*VB_ENTRIES+u] &&
-            !(b_valid_reg && b_bank_reg == k[0] && b_entry_reg == u[ENTRY_W-1:0])) begin
-          if (line_reg[k*VB_ENTRIES+u] == vic_alloc_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W]) begin
-            vic_prior[k] = 1'b1;
-            vic_prior_id[k] = u[ENTRY_W-1:0];
+        if (valid_reg[k*VB_ENTRIES+u] && tail_reg[k*VB_ENTRIES+u] && !freeing[k*VB_ENTRIES+u]) begin
+          for (j = 0; j < LINES; j = j + 1) begin
+            if (line_reg[k*VB_ENTRIES+u] == alloc_line[k*LINES+j]) begin
+              vic_prior[k*LINES+j] = 1'b1;
+              vic_prior_id[k*LINES+j] = u[ENTRY_W-1:0];
+            end
           end
           if (line_reg[k*VB_ENTRIES+u] == wbq_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W]) begin
             wbq_prior[k] = 1'b1;
@@ -155,31 +178,45 @@ module hl_wb #(
         end
         if (valid_reg[k*VB_ENTRIES+u] &&
             line_reg[k*VB_ENTRIES+u] == mem_rd_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W])
-          hazard[k] = 1'b1;
+          held_read[k] = 1'b1;
       end
 
-      // lines entering in this cycle hold reads as well
-      if (vic_alloc_valid[k] && vic_alloc_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W] ==
-          mem_rd_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W])
-        hazard[k] = 1'b1;
-      if (wbq_fire[k] && wbq_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W] ==
-          mem_rd_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W])
-        hazard[k] = 1'b1;
+      free_count[k] = found;
+
+      // lines entering in this cycle hold reads as well, and a victim of the same cycle is
+      // older than the queued line
+      for (j = 0; j < LINES; j = j + 1) begin
+        if (alloc[k*LINES+j] &&
+            alloc_line[k*LINES+j] == mem_rd_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W])
+          held_read[k] = 1'b1;
+        if (alloc[k*LINES+j] && alloc_line[k*LINES+j] == wbq_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W])
+        begin
+          wbq_after_vic[k] = 1'b1;
+          wbq_after_id[k]  = alloc_id[k*LINES+j];
+        end
+      end
     end
 
+    // a compressed entry waits while the decompressor holds another line
     for (u = 0; u < ENTRIES; u = u + 1)
-    eligible[u] = valid_reg[u] && loaded_reg[u] && !issued_reg[u] && !pred_valid_reg[u];
+    eligible[u] = valid_reg[u] && loaded_reg[u] && !issued_reg[u] && !pred_valid_reg[u]
+        && !(comp_reg[u] && dcmp_busy_reg);
   end
 
-  // a victim in the same cycle for the same line is older than the queued line
-  wire [1:0] wbq_after_vic;
-  assign wbq_after_vic[0] = vic_alloc_valid[0] &&
-      vic_alloc_line_addr[0+:LINE_ADDR_W] == wbq_line_addr[0+:LINE_ADDR_W];
-  assign wbq_after_vic[1] = vic_alloc_valid[1] &&
-      vic_alloc_line_addr[LINE_ADDR_W+:LINE_ADDR_W] == wbq_line_addr[LINE_ADDR_W+:LINE_ADDR_W];
+  // a queued line entering in this cycle holds a read of it too
+  wire [1:0] hazard;
+  assign hazard[0] = held_read[0] || wbq_fire[0] && wbq_line_addr[0+:LINE_ADDR_W] ==
+      mem_rd_line_addr[0+:LINE_ADDR_W];
+  assign hazard[1] = held_read[1] || wbq_fire[1] && wbq_line_addr[LINE_ADDR_W+:LINE_ADDR_W] ==
+      mem_rd_line_addr[LINE_ADDR_W+:LINE_ADDR_W];
 
   // victim data has no ready, so a queued line waits while victim data of its bank arrives
-  assign wbq_ready = {2{rst_n}} & any_free & ~vic_data_valid & (~vic_alloc_valid | two_free);
+  assign wbq_ready[0] = rst_n && !vic_data_valid[0] && free_count[0] > {
+    {(FREE_W - 3) {1'b0}}, vic_alloc_valid[0] ? vic_alloc_count[0+:3] : 3'd0
+  };
+  assign wbq_ready[1] = rst_n && !vic_data_valid[1] && free_count[1] > {
+    {(FREE_W - 3) {1'b0}}, vic_alloc_valid[1] ? vic_alloc_count[3+:3] : 3'd0
+  };
 
   // victim data in allocation order
   wire [ENTRY_W-1:0] data_id[0:1];
@@ -198,24 +235,26 @@ module hl_wb #(
   genvar g;
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_bank
-      wire unused_count;
-      wire unused_full;
       wire unused_empty;
+      wire unused_overflow;
       wire [$clog2(VB_ENTRIES+1)-1:0] order_count;
 
-      hl_fifo #(
-          .WIDTH(ENTRY_W),
-          .DEPTH(VB_ENTRIES)
+      hl_bank_mpq #(
+          .WIDTH (ENTRY_W),
+          .DEPTH (VB_ENTRIES),
+          .PUSHES(LINES)
       ) u_order (
           .clk(clk),
           .rst_n(rst_n),
-          .push(vic_alloc_valid[g]),
-          .push_data(vic_id[g]),
+          .push(alloc[g*LINES+:LINES]),
+          .push_data({
+            alloc_id[g*LINES+3], alloc_id[g*LINES+2], alloc_id[g*LINES+1], alloc_id[g*LINES]
+          }),
           .pop(vic_data_valid[g]),
-          .pop_data(data_id[g]),
-          .full(unused_full),
+          .head(data_id[g]),
           .empty(unused_empty),
-          .count(order_count)
+          .count(order_count),
+          .overflow(unused_overflow)
       );
 
       hl_ram_1r1w #(
@@ -244,7 +283,7 @@ module hl_wb #(
       );
 
       assign bank_request[g] = |eligible[g*VB_ENTRIES+:VB_ENTRIES];
-      assign unused_count = |order_count;
+      wire unused_order = ^{order_count, unused_empty, unused_overflow};
     end
   endgenerate
 
@@ -266,14 +305,20 @@ module hl_wb #(
   );
 
   // output stages: read data arrives a cycle after the select and waits in the hold
-  // register while AW or W is stalled
+  // register while AW or W is stalled; a compressed line goes through the decompressor
+  // instead and waits in its own register, which drains first
   reg read_valid_reg;
+  reg read_comp_reg;
   reg read_bank_reg;
   reg [ENTRY_W-1:0] read_entry_reg;
   reg hold_valid_reg;
   reg hold_bank_reg;
   reg [ENTRY_W-1:0] hold_entry_reg;
   reg [VB_W-1:0] hold_data_reg;
+  reg dcmp_done_reg;
+  reg dcmp_bank_reg;
+  reg [ENTRY_W-1:0] dcmp_entry_reg;
+  reg [VB_W-1:0] dcmp_data_reg;
   reg aw_valid_reg;
   reg w_valid_reg;
   reg out_bank_reg;
@@ -284,18 +329,42 @@ module hl_wb #(
   wire out_busy = aw_valid_reg || w_valid_reg;
   wire out_free = (!aw_valid_reg || m_axi_awready) && (!w_valid_reg || m_axi_wready);
   wire out_done = out_busy && out_free;
-  wire [1:0] pending = {1'b0, read_valid_reg} + {1'b0, hold_valid_reg};
-  wire drain_slot = out_free && pending != 2'd0;
+  wire read_raw = read_valid_reg && !read_comp_reg;
+  wire [1:0] pending = {1'b0, read_raw} + {1'b0, hold_valid_reg};
+  wire dcmp_slot = out_free && dcmp_done_reg;
+  wire drain_slot = out_free && !dcmp_done_reg && pending != 2'd0;
   assign select = |bank_request && (pending == 2'd0 || (drain_slot && pending == 2'd1));
 
   wire [VB_W-1:0] read_data = vb_rdata[read_bank_reg];
   wire next_bank = hold_valid_reg ? hold_bank_reg : read_bank_reg;
   wire [ENTRY_W-1:0] next_entry = hold_valid_reg ? hold_entry_reg : read_entry_reg;
 
+  wire dcmp_out_valid;
+  wire [`HL_LINE_W-1:0] dcmp_out_line;
+  wire [DCMP_TAG_W-1:0] dcmp_out_tag;
+
+  hl_dcmp #(
+      .TAG_W(DCMP_TAG_W)
+  ) u_dcmp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(read_valid_reg && read_comp_reg),
+      .in_payload(read_data[0+:2*`HL_MACRO_DATA_W]),
+      .in_tag({read_bank_reg, read_entry_reg, read_data[`HL_LINE_W]}),
+      .out_valid(dcmp_out_valid),
+      .out_line(dcmp_out_line),
+      .out_tag(dcmp_out_tag)
+  );
+
+  wire unused_read_data = ^read_data[`HL_LINE_W-1:2*`HL_MACRO_DATA_W];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       read_valid_reg <= 1'b0;
+      read_comp_reg <= 1'b0;
       hold_valid_reg <= 1'b0;
+      dcmp_done_reg <= 1'b0;
+      dcmp_busy_reg <= 1'b0;
       aw_valid_reg <= 1'b0;
       w_valid_reg <= 1'b0;
       read_bank_reg <= 1'b0;
@@ -306,12 +375,31 @@ module hl_wb #(
       if (select) begin
         read_bank_reg  <= select_bank;
         read_entry_reg <= select_entry;
+        read_comp_reg  <= comp_reg[{select_bank, select_entry}];
+      end
+
+      if (select && comp_reg[{select_bank, select_entry}]) dcmp_busy_reg <= 1'b1;
+      else if (dcmp_slot) dcmp_busy_reg <= 1'b0;
+
+      if (dcmp_out_valid) begin
+        dcmp_done_reg <= 1'b1;
+        {dcmp_bank_reg, dcmp_entry_reg} <= dcmp_out_tag[DCMP_TAG_W-1:1];
+        dcmp_data_reg <= {dcmp_out_tag[0], dcmp_out_line};
+      end else if (dcmp_slot) begin
+        dcmp_done_reg <= 1'b0;
       end
 
       if (m_axi_awready) aw_valid_reg <= 1'b0;
       if (m_axi_wready) w_valid_reg <= 1'b0;
 
-      if (drain_slot) begin
+      if (dcmp_slot) begin
+        aw_valid_reg  <= 1'b1;
+        w_valid_reg   <= 1'b1;
+        out_bank_reg  <= dcmp_bank_reg;
+        out_entry_reg <= dcmp_entry_reg;
+        out_line_reg  <= line_reg[{dcmp_bank_reg, dcmp_entry_reg}];
+        out_data_reg  <= dcmp_data_reg;
+      end else if (drain_slot) begin
         aw_valid_reg  <= 1'b1;
         w_valid_reg   <= 1'b1;
         out_bank_reg  <= next_bank;
@@ -320,9 +408,9 @@ module hl_wb #(
         out_data_reg  <= hold_valid_reg ? hold_data_reg : read_data;
       end
 
-      if (drain_slot) hold_valid_reg <= hold_valid_reg && read_valid_reg;
-      else if (read_valid_reg) hold_valid_reg <= 1'b1;
-      if (read_valid_reg && (hold_valid_reg || !drain_slot)) begin
+      if (drain_slot) hold_valid_reg <= hold_valid_reg && read_raw;
+      else if (read_raw) hold_valid_reg <= 1'b1;
+      if (read_raw && (hold_valid_reg || !drain_slot)) begin
         hold_bank_reg  <= read_bank_reg;
         hold_entry_reg <= read_entry_reg;
         hold_data_reg  <= read_data;
@@ -387,6 +475,7 @@ module hl_wb #(
       issued_reg <= {ENTRIES{1'b0}};
       tail_reg <= {ENTRIES{1'b0}};
       pred_valid_reg <= {ENTRIES{1'b0}};
+      comp_reg <= {ENTRIES{1'b0}};
     end else begin
       if (b_valid_reg) begin
         valid_reg[b_slot] <= 1'b0;
@@ -402,24 +491,36 @@ module hl_wb #(
       if (select) issued_reg[{select_bank, select_entry}] <= 1'b1;
 
       for (k = 0; k < 2; k = k + 1) begin
-        if (vic_alloc_valid[k]) begin
-          valid_reg[{k[0], vic_id[k]}] <= 1'b1;
-          loaded_reg[{k[0], vic_id[k]}] <= 1'b0;
-          issued_reg[{k[0], vic_id[k]}] <= 1'b0;
-          tail_reg[{k[0], vic_id[k]}] <= !(wbq_fire[k] && wbq_after_vic[k]);
-          pred_valid_reg[{k[0], vic_id[k]}] <= vic_prior[k];
-          pred_reg[{k[0], vic_id[k]}] <= vic_prior_id[k];
-          if (vic_prior[k]) tail_reg[{k[0], vic_prior_id[k]}] <= 1'b0;
+        for (j = 0; j < LINES; j = j + 1) begin
+          if (alloc[k*LINES+j]) begin
+            valid_reg[{k[0], alloc_id[k*LINES+j]}] <= 1'b1;
+            loaded_reg[{k[0], alloc_id[k*LINES+j]}] <= 1'b0;
+            issued_reg[{k[0], alloc_id[k*LINES+j]}] <= 1'b0;
+            tail_reg[{
+              k[0], alloc_id[k*LINES+j]
+            }] <= !(wbq_fire[k] && wbq_after_vic[k] && wbq_after_id[k] == alloc_id[k*LINES+j]);
+            pred_valid_reg[{k[0], alloc_id[k*LINES+j]}] <= vic_prior[k*LINES+j];
+            pred_reg[{k[0], alloc_id[k*LINES+j]}] <= vic_prior_id[k*LINES+j];
+            if (vic_prior[k*LINES+j]) tail_reg[{k[0], vic_prior_id[k*LINES+j]}] <= 1'b0;
+          end
         end
-        if (vic_data_valid[k]) loaded_reg[{k[0], data_id[k]}] <= 1'b1;
+        if (vic_data_valid[k]) begin
+          loaded_reg[{k[0], data_id[k]}] <= 1'b1;
+          comp_reg[{
+            k[0], data_id[k]
+          }] <= vic_data_class[k*`HL_CLASS_W+:`HL_CLASS_W] ==
+          `HL_CLASS_32
+          || vic_data_class[k*`HL_CLASS_W+:`HL_CLASS_W] == `HL_CLASS_16;
+        end
         if (wbq_fire[k]) begin
           valid_reg[{k[0], wbq_id[k]}]  <= 1'b1;
           loaded_reg[{k[0], wbq_id[k]}] <= 1'b1;
+          comp_reg[{k[0], wbq_id[k]}]   <= 1'b0;
           issued_reg[{k[0], wbq_id[k]}] <= 1'b0;
           tail_reg[{k[0], wbq_id[k]}]   <= 1'b1;
           if (wbq_after_vic[k]) begin
             pred_valid_reg[{k[0], wbq_id[k]}] <= 1'b1;
-            pred_reg[{k[0], wbq_id[k]}] <= vic_id[k];
+            pred_reg[{k[0], wbq_id[k]}] <= wbq_after_id[k];
           end else begin
             pred_valid_reg[{k[0], wbq_id[k]}] <= wbq_prior[k];
             pred_reg[{k[0], wbq_id[k]}] <= wbq_prior_id[k];
@@ -432,8 +533,9 @@ module hl_wb #(
 
   always @(posedge clk) begin
     for (k = 0; k < 2; k = k + 1) begin
-      if (vic_alloc_valid[k])
-        line_reg[{k[0], vic_id[k]}] <= vic_alloc_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W];
+      for (j = 0; j < LINES; j = j + 1) begin
+        if (alloc[k*LINES+j]) line_reg[{k[0], alloc_id[k*LINES+j]}] <= alloc_line[k*LINES+j];
+      end
       if (wbq_fire[k]) line_reg[{k[0], wbq_id[k]}] <= wbq_line_addr[k*LINE_ADDR_W+:LINE_ADDR_W];
     end
   end

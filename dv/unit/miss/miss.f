@@ -6,6 +6,9 @@ rtl/hl_ram_1r1w.v
 rtl/hl_mshr.v
 rtl/hl_mshr_tgt.v
 rtl/hl_mshr_fb.v
+rtl/hl_bank_mpq.v
+rtl/hl_dcmp.v
+rtl/hl_dcmp_step.v
 rtl/hl_wb.v
 dv/checkers/hl_mshr_chk.sv
 dv/checkers/hl_wb_chk.sv

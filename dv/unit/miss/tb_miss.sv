@@ -208,10 +208,17 @@ module tb;
       .mem_rsp_data(mem_rsp_data),
       .mem_rsp_error(mem_rsp_error),
       .vic_alloc_valid(vic_alloc_valid),
-      .vic_alloc_line_addr(vic_alloc_line_addr),
+      .vic_alloc_count({2{3'd1}}),
+      .vic_alloc_line_addr({
+        {3 * LA_W{1'b0}},
+        vic_alloc_line_addr[LA_W+:LA_W],
+        {3 * LA_W{1'b0}},
+        vic_alloc_line_addr[0+:LA_W]
+      }),
       .vic_data_valid(vic_data_valid),
       .vic_data(vic_data),
       .vic_data_poison(vic_data_poison),
+      .vic_data_class({2{`HL_CLASS_64}}),
       .wbq_valid(wbq_valid),
       .wbq_ready(wbq_ready),
       .wbq_line_addr(wbq_line_addr),

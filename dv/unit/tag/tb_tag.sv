@@ -123,6 +123,7 @@ module tb;
       .adm_fill_dirty(adm_fill_dirty),
       .adm_fill_poison(adm_fill_poison),
       .adm_fill_comp(1'b0),
+      .adm_fill_class(`HL_CLASS_64),
       .adm_fill_zdet(1'b0),
       .adm_way(adm_way),
       .adm_macro(adm_macro),
