@@ -104,13 +104,17 @@ module hl_bank #(
   localparam DOPQ_DEPTH = 8;
   localparam DOPQ_CNT_W = $clog2(DOPQ_DEPTH + 1);
   localparam [4:0] DOPQ_ROOM = DOPQ_DEPTH;
+  localparam REC_DEPTH = 32;
+  localparam REC_W = $clog2(REC_DEPTH);
+  localparam [REC_W:0] REC_LIMIT = REC_DEPTH;
   localparam DOP_W = `HL_CLASS_W + `HL_VICS_W + `HL_DOP_W + SET_W + WAY_W + `HL_MACROS_PER_WAY + `HL_LINE_W +
   `HL_MASK_W
-  + `HL_LINE_ADDR_W + 1 + `HL_PORT_W + `HL_IDX_W + 1;
+  + `HL_LINE_ADDR_W + 1 + `HL_PORT_W + `HL_IDX_W + 1 + REC_W;
 
   // unit wiring
 
   wire tag_init_done;
+  wire read_hit4;
 
   wire adm_valid;
   reg [`HL_OP_W-1:0] adm_kind;
@@ -139,6 +143,7 @@ module hl_bank #(
   wire dop_poison;
   wire [`HL_CLASS_W-1:0] dop_class;
   wire [`HL_VICS_W-1:0] dop_victims;
+  wire [REC_W-1:0] dop_record;
   wire tag_dop_valid;
   wire [`HL_DOP_W-1:0] tag_dop_kind;
   wire [SET_W-1:0] tag_dop_set;
@@ -153,6 +158,7 @@ module hl_bank #(
   wire tag_dop_poison;
   wire [`HL_CLASS_W-1:0] tag_dop_class;
   wire [`HL_VICS_W-1:0] tag_dop_victims;
+  wire [REC_W-1:0] tag_dop_record;
   wire dq_ready;
   wire [3:0] dop_backlog;
 
@@ -172,6 +178,12 @@ module hl_bank #(
   wire [1:0] ecc_macro;
   wire [`HL_SYNDROME_W-1:0] ecc_syndrome;
   wire [`HL_LINE_ADDR_W-1:0] ecc_line_addr;
+  wire ecc_recorded;
+  wire [REC_W-1:0] ecc_record;
+  wire ecc_last;
+  wire done_valid;
+  wire [REC_W-1:0] done_record;
+  wire [REC_W:0] rec_count;
 
   wire mq_valid;
   wire mq_write;
@@ -273,17 +285,24 @@ module hl_bank #(
   wire sv_take = sv_rsp_valid && rsp_used < RSP_LIMIT;
   wire rsp_ok = (rsp_used + {{RSP_CNT_W{1'b0}}, sv_take}) < RSP_LIMIT;
 
+  // port requests in cycles 1 to 5, and those of them that may still take an MSHR and a target:
+  // every request in cycles 1 to 3, one in cycle 4 unless it is a read known to hit, and a miss
+  // in cycle 5
   reg [2:0] in_flight;
+  reg [2:0] miss_owed;
   integer f;
   always @* begin
     in_flight = 3'd0;
     for (f = 0; f < 5; f = f + 1) begin
       in_flight = in_flight + {2'b00, port_op_sr[f]};
     end
+    miss_owed = {2'b00, port_op_sr[0]} + {2'b00, port_op_sr[1]} + {2'b00, port_op_sr[2]}
+        + {2'b00, port_op_sr[3] && !read_hit4} + {2'b00, mq_valid};
   end
 
-  wire mshr_ok = {{MSHR_CNT_W{1'b0}}, in_flight} < {3'b000, mshr_free};
-  wire target_ok = {{TGT_CNT_W{1'b0}}, in_flight} < {3'b000, target_free};
+  wire mshr_ok = {{MSHR_CNT_W{1'b0}}, miss_owed} < {3'b000, mshr_free};
+  wire target_ok = {{TGT_CNT_W{1'b0}}, miss_owed} < {3'b000, target_free};
+  wire record_ok = rec_count + {{(REC_W - 2) {1'b0}}, in_flight} < REC_LIMIT;
   wire wbq_credit = vb_credit_reg != {(VB_CNT_W + 1) {1'b0}};
   wire fill_credit = vb_credit_reg >= FILL_CREDITS + {{VB_CNT_W{1'b0}}, mshr_wbq_valid};
 
@@ -314,7 +333,7 @@ module hl_bank #(
   wire maint_valid = 1'b0;
   wire maint_go = open_slot && !iq_go && !fill_go && maint_valid;
   wire port_open = open_slot && !iq_go && !fill_go && !maint_go && dq_one && rsp_ok && mshr_ok
-      && target_ok;
+      && target_ok && record_ok;
 
   reg [WAIT_W-1:0] wait_reg[0:`HL_NUM_PORTS-1];
   reg [PRIO_W*`HL_NUM_PORTS-1:0] prio;
@@ -538,7 +557,8 @@ module hl_bank #(
       .inj_arm(inj_arm && !inj_target_data),
       .inj_mask(inj_mask),
       .inj_done(tag_inj_done),
-      .wq_hold(wq_hold)
+      .wq_hold(wq_hold),
+      .read_hit4(read_hit4)
   );
 
   assign init_done = tag_init_done;
@@ -561,7 +581,8 @@ module hl_bank #(
     tag_dop_respond,
     tag_dop_port,
     tag_dop_index,
-    tag_dop_poison
+    tag_dop_poison,
+    tag_dop_record
   };
   wire [DOP_W-1:0] dopq_head;
   wire dopq_empty;
@@ -597,14 +618,16 @@ module hl_bank #(
     dop_respond,
     dop_port,
     dop_index,
-    dop_poison
+    dop_poison,
+    dop_record
   } = dopq_empty ? tag_dop : dopq_head;
 
   // data array
 
   hl_data #(
       .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS)
+      .NUM_WAYS(NUM_WAYS),
+      .RECORD_W(REC_W)
   ) u_data (
       .clk(clk),
       .rst_n(rst_n),
@@ -622,6 +645,7 @@ module hl_bank #(
       .dop_poison(dop_poison),
       .dop_class(dop_class),
       .dop_victims(dop_victims),
+      .dop_record(dop_record),
       .dq_ready(dq_ready),
       .drsp_valid(drsp_valid),
       .drsp_port(drsp_port),
@@ -641,6 +665,11 @@ module hl_bank #(
       .ecc_macro(ecc_macro),
       .ecc_syndrome(ecc_syndrome),
       .ecc_line_addr(ecc_line_addr),
+      .ecc_recorded(ecc_recorded),
+      .ecc_record(ecc_record),
+      .ecc_last(ecc_last),
+      .done_valid(done_valid),
+      .done_record(done_record),
       .inj_arm(inj_arm && inj_target_data),
       .inj_mask(inj_mask),
       .inj_done(data_inj_done),
@@ -775,8 +804,7 @@ module hl_bank #(
       .NUM_SETS(NUM_SETS),
       .NUM_WAYS(NUM_WAYS),
       .DEPTH(IQ_DEPTH),
-      .REC_DEPTH(RSPQ_DEPTH + 8),
-      .RETIRED(8)
+      .REC_DEPTH(REC_DEPTH)
   ) u_iq (
       .clk(clk),
       .rst_n(rst_n),
@@ -786,7 +814,13 @@ module hl_bank #(
       .rec_push(res_record),
       .rec_set(res_set),
       .rec_way(res_way),
-      .rec_pop(drsp_valid),
+      .rec_count(rec_count),
+      .rec_issue(tag_dop_valid && tag_dop_respond),
+      .rec_issue_set(tag_dop_set),
+      .rec_issue_way(tag_dop_way),
+      .rec_issue_index(tag_dop_record),
+      .done_valid(done_valid),
+      .done_record(done_record),
       .dw_valid(dw_valid),
       .dw_set(res_set),
       .dw_way(dw_way),
@@ -798,6 +832,9 @@ module hl_bank #(
       .ecc_way(ecc_way),
       .ecc_macro(ecc_macro),
       .ecc_line_addr(ecc_line_addr),
+      .ecc_recorded(ecc_recorded),
+      .ecc_record(ecc_record),
+      .ecc_last(ecc_last),
       .head_valid(iq_valid),
       .head_kind(iq_kind),
       .head_set(iq_set),
