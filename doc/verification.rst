@@ -203,9 +203,9 @@ its standard library only::
 
    python3 dv/model/hl_refmodel.py --log PATH [--shadow SHADOW] [--mix R,H,Q,Z] --sets N --ways N
 
-It keeps, for every bank, set and way, the superblock, the valid, dirty and
-poison bits of each line and the RRPV of each line, and for every line its
-outstanding miss and its data. Each bank is replayed in log order. The model
+It keeps, for every bank, set and way, the superblock, the class of the data
+lines, the valid, zero, dirty and poison bits and the slot of each line and
+the RRPV of each line, and for every line its outstanding miss and its data. Each bank is replayed in log order. The model
 exits 0 and prints one summary line (``refmodel pass: ...``) when the log
 agrees, and exits 1 with the first mismatch, its line number and the record
 otherwise. A log it cannot read fails the same way.
@@ -226,13 +226,16 @@ specification. It checks the following.
        ``ways`` of a reset record equal the model's
    * - read or write
      - ``hit`` exactly when the line is resident, in the way that holds it,
-       ``miss`` exactly when it is not
+       with its ``class`` and ``slot``, ``miss`` exactly when it is not
+   * - write hit
+     - ``extract`` is 1 exactly when the line is a 16 B, 32 B or zero line
    * - fill
      - a miss that allocates can be outstanding for the line and the line is
        not resident, ``dirty`` is set exactly when a write missed on the line
-       or was merged while it was in flight, ``placed`` is 0 exactly when the
-       mask has no way below ``NUM_WAYS``, the way, and the victim superblock,
-       lines and dirty mask
+       or was merged while it was in flight or extracted it, ``placed`` is 0
+       exactly when the mask has no way below ``NUM_WAYS``, the class, ``zero``
+       agreeing with it, the way and slot, and the victim superblock, lines,
+       dirty mask, zero lines and slots
    * - fill with a tag error
      - the same miss and ``dirty`` checks, ``placed`` and ``victim`` are 0
    * - scrub and poison
@@ -247,6 +250,31 @@ the ways in ``inval`` are emptied. A fill that meets a tag error ends its miss
 without placing the line, which is written back whole when dirty and dropped
 when clean. A poison operation marks the logged line when it is still resident
 in the logged way, also when the line is already poisoned.
+
+Compressed placement
+--------------------
+
+The model predicts the class of every placed fill with its own compressor
+(see Compressor below) over its image of the line, which is the memory
+contents with every write of the log merged in log order. Whether the line is
+compressed and whether zero detection applies are taken from the fill's
+``comp`` and ``zdet`` fields, because the model does not see the register
+writes. When any byte of the line is unknown the logged class is taken, and it
+must still agree with ``comp`` and ``zdet``. Such fills are counted in the
+summary as ``class_unknown``.
+
+With the class known, the model lists the candidates of every way in the
+allocation mask in the order of the microarchitecture specification (Placement
+and replacement), takes the lowest cost, then the lowest way, then the earliest
+candidate, and compares the way and slot with the log. A candidate that evicts
+lines gives the expected victim fields, and the aging that follows uses the
+highest RRPV of the set before the fill. A way whose valid lines have all left
+has class 3 whatever its tag held before, and a way without a resident line is
+free.
+
+A write hit with ``extract=1`` removes the line from its way and opens a miss
+for it as a write miss would, with the allocation mask of the write, so the
+refill must be logged dirty.
 
 Misses
 ------
@@ -379,7 +407,9 @@ The log holds decisions, not responses, so the model does not check:
 * whether a memory read failed. A line whose miss had an empty mask and whose
   memory read failed is written back poisoned, but the model keeps the bytes
   known, so a shadow comparison of such a line can fail,
-* the error log, counters, latency and admission order.
+* the error log, counters, latency and admission order,
+* the stored payload of a compressed line, which reaches the testbench only
+  as read data.
 
 A log with maintenance operations or with fields of the features that are not
 built is refused.
@@ -396,7 +426,39 @@ hand-made logs
 changes a victim, dirty victims from write misses and from writes merged into
 a miss, allocation masks, misses with an empty mask, writes with no strobe
 set, tag errors on requests and fills, and poison, and check that a changed
-way, victim, dirty flag or result in those logs is caught.
+way, victim, dirty flag or result in those logs is caught. The compressed
+cases are listed below, each with outcomes worked out by hand from the
+placement rules and written as comments in the log.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Log
+     - Contents
+   * - ``refmodel_exact_class.oplog``
+     - a 16 B line that passes over the free 32 B slot of its superblock
+       (design review R9), a free slot of the same class, a zero line that
+       gives a way class 3 and the first data line that gives it a class
+   * - ``refmodel_sibling.oplog``
+     - a line that evicts its sibling from one slot, and a tie that only the
+       aging of the sibling left in the way decides
+   * - ``refmodel_empty_way.oplog``
+     - a way emptied with three 16 B lines and a dirty zero line, and the
+       clean refill of one of them compressed again
+   * - ``refmodel_zero_lines.oplog``
+     - zero lines that join their superblock's way, data lines that join a
+       class 3 way, an all-zero line with zero detection off and a zero line
+       with compression off
+   * - ``refmodel_extract.oplog``
+     - a write in place in a 64 B line, extraction by a write that grows a
+       line into another way, by a write that makes it zero and by a write to
+       a zero line, and a refill with compression off
+   * - ``refmodel_mix.oplog``
+     - lines of all four kinds of the memory mix ``30,40,20,10`` read from
+       memory, and a clean zero line evicted with its way
+
+The compressed cases also check that a changed class, slot, extraction flag,
+victim slot or victim zero mask is caught.
 
 Protocol models
 ===============

@@ -35,9 +35,13 @@ OPS = ("read", "write", "fill", "scrub_tag", "scrub_data", "poison", "maint")
 RESULTS = ("hit", "miss", "tag_error", "none")
 
 OP_FIELDS = {"cycle", "bank", "op", "line", "port", "index", "result", "way"}
-FILL_FIELDS = {"placed", "alloc", "dirty", "poison", "victim"}
-VICTIM_FIELDS = {"victim_sb", "victim_lines", "victim_dirty"}
+FILL_FIELDS = {"placed", "alloc", "dirty", "poison", "victim", "comp", "zdet"}
+PLACED_FIELDS = {"class", "slot", "zero"}
+VICTIM_FIELDS = {"victim_sb", "victim_lines", "victim_dirty", "victim_zero", "victim_slots"}
 REQUEST_FIELDS = {"alloc"}
+HIT_FIELDS = {"class", "slot"}
+WRITE_HIT_FIELDS = {"extract"}
+FLAG_FIELDS = {"placed", "dirty", "poison", "victim", "comp", "zdet", "zero", "extract"}
 WRITE_FIELDS = {"wmask", "wdata"}
 ERROR_FIELDS = {"inval"}
 RESET_FIELDS = {"cycle", "bank"}
@@ -259,24 +263,41 @@ def parse_record(text, lineno):
             raise LogError("line %d: field %s given twice" % (lineno, key))
         fields[key] = value
 
+    parsed = {}
+    for key, value in fields.items():
+        if key in ("op", "result"):
+            parsed[key] = value
+        else:
+            parsed[key] = parse_int(value, key, lineno)
+        if key in FLAG_FIELDS and parsed[key] not in (0, 1):
+            raise LogError("line %d: field %s is not 0 or 1" % (lineno, key))
+
     if kind == "reset":
         allowed = RESET_FIELDS | RESET_SIZE_FIELDS
         required = RESET_FIELDS
     elif kind == "op":
-        if fields.get("op") not in OPS:
-            raise LogError("line %d: unknown op %r" % (lineno, fields.get("op")))
-        if fields.get("result") not in RESULTS:
-            raise LogError("line %d: unknown result %r" % (lineno, fields.get("result")))
+        op = parsed.get("op")
+        result = parsed.get("result")
+        if op not in OPS:
+            raise LogError("line %d: unknown op %r" % (lineno, op))
+        if result not in RESULTS:
+            raise LogError("line %d: unknown result %r" % (lineno, result))
         required = set(OP_FIELDS)
-        if fields["op"] == "fill":
+        if op == "fill":
             required |= FILL_FIELDS
-            if fields.get("victim") == "1":
+            if parsed.get("placed") == 1:
+                required |= PLACED_FIELDS
+            if parsed.get("victim") == 1:
                 required |= VICTIM_FIELDS
-        if fields["op"] in ("read", "write"):
+        if op in ("read", "write"):
             required |= REQUEST_FIELDS
-        if fields["op"] == "write":
+            if result == "hit":
+                required |= HIT_FIELDS
+        if op == "write":
             required |= WRITE_FIELDS
-        if fields["result"] == "tag_error":
+            if result == "hit":
+                required |= WRITE_HIT_FIELDS
+        if result == "tag_error":
             required |= ERROR_FIELDS
         allowed = required
     else:
@@ -288,13 +309,10 @@ def parse_record(text, lineno):
     extra = set(fields) - allowed
     if extra:
         raise LogError("line %d: unexpected %s" % (lineno, ", ".join(sorted(extra))))
-
-    parsed = {}
-    for key, value in fields.items():
-        if key in ("op", "result"):
-            parsed[key] = value
-        else:
-            parsed[key] = parse_int(value, key, lineno)
+    if parsed.get("class", 0) > CLASS_ZERO or parsed.get("slot", 0) >= LINES_PER_SB:
+        raise LogError("line %d: class or slot out of range" % lineno)
+    if parsed.get("victim_slots", 0) >> (2 * LINES_PER_SB):
+        raise LogError("line %d: victim_slots out of range" % lineno)
     return Record(kind, parsed, lineno, text)
 
 
@@ -347,11 +365,43 @@ def read_shadow(path):
 
 
 class Way:
-    def __init__(self, sb_addr):
+    def __init__(self, sb_addr, line_class=CLASS_ZERO):
         self.sb_addr = sb_addr
+        self.line_class = line_class
         self.valid = 0
+        self.zero = 0
         self.dirty = 0
         self.poison = 0
+        self.slot = [0] * LINES_PER_SB
+
+    def resident(self):
+        return self.valid | self.zero
+
+    def way_class(self):
+        # a way without a valid line has no data class, whatever its tag held before
+        return self.line_class if self.valid else CLASS_ZERO
+
+    def holds(self, sb_addr):
+        return self.sb_addr == sb_addr and self.resident() != 0
+
+    def occupant(self, slot):
+        for line in range(LINES_PER_SB):
+            if (self.valid >> line) & 1 and self.slot[line] == slot:
+                return line
+        return None
+
+    def line_state(self, line):
+        if (self.zero >> line) & 1:
+            return CLASS_ZERO, 0
+        return self.line_class, self.slot[line]
+
+    def remove(self, line):
+        keep = ~(1 << line)
+        self.valid &= keep
+        self.zero &= keep
+        self.dirty &= keep
+        self.poison &= keep
+        self.slot[line] = 0
 
 
 class Bank:
@@ -405,7 +455,10 @@ class Model:
         self.data = {}
         self.known = {}
         self.stats = dict(records=0, hits=0, misses=0, no_alloc_misses=0, fills=0, placed=0,
-                          victims=0, dirty_victims=0, tag_errors=0, resets=0)
+                          victims=0, dirty_victims=0, tag_errors=0, resets=0,
+                          fills_64=0, fills_32=0, fills_16=0, fills_zero=0,
+                          class_unknown=0, extractions=0, evicted_lines=0,
+                          zero_victims=0, multi_victims=0)
 
     # line data
 
@@ -509,7 +562,7 @@ class Model:
             if way is None:
                 continue
             for line in range(LINES_PER_SB):
-                if (way.valid >> line) & 1:
+                if (way.resident() >> line) & 1:
                     line_addr = way.sb_addr * LINES_PER_SB + line
                     del bank.resident[line_addr]
                     if (way.dirty >> line) & 1:
@@ -522,6 +575,10 @@ class Model:
         resident = bank.resident.get(line_addr)
         write = record["op"] == "write"
 
+        if write:
+            if record["wmask"] >> LINE_BYTES or record["wdata"] >> (8 * LINE_BYTES):
+                raise LogError("line %d: write data out of range" % record.lineno)
+
         if result == "hit":
             if resident is None:
                 raise Mismatch("logged hit, model has line 0x%09x not resident" % line_addr)
@@ -529,12 +586,23 @@ class Model:
                 raise Mismatch("logged hit in way %d, model has the line in way %d"
                                % (record["way"], resident))
             self.stats["hits"] += 1
+            way = bank.ways[set_index][resident]
+            expected = way.line_state(line)
+            if (record["class"], record["slot"]) != expected:
+                raise Mismatch("hit on class %d slot %d, model has class %d slot %d"
+                               % ((record["class"], record["slot"]) + expected))
             bank.rrpv[set_index][resident][line] = RRPV_HIT
             if write:
-                way = bank.ways[set_index][resident]
-                way.dirty |= 1 << line
-                if record["wmask"] == FULL_MASK:
-                    way.poison &= ~(1 << line)
+                extract = expected[0] in (CLASS_32, CLASS_16, CLASS_ZERO)
+                if record["extract"] != extract:
+                    raise Mismatch("write hit logged extract=%d, model expects %d"
+                                   % (record["extract"], extract))
+                if extract:
+                    self.extract(bank, record, way, line_addr, line)
+                else:
+                    way.dirty |= 1 << line
+                    if record["wmask"] == FULL_MASK:
+                        way.poison &= ~(1 << line)
         elif result == "miss":
             if resident is not None:
                 raise Mismatch("logged miss, model has line 0x%09x in way %d"
@@ -545,9 +613,16 @@ class Model:
             raise Mismatch("%s gives result %s" % (record["op"], result))
 
         if write:
-            if record["wmask"] >> LINE_BYTES or record["wdata"] >> (8 * LINE_BYTES):
-                raise LogError("line %d: write data out of range" % record.lineno)
             self.write_data(line_addr, record["wdata"], record["wmask"])
+
+    def extract(self, bank, record, way, line_addr, line):
+        # the line leaves its way and returns dirty by a refill, like a write miss
+        self.stats["extractions"] += 1
+        way.remove(line)
+        del bank.resident[line_addr]
+        if line_addr in bank.pending:
+            raise Mismatch("line 0x%09x resident with a miss outstanding" % line_addr)
+        self.add_miss(bank, record, line_addr)
 
     def add_miss(self, bank, record, line_addr):
         write = record["op"] == "write"
@@ -602,22 +677,76 @@ class Model:
             raise Mismatch("fill with a tag error, logged placed %d victim %d"
                            % (record["placed"], record["victim"]))
 
-    def placement(self, bank, set_index, mask):
+    def keep_value(self, bank, set_index, way_index, line):
+        return RRPV_MAX - bank.rrpv[set_index][way_index][line]
+
+    def empty_cost(self, bank, set_index, way_index, way):
+        if way is None:
+            return 0, 0
+        resident = way.resident()
+        cost = sum(self.keep_value(bank, set_index, way_index, line)
+                   for line in range(LINES_PER_SB) if (resident >> line) & 1)
+        return cost, resident
+
+    def candidates(self, bank, set_index, mask, sb_addr, line_class):
+        """(cost, way, order, slot, evicted lines, keep way) of every candidate in the mask."""
+        found = []
         ways = bank.ways[set_index]
-        best = None
+        if line_class == CLASS_ZERO:
+            for way_index in range(self.num_ways):
+                way = ways[way_index]
+                if (mask >> way_index) & 1 and way is not None and way.holds(sb_addr):
+                    return [(0, way_index, 0, 0, 0, True)]
+            for way_index in range(self.num_ways):
+                if (mask >> way_index) & 1:
+                    cost, evicted = self.empty_cost(bank, set_index, way_index, ways[way_index])
+                    found.append((cost, way_index, 0, 0, evicted, False))
+            return found
+
         for way_index in range(self.num_ways):
             if not (mask >> way_index) & 1:
                 continue
             way = ways[way_index]
-            if way is None or way.valid == 0:
-                cost = 0
-            else:
-                # uncompressed ways have one 64 B slot, so a held way is never free
-                cost = sum(RRPV_MAX - bank.rrpv[set_index][way_index][other]
-                           for other in range(LINES_PER_SB) if (way.valid >> other) & 1)
-            if best is None or cost < best[0]:
-                best = (cost, way_index)
-        return None if best is None else best[1]
+            holds = way is not None and way.holds(sb_addr)
+            free = way is None or way.resident() == 0
+            order = 0
+            if holds and way.way_class() == line_class:
+                for slot in range(CLASS_SLOTS[line_class]):
+                    line = way.occupant(slot)
+                    if line is None:
+                        found.append((0, way_index, order, slot, 0, True))
+                    else:
+                        cost = self.keep_value(bank, set_index, way_index, line)
+                        found.append((cost, way_index, order, slot, 1 << line, True))
+                    order += 1
+            if free or (holds and way.way_class() == CLASS_ZERO):
+                found.append((0, way_index, order, 0, 0, holds))
+                order += 1
+            cost, evicted = self.empty_cost(bank, set_index, way_index, way)
+            found.append((cost, way_index, order, 0, evicted, False))
+        return found
+
+    def fill_class(self, record, line_addr):
+        compress = record["comp"]
+        zero_detect = record["zdet"]
+        logged = record["class"]
+        if record["zero"] != (logged == CLASS_ZERO):
+            raise Mismatch("fill logged zero=%d with class %d" % (record["zero"], logged))
+        data, known = self.line_data(line_addr)
+        if known == FULL_MASK:
+            expected = line_class(data, compress, zero_detect)
+            if logged != expected:
+                raise Mismatch("fill of class %d, model compresses line 0x%09x to class %d "
+                               "(comp=%d zdet=%d)" % (logged, line_addr, expected, compress,
+                                                      zero_detect))
+            return expected
+        # poisoned or forgotten bytes leave the class to the log, within the mode
+        self.stats["class_unknown"] += 1
+        if (logged in (CLASS_32, CLASS_16) and not compress) or \
+                (logged == CLASS_ZERO and not zero_detect):
+            raise Mismatch("fill of class %d with comp=%d zdet=%d"
+                           % (logged, compress, zero_detect))
+        return logged
 
     def apply_fill(self, bank, record):
         line_addr, sb_addr, line, set_index = self.split(record)
@@ -631,63 +760,91 @@ class Model:
         if mask >> 16:
             raise LogError("line %d: allocation mask wider than 16 bits" % record.lineno)
         mask &= (1 << self.num_ways) - 1
-        choice = self.placement(bank, set_index, mask)
-
-        if choice is None:
+        if mask == 0:
             if record["placed"] or record["victim"]:
                 raise Mismatch("empty allocation mask, logged placed %d victim %d"
                                % (record["placed"], record["victim"]))
             return
+
         if not record["placed"]:
-            raise Mismatch("fill not placed, model places it in way %d" % choice)
+            raise Mismatch("fill not placed, model places it")
+        line_class = self.fill_class(record, line_addr)
+        found = self.candidates(bank, set_index, mask, sb_addr, line_class)
+        cost, choice, _, slot, evicted, keep = min(found)
         if record["way"] != choice:
-            raise Mismatch("fill placed in way %d, model chooses way %d"
-                           % (record["way"], choice))
+            raise Mismatch("fill placed in way %d, model chooses way %d (cost %d)"
+                           % (record["way"], choice, cost))
+        expected_slot = slot if line_class != CLASS_ZERO else 0
+        if record["slot"] != expected_slot:
+            raise Mismatch("fill placed in slot %d, model chooses slot %d"
+                           % (record["slot"], expected_slot))
         self.stats["placed"] += 1
+        self.stats[{CLASS_64: "fills_64", CLASS_32: "fills_32", CLASS_16: "fills_16",
+                    CLASS_ZERO: "fills_zero"}[line_class]] += 1
 
         ways = bank.ways[set_index]
         rrpv = bank.rrpv[set_index]
         old = ways[choice]
-        evicting = old is not None and old.valid != 0
-        if evicting:
-            self.check_victim(record, old)
+        if evicted:
+            self.check_victim(record, old, evicted)
             highest = max(rrpv[way_index][other]
                           for way_index, way in enumerate(ways) if way is not None
-                          for other in range(LINES_PER_SB) if (way.valid >> other) & 1)
+                          for other in range(LINES_PER_SB) if (way.resident() >> other) & 1)
             for other in range(LINES_PER_SB):
-                if (old.valid >> other) & 1:
+                if (evicted >> other) & 1:
                     del bank.resident[old.sb_addr * LINES_PER_SB + other]
+                    old.remove(other)
             if highest < RRPV_MAX:
                 for way_index, way in enumerate(ways):
-                    if way is None or way_index == choice:
+                    if way is None:
                         continue
                     for other in range(LINES_PER_SB):
-                        if (way.valid >> other) & 1:
+                        if (way.resident() >> other) & 1:
                             rrpv[way_index][other] += RRPV_MAX - highest
         elif record["victim"]:
-            raise Mismatch("logged a victim, model chooses empty way %d" % choice)
+            raise Mismatch("logged a victim, model evicts nothing from way %d" % choice)
 
-        new = Way(sb_addr)
-        new.valid = 1 << line
-        new.dirty = record["dirty"] << line
-        new.poison = record["poison"] << line
-        ways[choice] = new
+        if keep and old is not None:
+            way = old
+        else:
+            way = Way(sb_addr)
+            ways[choice] = way
+        if line_class == CLASS_ZERO:
+            way.zero |= 1 << line
+        else:
+            way.line_class = line_class
+            way.valid |= 1 << line
+            way.slot[line] = slot
+        way.dirty |= record["dirty"] << line
+        way.poison |= record["poison"] << line
         rrpv[choice][line] = RRPV_INSERT
         bank.resident[line_addr] = choice
 
-    def check_victim(self, record, old):
+    def check_victim(self, record, old, evicted):
         if not record["victim"]:
             raise Mismatch("no victim logged, model evicts superblock 0x%08x lines 0x%x"
-                           % (old.sb_addr, old.valid))
-        expected = (old.sb_addr, old.valid, old.dirty & old.valid)
-        logged = (record["victim_sb"], record["victim_lines"], record["victim_dirty"])
+                           % (old.sb_addr, evicted))
+        slots = 0
+        for line in range(LINES_PER_SB):
+            if ((evicted & old.valid) >> line) & 1:
+                slots |= old.slot[line] << (2 * line)
+        expected = (old.sb_addr, evicted & old.valid, old.dirty & evicted, evicted & old.zero,
+                    slots)
+        logged = (record["victim_sb"], record["victim_lines"], record["victim_dirty"],
+                  record["victim_zero"], record["victim_slots"])
         if logged != expected:
-            raise Mismatch("victim superblock 0x%08x lines 0x%x dirty 0x%x, "
-                           "model expects 0x%08x lines 0x%x dirty 0x%x"
-                           % (logged + expected))
+            raise Mismatch("victim superblock 0x%08x lines 0x%x dirty 0x%x zero 0x%x "
+                           "slots 0x%02x, model expects 0x%08x lines 0x%x dirty 0x%x zero 0x%x "
+                           "slots 0x%02x" % (logged + expected))
+        count = bin(evicted).count("1")
         self.stats["victims"] += 1
+        self.stats["evicted_lines"] += count
+        if count > 1:
+            self.stats["multi_victims"] += 1
         if expected[2]:
             self.stats["dirty_victims"] += 1
+        if expected[3]:
+            self.stats["zero_victims"] += 1
 
     def apply_poison(self, bank, record):
         if record["result"] != "none":

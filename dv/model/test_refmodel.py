@@ -11,7 +11,10 @@ import hl_refmodel as ref
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 CASE_LOGS = ("refmodel_placement.oplog", "refmodel_dirty.oplog", "refmodel_errors.oplog",
-             "refmodel_no_alloc.oplog")
+             "refmodel_no_alloc.oplog", "refmodel_exact_class.oplog", "refmodel_sibling.oplog",
+             "refmodel_empty_way.oplog", "refmodel_zero_lines.oplog", "refmodel_extract.oplog",
+             "refmodel_mix.oplog")
+CASE_MIX = {"refmodel_mix.oplog": (30, 40, 20, 10)}
 
 
 def case_text(name):
@@ -32,10 +35,10 @@ class LogFiles(unittest.TestCase):
             handle.write(text)
         return path
 
-    def replay(self, text, sets=2, ways=4, shadow=None):
+    def replay(self, text, sets=2, ways=4, shadow=None, mix=None):
         path = self.write("test.log", text)
         shadow_path = self.write("test.shadow", shadow) if shadow is not None else None
-        return ref.run(path, sets, ways, shadow_path, out=io.StringIO())
+        return ref.run(path, sets, ways, shadow_path, out=io.StringIO(), mix=mix)
 
     def replace_line(self, text, old, new):
         self.assertEqual(text.count(old), 1, old)
@@ -252,7 +255,7 @@ class CaseLogs(LogFiles):
     def test_cases_pass(self):
         for name in CASE_LOGS:
             with self.subTest(name=name):
-                self.replay(case_text(name))
+                self.replay(case_text(name), mix=CASE_MIX.get(name))
 
     def test_placement_stats(self):
         model = self.replay(case_text("refmodel_placement.oplog"))
@@ -281,23 +284,25 @@ class WrongDecisions(LogFiles):
         self.expect_mismatch(
             "refmodel_placement.oplog",
             "cycle=230 bank=0 op=fill line=0x0cc port=1 index=0x03 result=none way=3 placed=1 "
-            "alloc=0xffff dirty=0 poison=0 victim=1 victim_sb=0x00000022",
+            "alloc=0xffff dirty=0 poison=0 victim=1 comp=0 zdet=0 class=0 slot=0 zero=0 "
+            "victim_sb=0x00000022",
             "cycle=230 bank=0 op=fill line=0x0cc port=1 index=0x03 result=none way=1 placed=1 "
-            "alloc=0xffff dirty=0 poison=0 victim=1 victim_sb=0x00000028",
+            "alloc=0xffff dirty=0 poison=0 victim=1 comp=0 zdet=0 class=0 slot=0 zero=0 "
+            "victim_sb=0x00000028",
             "model chooses way 3")
 
     def test_hit_on_missing_line(self):
         self.expect_mismatch(
             "refmodel_placement.oplog",
-            "line=0x0a0 port=0 index=0x0a result=miss",
-            "line=0x0a0 port=0 index=0x0a result=hit",
+            "line=0x0a0 port=0 index=0x0a result=miss way=0 alloc=0xffff",
+            "line=0x0a0 port=0 index=0x0a result=hit way=0 alloc=0xffff class=0 slot=0",
             "not resident")
 
     def test_miss_on_resident_line(self):
         self.expect_mismatch(
             "refmodel_placement.oplog",
-            "line=0x028 port=0 index=0x06 result=hit way=0",
-            "line=0x028 port=0 index=0x06 result=miss way=0",
+            "line=0x028 port=0 index=0x06 result=hit way=0 alloc=0xffff class=0 slot=0",
+            "line=0x028 port=0 index=0x06 result=miss way=0 alloc=0xffff",
             "model has line")
 
     def test_hit_in_wrong_way(self):
@@ -324,9 +329,11 @@ class WrongDecisions(LogFiles):
     def test_missing_victim(self):
         self.expect_mismatch(
             "refmodel_dirty.oplog",
-            "way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=1 victim_sb=0x0000000a "
-            "victim_lines=0x1 victim_dirty=0x1",
-            "way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=0",
+            "way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=1 comp=0 zdet=0 class=0 slot=0 "
+            "zero=0 victim_sb=0x0000000a victim_lines=0x1 victim_dirty=0x1 victim_zero=0x0 "
+            "victim_slots=0x00",
+            "way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=0 zdet=0 class=0 slot=0 "
+            "zero=0",
             "no victim logged")
 
     def test_write_in_flight_dirties_fill(self):
@@ -353,15 +360,16 @@ class WrongDecisions(LogFiles):
     def test_invalidated_way_misses(self):
         self.expect_mismatch(
             "refmodel_errors.oplog",
-            "line=0x046 port=0 index=0x04 result=miss",
-            "line=0x046 port=0 index=0x04 result=hit",
+            "line=0x046 port=0 index=0x04 result=miss way=0 alloc=0xffff",
+            "line=0x046 port=0 index=0x04 result=hit way=0 alloc=0xffff class=0 slot=0",
             "not resident")
 
     def test_empty_mask_not_placed(self):
         self.expect_mismatch(
             "refmodel_errors.oplog",
-            "way=0 placed=0 alloc=0x0000",
-            "way=0 placed=1 alloc=0x0000",
+            "way=0 placed=0 alloc=0x0000 dirty=0 poison=0 victim=0 comp=0 zdet=0",
+            "way=0 placed=1 alloc=0x0000 dirty=0 poison=0 victim=0 comp=0 zdet=0 class=0 slot=0 "
+            "zero=0",
             "empty allocation mask")
 
     def test_mask_limits_choice(self):
@@ -400,6 +408,214 @@ class WrongDecisions(LogFiles):
             self.replay(text)
 
 
+class CompressedPlacement(LogFiles):
+    def expect_mismatch(self, name, old, new, pattern, mix=None):
+        text = self.replace_line(case_text(name), old, new)
+        with self.assertRaisesRegex(ref.Mismatch, pattern):
+            self.replay(text, mix=mix)
+
+    def test_case_stats(self):
+        expected = {
+            "refmodel_exact_class.oplog": dict(fills_64=2, fills_32=2, fills_16=2, fills_zero=1,
+                                               victims=0),
+            "refmodel_sibling.oplog": dict(victims=2, evicted_lines=2, dirty_victims=2),
+            "refmodel_empty_way.oplog": dict(victims=2, evicted_lines=5, multi_victims=1,
+                                             zero_victims=1),
+            "refmodel_zero_lines.oplog": dict(fills_zero=3, fills_16=3, victims=0),
+            "refmodel_extract.oplog": dict(extractions=4, fills_32=1, fills_zero=1, victims=0),
+            "refmodel_mix.oplog": dict(fills_16=2, fills_32=1, fills_zero=1, zero_victims=1,
+                                       dirty_victims=0),
+        }
+        for name, stats in expected.items():
+            model = self.replay(case_text(name), mix=CASE_MIX.get(name))
+            for key, value in stats.items():
+                with self.subTest(name=name, key=key):
+                    self.assertEqual(model.stats[key], value)
+
+    def test_no_free_slot_of_larger_class(self):
+        self.expect_mismatch(
+            "refmodel_exact_class.oplog",
+            "line=0x029 port=0 index=0x41 result=none way=1 placed=1 alloc=0xffff dirty=1 "
+            "poison=0 victim=0 comp=1 zdet=1 class=2 slot=0",
+            "line=0x029 port=0 index=0x41 result=none way=0 placed=1 alloc=0xffff dirty=1 "
+            "poison=0 victim=0 comp=1 zdet=1 class=2 slot=1",
+            "model chooses way 1")
+
+    def test_class_three_way_takes_data_line(self):
+        self.expect_mismatch(
+            "refmodel_exact_class.oplog",
+            "line=0x044 port=1 index=0x00 result=none way=2",
+            "line=0x044 port=1 index=0x00 result=none way=3",
+            "model chooses way 2")
+
+    def test_free_slot_of_same_class(self):
+        self.expect_mismatch(
+            "refmodel_exact_class.oplog",
+            "class=1 slot=1 zero=0\nop cycle=26",
+            "class=1 slot=0 zero=0\nop cycle=26",
+            "model chooses slot 1")
+
+    def test_logged_class_checked(self):
+        self.expect_mismatch(
+            "refmodel_exact_class.oplog",
+            "dirty=1 poison=0 victim=0 comp=1 zdet=1 class=1 slot=0 zero=0",
+            "dirty=1 poison=0 victim=0 comp=1 zdet=1 class=2 slot=0 zero=0",
+            "compresses line 0x000000028 to class 1")
+
+    def test_compression_off_gives_64(self):
+        self.expect_mismatch(
+            "refmodel_exact_class.oplog",
+            "dirty=1 poison=0 victim=0 comp=1 zdet=1 class=1 slot=0 zero=0",
+            "dirty=1 poison=0 victim=0 comp=0 zdet=1 class=1 slot=0 zero=0",
+            "to class 0")
+
+    def test_hit_class_and_slot(self):
+        self.expect_mismatch(
+            "refmodel_exact_class.oplog",
+            "line=0x02b port=0 index=0x03 result=hit way=1 alloc=0xffff class=2 slot=1",
+            "line=0x02b port=0 index=0x03 result=hit way=1 alloc=0xffff class=2 slot=0",
+            "model has class 2 slot 1")
+        self.expect_mismatch(
+            "refmodel_exact_class.oplog",
+            "line=0x046 port=1 index=0x01 result=hit way=2 alloc=0xffff class=3",
+            "line=0x046 port=1 index=0x01 result=hit way=2 alloc=0xffff class=0",
+            "model has class 3 slot 0")
+
+    def test_sibling_slot(self):
+        self.expect_mismatch(
+            "refmodel_sibling.oplog",
+            "victim_lines=0x4 victim_dirty=0x4 victim_zero=0x0 victim_slots=0x10",
+            "victim_lines=0x4 victim_dirty=0x4 victim_zero=0x0 victim_slots=0x00",
+            "victim superblock")
+
+    def test_sibling_aging_decides_tie(self):
+        self.expect_mismatch(
+            "refmodel_sibling.oplog",
+            "line=0x02b port=0 index=0x43 result=none way=0 placed=1",
+            "line=0x02b port=0 index=0x43 result=none way=1 placed=1",
+            "model chooses way 0")
+
+    def test_four_victims(self):
+        for old, new in (("victim_lines=0x7 victim_dirty=0xf victim_zero=0x8",
+                          "victim_lines=0xf victim_dirty=0xf victim_zero=0x0"),
+                         ("victim_lines=0x7 victim_dirty=0xf victim_zero=0x8",
+                          "victim_lines=0x7 victim_dirty=0x7 victim_zero=0x8"),
+                         ("victim_zero=0x8 victim_slots=0x24", "victim_zero=0x8 victim_slots=0x00")):
+            with self.subTest(new=new):
+                self.expect_mismatch("refmodel_empty_way.oplog", old, new, "victim superblock")
+
+    def test_zero_line_joins_holder(self):
+        self.expect_mismatch(
+            "refmodel_empty_way.oplog",
+            "line=0x02b port=0 index=0x43 result=none way=0",
+            "line=0x02b port=0 index=0x43 result=none way=1",
+            "model chooses way 0")
+
+    def test_zero_detection_off(self):
+        self.expect_mismatch(
+            "refmodel_zero_lines.oplog",
+            "way=1 placed=1 alloc=0xffff dirty=1 poison=0 victim=0 comp=1 zdet=0 class=2 slot=0 zero=0",
+            "way=1 placed=1 alloc=0xffff dirty=1 poison=0 victim=0 comp=1 zdet=0 class=3 slot=0 zero=1",
+            "model compresses")
+
+    def test_zero_flag_matches_class(self):
+        self.expect_mismatch(
+            "refmodel_zero_lines.oplog",
+            "comp=0 zdet=1 class=3 slot=0 zero=1",
+            "comp=0 zdet=1 class=3 slot=0 zero=0",
+            "zero=0 with class 3")
+
+    def test_extract_flag(self):
+        self.expect_mismatch(
+            "refmodel_extract.oplog",
+            "class=2 slot=0 extract=1 wmask=0x0000000000ffff00",
+            "class=2 slot=0 extract=0 wmask=0x0000000000ffff00",
+            "model expects 1")
+        self.expect_mismatch(
+            "refmodel_extract.oplog",
+            "class=0 slot=0 extract=0 wmask=0x000000000000000f",
+            "class=0 slot=0 extract=1 wmask=0x000000000000000f",
+            "model expects 0")
+
+    def test_extracted_line_not_resident(self):
+        self.expect_mismatch(
+            "refmodel_extract.oplog",
+            "op cycle=32 bank=0 op=read line=0x028 port=0 index=0x01 result=miss way=0 alloc=0xffff",
+            "op cycle=32 bank=0 op=read line=0x028 port=0 index=0x01 result=hit way=0 alloc=0xffff "
+            "class=2 slot=0",
+            "not resident")
+
+    def test_grown_line_class(self):
+        self.expect_mismatch(
+            "refmodel_extract.oplog",
+            "way=2 placed=1 alloc=0xffff dirty=1 poison=0 victim=0 comp=1 zdet=1 class=1 slot=0",
+            "way=2 placed=1 alloc=0xffff dirty=1 poison=0 victim=0 comp=1 zdet=1 class=2 slot=0",
+            "to class 1")
+
+    def test_refill_is_dirty(self):
+        self.expect_mismatch(
+            "refmodel_extract.oplog",
+            "result=none way=2 placed=1 alloc=0xffff dirty=1 poison=0 victim=0 comp=1 zdet=1 "
+            "class=3",
+            "result=none way=2 placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=1 zdet=1 "
+            "class=3",
+            "fill dirty 0, model expects 1")
+
+    def test_mix_decides_class(self):
+        with self.assertRaisesRegex(ref.Mismatch, "to class 0"):
+            self.replay(case_text("refmodel_mix.oplog"))
+
+    def test_unknown_bytes_take_logged_class(self):
+        text = ("op cycle=10 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0 "
+                "alloc=0xffff\n"
+                "op cycle=20 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+                "placed=1 alloc=0xffff dirty=0 poison=1 victim=0 comp=1 zdet=1 class=%d slot=0 "
+                "zero=%d\n")
+        model = self.replay(text % (2, 0))
+        self.assertEqual(model.stats["class_unknown"], 1)
+        self.replay(text % (3, 1))
+        with self.assertRaisesRegex(ref.Mismatch, "comp=0"):
+            self.replay(text.replace("comp=1", "comp=0") % (2, 0))
+
+    def test_extraction_with_empty_mask(self):
+        text = self.replace_line(
+            case_text("refmodel_extract.oplog"),
+            "op cycle=31 bank=0 op=write line=0x028 port=0 index=0x43 result=hit way=0 alloc=0xffff",
+            "op cycle=31 bank=0 op=write line=0x028 port=0 index=0x43 result=hit way=0 alloc=0x0000")
+        # the later read may only have found the line gone to memory and filled it clean
+        with self.assertRaisesRegex(ref.Mismatch, "fill dirty 1, model expects 0"):
+            self.replay(text)
+
+    def test_fields_required(self):
+        cases = (
+            ("op cycle=1 bank=0 op=read line=0x028 port=0 index=0x00 result=hit way=0 "
+             "alloc=0xffff\n", "missing class, slot"),
+            ("op cycle=1 bank=0 op=read line=0x028 port=0 index=0x00 result=hit way=0 "
+             "alloc=0xffff class=0 slot=0 extract=0\n", "unexpected extract"),
+            ("op cycle=1 bank=0 op=write line=0x028 port=0 index=0x00 result=hit way=0 "
+             "alloc=0xffff class=0 slot=0 wmask=0x1 wdata=0x0\n", "missing extract"),
+            ("op cycle=1 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+             "placed=1 alloc=0xffff dirty=0 poison=0 victim=0\n", "missing class, comp"),
+            ("op cycle=1 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+             "placed=0 alloc=0x0 dirty=0 poison=0 victim=0 comp=1 zdet=1 class=0 slot=0 "
+             "zero=0\n", "unexpected class"),
+            ("op cycle=1 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+             "placed=1 alloc=0xffff dirty=0 poison=0 victim=1 comp=1 zdet=1 class=0 slot=0 "
+             "zero=0 victim_sb=0x0 victim_lines=0x1 victim_dirty=0x0\n",
+             "missing victim_slots, victim_zero"),
+            ("op cycle=1 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+             "placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=2 zdet=1 class=0 slot=0 "
+             "zero=0\n", "comp is not 0 or 1"),
+            ("op cycle=1 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+             "placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=1 zdet=1 class=4 slot=0 "
+             "zero=0\n", "out of range"),
+        )
+        for text, pattern in cases:
+            with self.subTest(pattern=pattern):
+                with self.assertRaisesRegex(ref.LogError, pattern):
+                    self.replay(text)
+
+
 class NoAllocation(LogFiles):
     def expect_mismatch(self, old, new, pattern):
         text = self.replace_line(case_text("refmodel_no_alloc.oplog"), old, new)
@@ -417,14 +633,15 @@ class NoAllocation(LogFiles):
             "op cycle=475 bank=0 op=read line=0x028 port=0 index=0x09 result=miss way=0 "
             "alloc=0x000f\n", "")
         text += ("op cycle=600 bank=0 op=fill line=0x028 port=1 index=0x00 result=none way=3 "
-                 "placed=1 alloc=0x000f dirty=0 poison=0 victim=0\n")
+                 "placed=1 alloc=0x000f dirty=0 poison=0 victim=0 comp=0 zdet=0 class=0 slot=0 "
+                 "zero=0\n")
         with self.assertRaisesRegex(ref.Mismatch, "empty allocation mask"):
             self.replay(text)
 
     def test_line_not_placed(self):
         self.expect_mismatch(
-            "line=0x028 port=1 index=0x01 result=miss way=0",
-            "line=0x028 port=1 index=0x01 result=hit way=0",
+            "line=0x028 port=1 index=0x01 result=miss way=0 alloc=0x0000",
+            "line=0x028 port=1 index=0x01 result=hit way=0 alloc=0x0000 class=0 slot=0",
             "not resident")
 
     def test_joined_write_dirties_fill(self):
@@ -456,8 +673,9 @@ class NoAllocation(LogFiles):
 
     def test_tag_error_fill_not_placed(self):
         self.expect_mismatch(
-            "result=tag_error way=0 placed=0 alloc=0x000f dirty=1",
-            "result=tag_error way=0 placed=1 alloc=0x000f dirty=1",
+            "result=tag_error way=0 placed=0 alloc=0x000f dirty=1 poison=0 victim=0 comp=0 zdet=0",
+            "result=tag_error way=0 placed=1 alloc=0x000f dirty=1 poison=0 victim=0 comp=0 zdet=0 "
+            "class=0 slot=0 zero=0",
             "fill with a tag error")
 
     def test_tag_error_fill_keeps_dirty_check(self):
@@ -468,8 +686,8 @@ class NoAllocation(LogFiles):
 
     def test_tag_error_fill_closes_miss(self):
         self.expect_mismatch(
-            "line=0x0a0 port=0 index=0x05 result=miss way=0",
-            "line=0x0a0 port=0 index=0x05 result=hit way=0",
+            "line=0x0a0 port=0 index=0x05 result=miss way=0 alloc=0x000f",
+            "line=0x0a0 port=0 index=0x05 result=hit way=0 alloc=0x000f class=0 slot=0",
             "not resident")
         text = self.replace_line(
             case_text("refmodel_no_alloc.oplog"),
@@ -493,7 +711,8 @@ class NoAllocation(LogFiles):
                 "op cycle=12 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0 "
                 "alloc=0x000f\n")
         fill = ("op cycle=80 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
-                "placed=1 alloc=0x000f dirty=%d poison=0 victim=0\n")
+                "placed=1 alloc=0x000f dirty=%d poison=0 victim=0 comp=0 zdet=0 class=0 slot=0 "
+                "zero=0\n")
         for dirty in (0, 1):
             with self.subTest(dirty=dirty):
                 self.replay(text + fill % dirty)
@@ -504,7 +723,8 @@ class NoAllocation(LogFiles):
                 "op cycle=12 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0 "
                 "alloc=0x000f\n"
                 "op cycle=80 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
-                "placed=1 alloc=0x000f dirty=1 poison=0 victim=0\n")
+                "placed=1 alloc=0x000f dirty=1 poison=0 victim=0 comp=0 zdet=0 class=0 slot=0 "
+                "zero=0\n")
         with self.assertRaisesRegex(ref.Mismatch, "fill dirty 1, model expects 0"):
             self.replay(text)
 
@@ -512,7 +732,7 @@ class NoAllocation(LogFiles):
         text = ("op cycle=10 bank=0 op=read line=0x028 port=1 index=0x00 result=miss way=0 "
                 "alloc=0x00f0\n"
                 "op cycle=80 bank=0 op=fill line=0x028 port=1 index=0x00 result=none way=0 "
-                "placed=0 alloc=0x00f0 dirty=0 poison=0 victim=0\n")
+                "placed=0 alloc=0x00f0 dirty=0 poison=0 victim=0 comp=0 zdet=0\n")
         with self.assertRaisesRegex(ref.Mismatch, "empty allocation mask"):
             self.replay(text)
 
@@ -530,7 +750,7 @@ class Reset(LogFiles):
                  "alloc=0xffff\n")
         self.replay(text)
         text += ("op cycle=601 bank=0 op=read line=0x06c port=0 index=0x00 result=hit way=2 "
-                 "alloc=0xffff\n")
+                 "alloc=0xffff class=0 slot=0\n")
         with self.assertRaisesRegex(ref.Mismatch, "not resident"):
             self.replay(text)
 
