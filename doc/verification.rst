@@ -460,6 +460,56 @@ placement rules and written as comments in the log.
 The compressed cases also check that a changed class, slot, extraction flag,
 victim slot or victim zero mask is caught.
 
+Compressor unit test
+====================
+
+``make test-cmp_unit`` checks ``hl_cmp`` and ``hl_dcmp`` against the model's
+compressor. Before the simulation, ``dv/unit/cmp/cmp_vectors.py`` writes the
+vectors into ``build/work/cmp_unit/vectors`` from the seed ``SEED``, with the
+expected class and payload of every line from ``encode``. The testbench
+``dv/unit/cmp/tb_cmp.sv`` reads them with ``$readmemh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lines
+     - Contents
+   * - crafted
+     - all zero with zero detection on and off, all raw, pattern lines, a raw
+       word followed by matches, alternating matches, byte codes of both signs
+       and the words just outside them, upper-three and upper-two codes against
+       every earlier position, several earlier words that qualify for one code,
+       and lengths of 128, 129, 256 and 257 bits
+   * - mix
+     - 600 lines of the memory mix ``25,25,25,25`` at random addresses
+   * - random
+     - 2400 lines whose words take random codes against random earlier words,
+       with a share of raw words that varies by line
+
+Zero detection is chosen at random for every line that is not all zero. Each
+unit takes the first half of its vectors back to back and the rest with random
+gaps. ``hl_cmp`` is offered a line in every cycle and must accept one every two
+cycles, and ``hl_dcmp`` is given a line in every cycle. The testbench checks
+the class of every line, the whole 256-bit payload of every 16 B and 32 B line,
+the decoded line of every 16 B and 32 B payload, the returned tags, the order of
+results and that each unit has one latency. It prints these results:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Requirement
+   * - ``cmp_lines_per_cycle``
+     - 0.5, over the lines taken back to back
+   * - ``cmp_latency``
+     - the same for every line
+   * - ``dcmp_latency``
+     - at most 9 cycles, the same for every line
+
+The payload of a 64 B line and of a zero line is not compared, and
+``hl_dcmp`` is given only payloads that the encoder writes, with zeros above
+the last code.
+
 Protocol models
 ===============
 

@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/hl_cmp.v
+rtl/hl_dcmp.v
+dv/unit/cmp/tb_cmp.sv
