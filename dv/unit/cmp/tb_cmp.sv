@@ -90,8 +90,11 @@ module tb;
   longint cmp_last_sustained = -1;
   bit cmp_running = 1'b0;
 
+  // random valid in reset, which must be ignored
   always @(posedge clk) begin
-    if (cmp_running) begin
+    if (!cmp_running) begin
+      cmp_in_valid <= !rst_n && 1'($urandom());
+    end else begin
       if (cmp_in_valid && cmp_in_ready) begin
         cmp_accept[cmp_next] = cycle;
         if (cmp_next < cmp_sustained) begin
@@ -172,7 +175,9 @@ module tb;
   bit dcmp_running = 1'b0;
 
   always @(posedge clk) begin
-    if (dcmp_running) begin
+    if (!dcmp_running) begin
+      dcmp_in_valid <= !rst_n && 1'($urandom());
+    end else begin
       if (dcmp_in_valid) begin
         dcmp_issue[dcmp_next] = cycle;
         dcmp_next++;
@@ -256,15 +261,7 @@ module tb;
     cmp_sustained  = cmp_count / 2;
     dcmp_sustained = dcmp_count / 2;
 
-    // reset, with random inputs that must be ignored
-    repeat (RESET_CYCLES) begin
-      @(posedge clk);
-      cmp_in_valid  <= 1'($urandom());
-      dcmp_in_valid <= 1'($urandom());
-    end
-    @(posedge clk);
-    cmp_in_valid <= 1'b0;
-    dcmp_in_valid <= 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     cmp_running  = 1'b1;
