@@ -74,6 +74,7 @@ module tb;
 
   longint cycle = 0;
   int errors = 0;
+  bit reset_noise = 1'b1;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -93,7 +94,7 @@ module tb;
   // random valid in reset, which must be ignored
   always @(posedge clk) begin
     if (!cmp_running) begin
-      cmp_in_valid <= !rst_n && 1'($urandom());
+      cmp_in_valid <= reset_noise && 1'($urandom());
     end else begin
       if (cmp_in_valid && cmp_in_ready) begin
         cmp_accept[cmp_next] = cycle;
@@ -176,7 +177,7 @@ module tb;
 
   always @(posedge clk) begin
     if (!dcmp_running) begin
-      dcmp_in_valid <= !rst_n && 1'($urandom());
+      dcmp_in_valid <= reset_noise && 1'($urandom());
     end else begin
       if (dcmp_in_valid) begin
         dcmp_issue[dcmp_next] = cycle;
@@ -262,6 +263,8 @@ module tb;
     dcmp_sustained = dcmp_count / 2;
 
     repeat (RESET_CYCLES) @(posedge clk);
+    reset_noise = 1'b0;
+    repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     cmp_running  = 1'b1;
