@@ -173,6 +173,13 @@ the slot it takes or every resident line of the way it empties. A write hit
 with ``extract=1`` takes the line out of its way, and the line returns by a
 later fill record with ``dirty=1``, as after a write miss.
 
+A build without compression leaves out ``comp``, ``zdet``, ``class``,
+``slot``, ``zero``, ``extract``, ``victim_zero`` and ``victim_slots``
+altogether. A reader takes such a log as one in which every fill has
+``comp=0`` and ``zdet=0``, and refuses a log whose records carry those fields
+in some records and not in others. The model reports the form it read as
+``compression_fields`` in its summary.
+
 A signal that is unknown in simulation is written with ``x`` or ``z`` digits,
 which makes the record unreadable. A reader must refuse a record kind, a field or a value it does not
 know, so that the log of a later build is never checked only in part. The

@@ -42,6 +42,8 @@ REQUEST_FIELDS = {"alloc"}
 HIT_FIELDS = {"class", "slot"}
 WRITE_HIT_FIELDS = {"extract"}
 FLAG_FIELDS = {"placed", "dirty", "poison", "victim", "comp", "zdet", "zero", "extract"}
+COMPRESSION_FIELDS = {"comp", "zdet", "class", "slot", "zero", "extract", "victim_zero",
+                      "victim_slots"}
 WRITE_FIELDS = {"wmask", "wdata"}
 ERROR_FIELDS = {"inval"}
 RESET_FIELDS = {"cycle", "bank"}
@@ -251,7 +253,13 @@ class Record:
         return self.fields.get(key, default)
 
 
-def parse_record(text, lineno):
+class LogForm:
+    def __init__(self):
+        # None until the first record that can carry the compression fields
+        self.compressed = None
+
+
+def parse_record(text, lineno, form=None):
     tokens = text.split()
     kind = tokens[0]
     fields = {}
@@ -299,6 +307,20 @@ def parse_record(text, lineno):
                 required |= WRITE_HIT_FIELDS
         if result == "tag_error":
             required |= ERROR_FIELDS
+        expected = required & COMPRESSION_FIELDS
+        if expected and form is not None:
+            carries = bool(expected & set(fields))
+            if form.compressed is None:
+                form.compressed = carries
+            if carries != form.compressed:
+                raise LogError("line %d: compression fields %s, earlier records %s them"
+                               % (lineno, "given" if carries else "missing",
+                                  "gave" if form.compressed else "left out"))
+            if not carries:
+                # a build without compression: every line 64 B and no zero lines
+                required -= COMPRESSION_FIELDS
+                for key in expected:
+                    parsed[key] = 0
         allowed = required
     else:
         raise LogError("line %d: unknown record %r" % (lineno, kind))
@@ -316,16 +338,17 @@ def parse_record(text, lineno):
     return Record(kind, parsed, lineno, text)
 
 
-def read_log(path):
+def read_log(path, form=None):
     records = []
     last_cycle = -1
     seen = set()
+    form = form if form is not None else LogForm()
     with open(path) as handle:
         for lineno, raw in enumerate(handle, 1):
             text = raw.strip()
             if not text or text.startswith("#"):
                 continue
-            record = parse_record(text, lineno)
+            record = parse_record(text, lineno, form)
             cycle = record["cycle"]
             if cycle < last_cycle:
                 raise LogError("line %d: cycle %d after cycle %d" % (lineno, cycle, last_cycle))
@@ -877,9 +900,12 @@ class Model:
 
 def run(log_path, num_sets, num_ways, shadow_path=None, out=None, mix=None):
     model = Model(num_sets, num_ways, mix)
-    for record in read_log(log_path):
+    form = LogForm()
+    for record in read_log(log_path, form):
         model.apply(record)
+    model.compression_fields = bool(form.compressed)
     summary = " ".join("%s=%d" % item for item in model.stats.items())
+    summary += " compression_fields=%d" % model.compression_fields
     if shadow_path:
         compared, skipped = model.compare_shadow(read_shadow(shadow_path))
         summary += " shadow_lines=%d shadow_unknown=%d" % (compared, skipped)

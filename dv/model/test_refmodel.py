@@ -589,13 +589,16 @@ class CompressedPlacement(LogFiles):
     def test_fields_required(self):
         cases = (
             ("op cycle=1 bank=0 op=read line=0x028 port=0 index=0x00 result=hit way=0 "
-             "alloc=0xffff\n", "missing class, slot"),
+             "alloc=0xffff\n", "compression fields missing"),
             ("op cycle=1 bank=0 op=read line=0x028 port=0 index=0x00 result=hit way=0 "
              "alloc=0xffff class=0 slot=0 extract=0\n", "unexpected extract"),
             ("op cycle=1 bank=0 op=write line=0x028 port=0 index=0x00 result=hit way=0 "
              "alloc=0xffff class=0 slot=0 wmask=0x1 wdata=0x0\n", "missing extract"),
             ("op cycle=1 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
-             "placed=1 alloc=0xffff dirty=0 poison=0 victim=0\n", "missing class, comp"),
+             "placed=1 alloc=0xffff dirty=0 poison=0 victim=0\n", "compression fields missing"),
+            ("op cycle=1 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+             "placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=1 zdet=1\n",
+             "missing class, slot, zero"),
             ("op cycle=1 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
              "placed=0 alloc=0x0 dirty=0 poison=0 victim=0 comp=1 zdet=1 class=0 slot=0 "
              "zero=0\n", "unexpected class"),
@@ -610,10 +613,46 @@ class CompressedPlacement(LogFiles):
              "placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=1 zdet=1 class=4 slot=0 "
              "zero=0\n", "out of range"),
         )
+        # the first record sets the form of the log, so every case follows a full fill record
+        first = ("op cycle=0 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+                 "placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=1 zdet=1 class=0 slot=0 "
+                 "zero=0\n")
         for text, pattern in cases:
             with self.subTest(pattern=pattern):
                 with self.assertRaisesRegex(ref.LogError, pattern):
-                    self.replay(text)
+                    self.replay(first + text)
+
+    def strip_compression(self, text):
+        lines = []
+        for line in text.split("\n"):
+            lines.append(" ".join(token for token in line.split(" ")
+                                  if token.split("=")[0] not in ref.COMPRESSION_FIELDS))
+        return "\n".join(lines)
+
+    def test_build_without_compression(self):
+        for name in ("refmodel_placement.oplog", "refmodel_dirty.oplog",
+                     "refmodel_errors.oplog", "refmodel_no_alloc.oplog"):
+            with self.subTest(name=name):
+                model = self.replay(self.strip_compression(case_text(name)))
+                self.assertFalse(model.compression_fields)
+        model = self.replay(case_text("refmodel_placement.oplog"))
+        self.assertTrue(model.compression_fields)
+
+    def test_forms_not_mixed(self):
+        text = case_text("refmodel_placement.oplog")
+        stripped = self.strip_compression(text)
+        half = len(text.split("\n")) // 2
+        mixed = "\n".join(stripped.split("\n")[:half] + text.split("\n")[half:])
+        with self.assertRaisesRegex(ref.LogError, "compression fields given"):
+            self.replay(mixed)
+        mixed = "\n".join(text.split("\n")[:half] + stripped.split("\n")[half:])
+        with self.assertRaisesRegex(ref.LogError, "compression fields missing"):
+            self.replay(mixed)
+
+    def test_stripped_compressed_log_fails(self):
+        # without the fields every line is taken as 64 B, so a compressed placement is refused
+        with self.assertRaises(ref.Mismatch):
+            self.replay(self.strip_compression(case_text("refmodel_sibling.oplog")))
 
 
 class NoAllocation(LogFiles):
