@@ -513,7 +513,8 @@ results and that each unit has one latency. It prints these results:
    * - ``dcmp_latency``
      - at most 9 cycles, the same for every line
 
-The payload of a 64 B line and of a zero line is not compared, and
+``make test-cmp_unit_verilator`` runs the same testbench and vectors built in
+Verilator. The payload of a 64 B line and of a zero line is not compared, and
 ``hl_dcmp`` is given only payloads that the encoder writes, with zeros above
 the last code.
 
