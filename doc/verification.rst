@@ -212,10 +212,10 @@ its standard library only::
 
 It keeps, for every bank, set and way, the superblock, the class of the data
 lines, the valid, zero, dirty and poison bits and the slot of each line and
-the RRPV of each line, and for every line its outstanding miss and its data. Each bank is replayed in log order. The model
-exits 0 and prints one summary line (``refmodel pass: ...``) when the log
-agrees, and exits 1 with the first mismatch, its line number and the record
-otherwise. A log it cannot read fails the same way.
+the RRPV of each line, and for every line its outstanding miss and its data.
+Each bank is replayed in log order. The model exits 0 and prints one summary
+line (``refmodel pass: ...``) when the log agrees, and exits 1 with the first
+mismatch, its line number and the record otherwise. A log it cannot read fails the same way.
 
 The model applies the rules of the microarchitecture specification (Tag entry,
 Placement and replacement) and the address mapping of the interface
@@ -415,6 +415,8 @@ The log holds decisions, not responses, so the model does not check:
   memory read failed is written back poisoned, but the model keeps the bytes
   known, so a shadow comparison of such a line can fail,
 * the error log, counters, latency and admission order,
+* whether ``comp`` and ``zdet`` agree with ``CTRL`` at the decision of the
+  miss or extraction, which the log does not show,
 * the stored payload of a compressed line, which reaches the testbench only
   as read data.
 
