@@ -516,9 +516,10 @@ results and that each unit has one latency. It prints these results:
      - at most 9 cycles, the same for every line
 
 ``make test-cmp_unit_verilator`` runs the same testbench and vectors built in
-Verilator. The payload of a 64 B line and of a zero line is not compared, and
-``hl_dcmp`` is given only payloads that the encoder writes, with zeros above
-the last code.
+Verilator. The payload of a 64 B line and of a zero line is not compared.
+Half of the 16 B payloads given to ``hl_dcmp`` carry random bits in
+[255:128], which a 16 B line does not store, and the others are given as the
+encoder writes them.
 
 Protocol models
 ===============

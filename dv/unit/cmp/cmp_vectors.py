@@ -144,6 +144,9 @@ def main(argv=None):
         if line_class != ref.CLASS_64:
             if ref.decode(payload) != (line, length):
                 raise SystemExit("encoder and decoder disagree on line 0x%0128x" % line)
+            # a 16 B line stores payload bits [127:0] only, so half of them get noise above
+            if line_class == ref.CLASS_16 and generator.getrandbits(1):
+                payload |= generator.getrandbits(128) << 128
             dcmp_in.append("%064x" % payload)
             dcmp_out.append("%0128x" % line)
 
