@@ -467,7 +467,12 @@ placement rules and written as comments in the log.
        memory, and a clean zero line evicted with its way
 
 The compressed cases also check that a changed class, slot, extraction flag,
-victim slot or victim zero mask is caught.
+victim slot or victim zero mask is caught. A random run of 20,000 requests and
+fills in one set, each fill logged as the model places it, checks the model's
+bookkeeping (distinct slots within the class, no line both valid and zero,
+residency and the RRPV range), which the model also checks after every
+request and fill of a real log. That run takes the model as its own oracle, so
+it cannot find a wrong placement rule.
 
 Compressor unit test
 ====================

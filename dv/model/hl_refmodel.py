@@ -566,12 +566,41 @@ class Model:
 
         if op in ("read", "write"):
             self.apply_request(bank, record)
+            self.check_state(bank, self.split(record)[3])
         elif op == "fill":
             self.apply_fill(bank, record)
+            self.check_state(bank, self.split(record)[3])
         elif op == "poison":
             self.apply_poison(bank, record)
         elif result != "none":
             raise Mismatch("%s gives result %s, expected none" % (op, result))
+
+    def check_state(self, bank, set_index):
+        # the model's own bookkeeping, which no log can make inconsistent
+        for way_index, way in enumerate(bank.ways[set_index]):
+            if way is None:
+                continue
+            resident = way.resident()
+            problems = []
+            if way.valid & way.zero:
+                problems.append("line both valid and zero")
+            if (way.dirty | way.poison) & ~resident:
+                problems.append("dirty or poison bit on a line that is not resident")
+            if way.valid:
+                slots = [way.slot[line] for line in range(LINES_PER_SB) if (way.valid >> line) & 1]
+                if way.line_class not in CLASS_SLOTS or len(set(slots)) != len(slots) or \
+                        max(slots) >= CLASS_SLOTS[way.line_class]:
+                    problems.append("slots %s in class %d" % (slots, way.line_class))
+            for line in range(LINES_PER_SB):
+                if (resident >> line) & 1:
+                    line_addr = way.sb_addr * LINES_PER_SB + line
+                    if bank.resident.get(line_addr) != way_index:
+                        problems.append("line 0x%09x not listed in way %d" % (line_addr, way_index))
+                    if not 0 <= bank.rrpv[set_index][way_index][line] <= RRPV_MAX:
+                        problems.append("RRPV out of range")
+            if problems:
+                raise RuntimeError("model state of set %d way %d: %s"
+                                   % (set_index, way_index, ", ".join(problems)))
 
     def invalidate(self, bank, record):
         mask = record["inval"]

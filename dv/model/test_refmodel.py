@@ -655,6 +655,107 @@ class CompressedPlacement(LogFiles):
             self.replay(self.strip_compression(case_text("refmodel_sibling.oplog")))
 
 
+class RandomTraffic(unittest.TestCase):
+    """Random requests and fills in one set, each fill logged as the model places it.
+
+    The model is its own oracle here, so this finds only a crash, a refused record or a
+    broken bookkeeping rule (slots, classes, residency), not a wrong placement rule.
+    """
+
+    SUPERBLOCKS = (0x0A, 0x11, 0x1B, 0x22, 0x28, 0x33)
+    D32 = 0x9004555590035555900255559001555590005555
+
+    def setUp(self):
+        self.generator = random.Random(11)
+        self.model = ref.Model(2, 4)
+        self.form = ref.LogForm()
+        self.cycle = 0
+
+    def log(self, text):
+        self.cycle += 1
+        record = ref.parse_record("op cycle=%d bank=0 %s" % (self.cycle, text), self.cycle,
+                                  self.form)
+        self.model.apply(record)
+
+    def write_fields(self):
+        choice = self.generator.randrange(5)
+        if choice == 0:
+            return ref.FULL_MASK, 0
+        if choice == 1:
+            return ref.FULL_MASK, self.generator.getrandbits(7)
+        if choice == 2:
+            return ref.FULL_MASK, self.D32
+        if choice == 3:
+            byte = self.generator.randrange(64)
+            return 1 << byte, self.generator.getrandbits(8) << (8 * byte)
+        mask = self.generator.getrandbits(64)
+        return mask, self.generator.getrandbits(512) & ref.expand_mask(mask)
+
+    def request(self):
+        bank = self.model.banks[0]
+        sb_addr = self.generator.choice(self.SUPERBLOCKS)
+        line_addr = sb_addr * 4 + self.generator.randrange(4)
+        write = self.generator.random() < 0.5
+        alloc = self.generator.choice((0xFFFF, 0xFFFF, 0xFFFF, 0x0003, 0x000C, 0x0000))
+        text = "op=%s line=0x%03x port=0 index=0x00 " % ("write" if write else "read", line_addr)
+        way_index = bank.resident.get(line_addr)
+        if way_index is None:
+            text += "result=miss way=0 alloc=0x%04x" % alloc
+        else:
+            line_class, slot = bank.ways[0][way_index].line_state(line_addr & 3)
+            text += "result=hit way=%d alloc=0x%04x class=%d slot=%d" % (way_index, alloc,
+                                                                         line_class, slot)
+            if write:
+                text += " extract=%d" % (line_class != ref.CLASS_64)
+        if write:
+            mask, data = self.write_fields()
+            text += " wmask=0x%016x wdata=0x%x" % (mask, data)
+        self.log(text)
+
+    def fill(self, line_addr):
+        bank = self.model.banks[0]
+        outcomes = [outcome for outcome in bank.pending[line_addr] if outcome[0] == "fill"]
+        dirty = int(self.generator.choice(outcomes)[1])
+        compress = self.generator.getrandbits(1)
+        zero_detect = self.generator.getrandbits(1)
+        mask = self.generator.choice((0xFFFF, 0xFFFF, 0x0006, 0x0009))
+        data, _ = self.model.line_data(line_addr)
+        line_class = ref.line_class(data, compress, zero_detect)
+        found = self.model.candidates(bank, 0, mask & 0xF, line_addr >> 2, line_class)
+        _, way_index, _, slot, evicted, _ = min(found)
+        self.assertLessEqual(bin(evicted).count("1"), 4)
+        text = ("op=fill line=0x%03x port=0 index=0x00 result=none way=%d placed=1 alloc=0x%04x "
+                "dirty=%d poison=0 victim=%d comp=%d zdet=%d class=%d slot=%d zero=%d"
+                % (line_addr, way_index, mask, dirty, evicted != 0, compress, zero_detect,
+                   line_class, slot if line_class != ref.CLASS_ZERO else 0,
+                   line_class == ref.CLASS_ZERO))
+        if evicted:
+            old = bank.ways[0][way_index]
+            slots = 0
+            for line in range(4):
+                if ((evicted & old.valid) >> line) & 1:
+                    slots |= old.slot[line] << (2 * line)
+            text += (" victim_sb=0x%08x victim_lines=0x%x victim_dirty=0x%x victim_zero=0x%x "
+                     "victim_slots=0x%02x" % (old.sb_addr, evicted & old.valid,
+                                              evicted & old.dirty, evicted & old.zero, slots))
+        self.log(text)
+
+    def test_random_traffic(self):
+        bank = self.model.banks[0]
+        for _ in range(20000):
+            waiting = sorted(line_addr for line_addr, outcomes in bank.pending.items()
+                             if any(outcome[0] == "fill" for outcome in outcomes))
+            if waiting and self.generator.random() < 0.4:
+                self.fill(self.generator.choice(waiting))
+            else:
+                self.request()
+        stats = self.model.stats
+        for key in ("fills_64", "fills_32", "fills_16", "fills_zero", "extractions",
+                    "multi_victims", "zero_victims", "dirty_victims"):
+            with self.subTest(key=key):
+                self.assertGreater(stats[key], 20)
+
+
 class NoAllocation(LogFiles):
     def expect_mismatch(self, old, new, pattern):
         text = self.replace_line(case_text("refmodel_no_alloc.oplog"), old, new)
