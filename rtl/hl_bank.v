@@ -47,10 +47,12 @@ module hl_bank #(
 
     // dirty victims: address at the tag write, data later in the same order
     output wire vic_alloc_valid,
-    output wire [`HL_LINE_ADDR_W-1:0] vic_alloc_line_addr,
+    output wire [2:0] vic_alloc_count,
+    output wire [`HL_LINES_PER_SB*`HL_LINE_ADDR_W-1:0] vic_alloc_line_addr,
     output wire vic_data_valid,
     output wire [`HL_LINE_W-1:0] vic_data,
     output wire vic_data_poison,
+    output wire [`HL_CLASS_W-1:0] vic_data_class,
 
     // whole-line write-backs of lines that are not placed
     output wire wbq_valid,
@@ -64,6 +66,8 @@ module hl_bank #(
 
     // register block
     input wire [`HL_NUM_PORTS*`HL_WAY_MASK_W-1:0] part_mask,
+    input wire [`HL_COMP_MODE_W-1:0] comp_mode,
+    input wire zero_en,
     input wire inj_arm,
     input wire inj_target_data,
     input wire [`HL_INJ_MASK_W-1:0] inj_mask,
@@ -103,7 +107,7 @@ module hl_bank #(
   localparam REC_DEPTH = 32;
   localparam REC_W = $clog2(REC_DEPTH);
   localparam [REC_W:0] REC_LIMIT = REC_DEPTH;
-  localparam DOP_W = `HL_DOP_W + SET_W + WAY_W + `HL_MACROS_PER_WAY + `HL_LINE_W +
+  localparam DOP_W = `HL_CLASS_W + `HL_VICS_W + `HL_DOP_W + SET_W + WAY_W + `HL_MACROS_PER_WAY + `HL_LINE_W +
   `HL_MASK_W
   + `HL_LINE_ADDR_W + 1 + `HL_PORT_W + `HL_IDX_W + 1 + REC_W;
 
@@ -137,6 +141,8 @@ module hl_bank #(
   wire [`HL_PORT_W-1:0] dop_port;
   wire [`HL_IDX_W-1:0] dop_index;
   wire dop_poison;
+  wire [`HL_CLASS_W-1:0] dop_class;
+  wire [`HL_VICS_W-1:0] dop_victims;
   wire [REC_W-1:0] dop_record;
   wire tag_dop_valid;
   wire [`HL_DOP_W-1:0] tag_dop_kind;
@@ -150,6 +156,8 @@ module hl_bank #(
   wire [`HL_PORT_W-1:0] tag_dop_port;
   wire [`HL_IDX_W-1:0] tag_dop_index;
   wire tag_dop_poison;
+  wire [`HL_CLASS_W-1:0] tag_dop_class;
+  wire [`HL_VICS_W-1:0] tag_dop_victims;
   wire [REC_W-1:0] tag_dop_record;
   wire dq_ready;
   wire [3:0] dop_backlog;
@@ -159,6 +167,8 @@ module hl_bank #(
   wire [`HL_IDX_W-1:0] drsp_index;
   wire [`HL_LINE_W-1:0] drsp_data;
   wire drsp_error;
+  wire [`HL_CLASS_W-1:0] drsp_class;
+  wire unused_drsp_class = ^drsp_class;
 
   wire ecc_valid;
   wire ecc_uncorrectable;
@@ -184,6 +194,8 @@ module hl_bank #(
   wire [`HL_LINE_W-1:0] mq_wdata;
   wire [`HL_MASK_W-1:0] mq_wmask;
   wire mq_no_alloc;
+  wire mq_comp;
+  wire mq_zdet;
 
   wire mp_rsp_valid;
   wire [`HL_PORT_W-1:0] mp_rsp_port;
@@ -209,6 +221,9 @@ module hl_bank #(
   wire [`HL_LINE_W-1:0] fill_data;
   wire fill_dirty;
   wire fill_poison;
+  wire fill_comp;
+  wire [`HL_CLASS_W-1:0] fill_class;
+  wire fill_zdet;
   wire [`HL_PORT_W-1:0] fill_port;
   wire [`HL_SIG_W-1:0] fill_signature;
   wire fill_done_valid;
@@ -481,10 +496,15 @@ module hl_bank #(
       .adm_fill_id(fill_id),
       .adm_fill_dirty(fill_dirty),
       .adm_fill_poison(fill_poison),
+      .adm_fill_comp(fill_comp),
+      .adm_fill_class(fill_class),
+      .adm_fill_zdet(fill_zdet),
       .adm_way(adm_way),
       .adm_macro(adm_macro),
       .adm_lines(adm_lines),
       .part_mask(part_mask),
+      .comp_mode(comp_mode),
+      .zero_en(zero_en),
       .dop_valid(tag_dop_valid),
       .dop_kind(tag_dop_kind),
       .dop_set(tag_dop_set),
@@ -497,6 +517,8 @@ module hl_bank #(
       .dop_port(tag_dop_port),
       .dop_index(tag_dop_index),
       .dop_poison(tag_dop_poison),
+      .dop_class(tag_dop_class),
+      .dop_victims(tag_dop_victims),
       .dop_backlog(dop_backlog),
       .mq_valid(mq_valid),
       .mq_write(mq_write),
@@ -507,10 +529,13 @@ module hl_bank #(
       .mq_wdata(mq_wdata),
       .mq_wmask(mq_wmask),
       .mq_no_alloc(mq_no_alloc),
+      .mq_comp(mq_comp),
+      .mq_zdet(mq_zdet),
       .fill_done_valid(fill_done_valid),
       .fill_done_id(fill_done_id),
       .fill_done_placed(fill_done_placed),
       .vic_alloc_valid(vic_alloc_valid),
+      .vic_alloc_count(vic_alloc_count),
       .vic_alloc_line_addr(vic_alloc_line_addr),
       .res_release(res_release),
       .res_vb_return(res_vb_return),
@@ -544,6 +569,8 @@ module hl_bank #(
   // The data queue only takes an operation while it reports room, so the admission
   // reservations count against this queue and a busy data array never holds a fill.
   wire [DOP_W-1:0] tag_dop = {
+    tag_dop_class,
+    tag_dop_victims,
     tag_dop_kind,
     tag_dop_set,
     tag_dop_way,
@@ -579,6 +606,8 @@ module hl_bank #(
 
   assign dop_valid = dq_ready && (!dopq_empty || tag_dop_valid);
   assign {
+    dop_class,
+    dop_victims,
     dop_kind,
     dop_set,
     dop_way,
@@ -614,6 +643,8 @@ module hl_bank #(
       .dop_port(dop_port),
       .dop_index(dop_index),
       .dop_poison(dop_poison),
+      .dop_class(dop_class),
+      .dop_victims(dop_victims),
       .dop_record(dop_record),
       .dq_ready(dq_ready),
       .drsp_valid(drsp_valid),
@@ -621,9 +652,11 @@ module hl_bank #(
       .drsp_index(drsp_index),
       .drsp_data(drsp_data),
       .drsp_error(drsp_error),
+      .drsp_class(drsp_class),
       .vic_valid(vic_data_valid),
       .vic_data(vic_data),
       .vic_poison(vic_data_poison),
+      .vic_class(vic_data_class),
       .ecc_valid(ecc_valid),
       .ecc_uncorrectable(ecc_uncorrectable),
       .ecc_kind(ecc_kind),
@@ -661,6 +694,8 @@ module hl_bank #(
       .mq_wdata(mq_wdata),
       .mq_wmask(mq_wmask),
       .mq_no_alloc(mq_no_alloc),
+      .mq_comp(mq_comp),
+      .mq_zdet(mq_zdet),
       .mp_rsp_valid(mp_rsp_valid),
       .mp_rsp_port(mp_rsp_port),
       .mp_rsp_index(mp_rsp_index),
@@ -683,6 +718,9 @@ module hl_bank #(
       .fill_data(fill_data),
       .fill_dirty(fill_dirty),
       .fill_poison(fill_poison),
+      .fill_comp(fill_comp),
+      .fill_class(fill_class),
+      .fill_zdet(fill_zdet),
       .fill_port(fill_port),
       .fill_signature(fill_signature),
       .fill_done_valid(fill_done_valid),

@@ -11,13 +11,39 @@ RRPV_INSERT = 6
 RRPV_HIT = 0
 FULL_MASK = (1 << LINE_BYTES) - 1
 
+CLASS_64 = 0
+CLASS_32 = 1
+CLASS_16 = 2
+CLASS_ZERO = 3
+CLASS_SLOTS = {CLASS_64: 1, CLASS_32: 2, CLASS_16: 4}
+CLASS_BITS = {CLASS_16: 128, CLASS_32: 256}
+
+LINE_WORDS = 16
+WORD_MASK = 0xFFFFFFFF
+
+# prefix bits as laid out, the leftmost written bit at bit 0
+CODE_ZERO = (0b00, 2)
+CODE_MATCH = (0b10, 2)
+CODE_BYTE = (0b001, 3)
+CODE_UPPER3 = (0b101, 3)
+CODE_UPPER2 = (0b011, 3)
+CODE_RAW = (0b111, 3)
+
+MIX_KINDS = ("raw", "2x", "4x", "zero")
+
 OPS = ("read", "write", "fill", "scrub_tag", "scrub_data", "poison", "maint")
 RESULTS = ("hit", "miss", "tag_error", "none")
 
 OP_FIELDS = {"cycle", "bank", "op", "line", "port", "index", "result", "way"}
-FILL_FIELDS = {"placed", "alloc", "dirty", "poison", "victim"}
-VICTIM_FIELDS = {"victim_sb", "victim_lines", "victim_dirty"}
+FILL_FIELDS = {"placed", "alloc", "dirty", "poison", "victim", "comp", "zdet"}
+PLACED_FIELDS = {"class", "slot", "zero"}
+VICTIM_FIELDS = {"victim_sb", "victim_lines", "victim_dirty", "victim_zero", "victim_slots"}
 REQUEST_FIELDS = {"alloc"}
+HIT_FIELDS = {"class", "slot"}
+WRITE_HIT_FIELDS = {"extract"}
+FLAG_FIELDS = {"placed", "dirty", "poison", "victim", "comp", "zdet", "zero", "extract"}
+COMPRESSION_FIELDS = {"comp", "zdet", "class", "slot", "zero", "extract", "victim_zero",
+                      "victim_slots"}
 WRITE_FIELDS = {"wmask", "wdata"}
 ERROR_FIELDS = {"inval"}
 RESET_FIELDS = {"cycle", "bank"}
@@ -38,9 +64,157 @@ def pattern_byte(line_addr, offset):
     return ((value & 0xFF) + offset * 37) & 0xFF
 
 
-def memory_line(line_addr):
+def pattern_line(line_addr):
     return int.from_bytes(bytes(pattern_byte(line_addr, offset) for offset in range(LINE_BYTES)),
                           "little")
+
+
+def parse_mix(text):
+    try:
+        shares = [int(part) for part in text.split(",")]
+    except ValueError:
+        raise ValueError("mix %r is not four whole percentages" % text)
+    if len(shares) != len(MIX_KINDS) or min(shares) < 0 or sum(shares) != 100:
+        raise ValueError("mix %r must be four percentages adding to 100" % text)
+    return tuple(shares)
+
+
+def mix_hash(line_addr):
+    return ((line_addr * 0x2545F491) & 0xFFFFFFFF) >> 7
+
+
+def mix_kind(line_addr, mix):
+    bucket = mix_hash(line_addr) % 100
+    bound = 0
+    for kind, share in zip(MIX_KINDS, mix):
+        bound += share
+        if bucket < bound:
+            return kind
+    raise ValueError("mix %r does not add to 100" % (mix,))
+
+
+def words_line(words):
+    line = 0
+    for index, word in enumerate(words):
+        line |= (word & WORD_MASK) << (32 * index)
+    return line
+
+
+def line_words(line):
+    return [(line >> (32 * index)) & WORD_MASK for index in range(LINE_WORDS)]
+
+
+def mix_words(line_addr, kind):
+    hashed = mix_hash(line_addr)
+    first = 0xA5000000 | (hashed & 0x00FFFFFF)
+    near = [(first & 0xFFFFFF00) | ((first + 17 * index) & 0xFF) for index in range(1, 8)]
+    if kind == "2x":
+        small = [1 + ((hashed >> 3) + index) % 100 for index in range(8, 16)]
+        return [first] + near + small
+    if kind == "4x":
+        return [first] + near[:3] + [0] * 12
+    return [0] * LINE_WORDS
+
+
+def memory_line(line_addr, mix=None):
+    kind = "raw" if mix is None else mix_kind(line_addr, mix)
+    if kind == "raw":
+        return pattern_line(line_addr)
+    return words_line(mix_words(line_addr, kind))
+
+
+# line compression
+
+def byte_sign(word):
+    if word <= 0xFF:
+        return 0
+    if word >= 0xFFFFFF80:
+        return 1
+    return None
+
+
+def word_code(words, index):
+    word = words[index]
+    earlier = words[:index]
+    if word == 0:
+        return [CODE_ZERO]
+    for position, other in enumerate(earlier):
+        if other == word:
+            return [CODE_MATCH, (position, 4)]
+    sign = byte_sign(word)
+    if sign is not None:
+        return [CODE_BYTE, (sign, 1), (word & 0xFF, 8)]
+    for position, other in enumerate(earlier):
+        if other >> 8 == word >> 8:
+            return [CODE_UPPER3, (position, 4), (word & 0xFF, 8)]
+    for position, other in enumerate(earlier):
+        if other >> 16 == word >> 16:
+            return [CODE_UPPER2, (position, 4), (word & 0xFFFF, 16)]
+    return [CODE_RAW, (word, 32)]
+
+
+def encode(line):
+    """Payload of a line and its length in bits, and the class it takes with compression on."""
+    words = line_words(line)
+    payload = 0
+    length = 0
+    for index in range(LINE_WORDS):
+        for value, width in word_code(words, index):
+            payload |= value << length
+            length += width
+    if length <= CLASS_BITS[CLASS_16]:
+        line_class = CLASS_16
+    elif length <= CLASS_BITS[CLASS_32]:
+        line_class = CLASS_32
+    else:
+        line_class = CLASS_64
+    return line_class, payload, length
+
+
+def decode(payload):
+    """Line of a payload, and the length of its codes in bits."""
+    position = 0
+
+    def take(width):
+        nonlocal position
+        value = (payload >> position) & ((1 << width) - 1)
+        position += width
+        return value
+
+    def earlier():
+        index = take(4)
+        if index >= len(words):
+            raise ValueError("word %d refers to word %d" % (len(words), index))
+        return words[index]
+
+    words = []
+    for _ in range(LINE_WORDS):
+        if take(1) == 0:
+            word = earlier() if take(1) else 0
+            words.append(word)
+            continue
+        prefix = 1 | take(2) << 1
+        if prefix == CODE_BYTE[0]:
+            sign = take(1)
+            word = take(8)
+            if sign and word & 0x80:
+                word |= 0xFFFFFF00
+        elif prefix == CODE_UPPER3[0]:
+            word = (earlier() & 0xFFFFFF00) | take(8)
+        elif prefix == CODE_UPPER2[0]:
+            word = (earlier() & 0xFFFF0000) | take(16)
+        else:
+            word = take(32)
+        words.append(word)
+    return words_line(words), position
+
+
+def line_class(line, compress, zero_detect):
+    if zero_detect and line == 0:
+        return CLASS_ZERO
+    if not compress:
+        return CLASS_64
+    return encode(line)[0]
 
 
 def expand_mask(byte_mask):
@@ -79,7 +253,13 @@ class Record:
         return self.fields.get(key, default)
 
 
-def parse_record(text, lineno):
+class LogForm:
+    def __init__(self):
+        # None until the first record that can carry the compression fields
+        self.compressed = None
+
+
+def parse_record(text, lineno, form=None):
     tokens = text.split()
     kind = tokens[0]
     fields = {}
@@ -91,25 +271,56 @@ def parse_record(text, lineno):
             raise LogError("line %d: field %s given twice" % (lineno, key))
         fields[key] = value
 
+    parsed = {}
+    for key, value in fields.items():
+        if key in ("op", "result"):
+            parsed[key] = value
+        else:
+            parsed[key] = parse_int(value, key, lineno)
+        if key in FLAG_FIELDS and parsed[key] not in (0, 1):
+            raise LogError("line %d: field %s is not 0 or 1" % (lineno, key))
+
     if kind == "reset":
         allowed = RESET_FIELDS | RESET_SIZE_FIELDS
         required = RESET_FIELDS
     elif kind == "op":
-        if fields.get("op") not in OPS:
-            raise LogError("line %d: unknown op %r" % (lineno, fields.get("op")))
-        if fields.get("result") not in RESULTS:
-            raise LogError("line %d: unknown result %r" % (lineno, fields.get("result")))
+        op = parsed.get("op")
+        result = parsed.get("result")
+        if op not in OPS:
+            raise LogError("line %d: unknown op %r" % (lineno, op))
+        if result not in RESULTS:
+            raise LogError("line %d: unknown result %r" % (lineno, result))
         required = set(OP_FIELDS)
-        if fields["op"] == "fill":
+        if op == "fill":
             required |= FILL_FIELDS
-            if fields.get("victim") == "1":
+            if parsed.get("placed") == 1:
+                required |= PLACED_FIELDS
+            if parsed.get("victim") == 1:
                 required |= VICTIM_FIELDS
-        if fields["op"] in ("read", "write"):
+        if op in ("read", "write"):
             required |= REQUEST_FIELDS
-        if fields["op"] == "write":
+            if result == "hit":
+                required |= HIT_FIELDS
+        if op == "write":
             required |= WRITE_FIELDS
-        if fields["result"] == "tag_error":
+            if result == "hit":
+                required |= WRITE_HIT_FIELDS
+        if result == "tag_error":
             required |= ERROR_FIELDS
+        expected = required & COMPRESSION_FIELDS
+        if expected and form is not None:
+            carries = bool(expected & set(fields))
+            if form.compressed is None:
+                form.compressed = carries
+            if carries != form.compressed:
+                raise LogError("line %d: compression fields %s, earlier records %s them"
+                               % (lineno, "given" if carries else "missing",
+                                  "gave" if form.compressed else "left out"))
+            if not carries:
+                # a build without compression: every line 64 B and no zero lines
+                required -= COMPRESSION_FIELDS
+                for key in expected:
+                    parsed[key] = 0
         allowed = required
     else:
         raise LogError("line %d: unknown record %r" % (lineno, kind))
@@ -120,26 +331,24 @@ def parse_record(text, lineno):
     extra = set(fields) - allowed
     if extra:
         raise LogError("line %d: unexpected %s" % (lineno, ", ".join(sorted(extra))))
-
-    parsed = {}
-    for key, value in fields.items():
-        if key in ("op", "result"):
-            parsed[key] = value
-        else:
-            parsed[key] = parse_int(value, key, lineno)
+    if parsed.get("class", 0) > CLASS_ZERO or parsed.get("slot", 0) >= LINES_PER_SB:
+        raise LogError("line %d: class or slot out of range" % lineno)
+    if parsed.get("victim_slots", 0) >> (2 * LINES_PER_SB):
+        raise LogError("line %d: victim_slots out of range" % lineno)
     return Record(kind, parsed, lineno, text)
 
 
-def read_log(path):
+def read_log(path, form=None):
     records = []
     last_cycle = -1
     seen = set()
+    form = form if form is not None else LogForm()
     with open(path) as handle:
         for lineno, raw in enumerate(handle, 1):
             text = raw.strip()
             if not text or text.startswith("#"):
                 continue
-            record = parse_record(text, lineno)
+            record = parse_record(text, lineno, form)
             cycle = record["cycle"]
             if cycle < last_cycle:
                 raise LogError("line %d: cycle %d after cycle %d" % (lineno, cycle, last_cycle))
@@ -179,11 +388,43 @@ def read_shadow(path):
 
 
 class Way:
-    def __init__(self, sb_addr):
+    def __init__(self, sb_addr, line_class=CLASS_ZERO):
         self.sb_addr = sb_addr
+        self.line_class = line_class
         self.valid = 0
+        self.zero = 0
         self.dirty = 0
         self.poison = 0
+        self.slot = [0] * LINES_PER_SB
+
+    def resident(self):
+        return self.valid | self.zero
+
+    def way_class(self):
+        # a way without a valid line has no data class, whatever its tag held before
+        return self.line_class if self.valid else CLASS_ZERO
+
+    def holds(self, sb_addr):
+        return self.sb_addr == sb_addr and self.resident() != 0
+
+    def occupant(self, slot):
+        for line in range(LINES_PER_SB):
+            if (self.valid >> line) & 1 and self.slot[line] == slot:
+                return line
+        return None
+
+    def line_state(self, line):
+        if (self.zero >> line) & 1:
+            return CLASS_ZERO, 0
+        return self.line_class, self.slot[line]
+
+    def remove(self, line):
+        keep = ~(1 << line)
+        self.valid &= keep
+        self.zero &= keep
+        self.dirty &= keep
+        self.poison &= keep
+        self.slot[line] = 0
 
 
 class Bank:
@@ -224,25 +465,29 @@ def merge_outcomes(outcomes):
 
 
 class Model:
-    def __init__(self, num_sets, num_ways):
+    def __init__(self, num_sets, num_ways, mix=None):
         if num_sets < 2 or num_sets & (num_sets - 1):
             raise ValueError("sets must be a power of two from 2")
         if not 4 <= num_ways <= 16:
             raise ValueError("ways must be 4 to 16")
         self.num_sets = num_sets
         self.num_ways = num_ways
+        self.mix = mix
         self.set_bits = num_sets.bit_length() - 1
         self.banks = [Bank(bank, num_sets, num_ways) for bank in range(NUM_BANKS)]
         self.data = {}
         self.known = {}
         self.stats = dict(records=0, hits=0, misses=0, no_alloc_misses=0, fills=0, placed=0,
-                          victims=0, dirty_victims=0, tag_errors=0, resets=0)
+                          victims=0, dirty_victims=0, tag_errors=0, resets=0,
+                          fills_64=0, fills_32=0, fills_16=0, fills_zero=0,
+                          class_unknown=0, extractions=0, evicted_lines=0,
+                          zero_victims=0, multi_victims=0)
 
     # line data
 
     def line_data(self, line_addr):
         if line_addr not in self.data:
-            return memory_line(line_addr), FULL_MASK
+            return memory_line(line_addr, self.mix), FULL_MASK
         return self.data[line_addr], self.known[line_addr]
 
     def write_data(self, line_addr, wdata, wmask):
@@ -321,12 +566,41 @@ class Model:
 
         if op in ("read", "write"):
             self.apply_request(bank, record)
+            self.check_state(bank, self.split(record)[3])
         elif op == "fill":
             self.apply_fill(bank, record)
+            self.check_state(bank, self.split(record)[3])
         elif op == "poison":
             self.apply_poison(bank, record)
         elif result != "none":
             raise Mismatch("%s gives result %s, expected none" % (op, result))
+
+    def check_state(self, bank, set_index):
+        # the model's own bookkeeping, which no log can make inconsistent
+        for way_index, way in enumerate(bank.ways[set_index]):
+            if way is None:
+                continue
+            resident = way.resident()
+            problems = []
+            if way.valid & way.zero:
+                problems.append("line both valid and zero")
+            if (way.dirty | way.poison) & ~resident:
+                problems.append("dirty or poison bit on a line that is not resident")
+            if way.valid:
+                slots = [way.slot[line] for line in range(LINES_PER_SB) if (way.valid >> line) & 1]
+                if way.line_class not in CLASS_SLOTS or len(set(slots)) != len(slots) or \
+                        max(slots) >= CLASS_SLOTS[way.line_class]:
+                    problems.append("slots %s in class %d" % (slots, way.line_class))
+            for line in range(LINES_PER_SB):
+                if (resident >> line) & 1:
+                    line_addr = way.sb_addr * LINES_PER_SB + line
+                    if bank.resident.get(line_addr) != way_index:
+                        problems.append("line 0x%09x not listed in way %d" % (line_addr, way_index))
+                    if not 0 <= bank.rrpv[set_index][way_index][line] <= RRPV_MAX:
+                        problems.append("RRPV out of range")
+            if problems:
+                raise RuntimeError("model state of set %d way %d: %s"
+                                   % (set_index, way_index, ", ".join(problems)))
 
     def invalidate(self, bank, record):
         mask = record["inval"]
@@ -340,7 +614,7 @@ class Model:
             if way is None:
                 continue
             for line in range(LINES_PER_SB):
-                if (way.valid >> line) & 1:
+                if (way.resident() >> line) & 1:
                     line_addr = way.sb_addr * LINES_PER_SB + line
                     del bank.resident[line_addr]
                     if (way.dirty >> line) & 1:
@@ -353,6 +627,10 @@ class Model:
         resident = bank.resident.get(line_addr)
         write = record["op"] == "write"
 
+        if write:
+            if record["wmask"] >> LINE_BYTES or record["wdata"] >> (8 * LINE_BYTES):
+                raise LogError("line %d: write data out of range" % record.lineno)
+
         if result == "hit":
             if resident is None:
                 raise Mismatch("logged hit, model has line 0x%09x not resident" % line_addr)
@@ -360,12 +638,23 @@ class Model:
                 raise Mismatch("logged hit in way %d, model has the line in way %d"
                                % (record["way"], resident))
             self.stats["hits"] += 1
+            way = bank.ways[set_index][resident]
+            expected = way.line_state(line)
+            if (record["class"], record["slot"]) != expected:
+                raise Mismatch("hit on class %d slot %d, model has class %d slot %d"
+                               % ((record["class"], record["slot"]) + expected))
             bank.rrpv[set_index][resident][line] = RRPV_HIT
             if write:
-                way = bank.ways[set_index][resident]
-                way.dirty |= 1 << line
-                if record["wmask"] == FULL_MASK:
-                    way.poison &= ~(1 << line)
+                extract = expected[0] in (CLASS_32, CLASS_16, CLASS_ZERO)
+                if record["extract"] != extract:
+                    raise Mismatch("write hit logged extract=%d, model expects %d"
+                                   % (record["extract"], extract))
+                if extract:
+                    self.extract(bank, record, way, line_addr, line)
+                else:
+                    way.dirty |= 1 << line
+                    if record["wmask"] == FULL_MASK:
+                        way.poison &= ~(1 << line)
         elif result == "miss":
             if resident is not None:
                 raise Mismatch("logged miss, model has line 0x%09x in way %d"
@@ -376,9 +665,16 @@ class Model:
             raise Mismatch("%s gives result %s" % (record["op"], result))
 
         if write:
-            if record["wmask"] >> LINE_BYTES or record["wdata"] >> (8 * LINE_BYTES):
-                raise LogError("line %d: write data out of range" % record.lineno)
             self.write_data(line_addr, record["wdata"], record["wmask"])
+
+    def extract(self, bank, record, way, line_addr, line):
+        # the line leaves its way and returns dirty by a refill, like a write miss
+        self.stats["extractions"] += 1
+        way.remove(line)
+        del bank.resident[line_addr]
+        if line_addr in bank.pending:
+            raise Mismatch("line 0x%09x resident with a miss outstanding" % line_addr)
+        self.add_miss(bank, record, line_addr)
 
     def add_miss(self, bank, record, line_addr):
         write = record["op"] == "write"
@@ -433,22 +729,76 @@ class Model:
             raise Mismatch("fill with a tag error, logged placed %d victim %d"
                            % (record["placed"], record["victim"]))
 
-    def placement(self, bank, set_index, mask):
+    def keep_value(self, bank, set_index, way_index, line):
+        return RRPV_MAX - bank.rrpv[set_index][way_index][line]
+
+    def empty_cost(self, bank, set_index, way_index, way):
+        if way is None:
+            return 0, 0
+        resident = way.resident()
+        cost = sum(self.keep_value(bank, set_index, way_index, line)
+                   for line in range(LINES_PER_SB) if (resident >> line) & 1)
+        return cost, resident
+
+    def candidates(self, bank, set_index, mask, sb_addr, line_class):
+        """(cost, way, order, slot, evicted lines, keep way) of every candidate in the mask."""
+        found = []
         ways = bank.ways[set_index]
-        best = None
+        if line_class == CLASS_ZERO:
+            for way_index in range(self.num_ways):
+                way = ways[way_index]
+                if (mask >> way_index) & 1 and way is not None and way.holds(sb_addr):
+                    return [(0, way_index, 0, 0, 0, True)]
+            for way_index in range(self.num_ways):
+                if (mask >> way_index) & 1:
+                    cost, evicted = self.empty_cost(bank, set_index, way_index, ways[way_index])
+                    found.append((cost, way_index, 0, 0, evicted, False))
+            return found
+
         for way_index in range(self.num_ways):
             if not (mask >> way_index) & 1:
                 continue
             way = ways[way_index]
-            if way is None or way.valid == 0:
-                cost = 0
-            else:
-                # uncompressed ways have one 64 B slot, so a held way is never free
-                cost = sum(RRPV_MAX - bank.rrpv[set_index][way_index][other]
-                           for other in range(LINES_PER_SB) if (way.valid >> other) & 1)
-            if best is None or cost < best[0]:
-                best = (cost, way_index)
-        return None if best is None else best[1]
+            holds = way is not None and way.holds(sb_addr)
+            free = way is None or way.resident() == 0
+            order = 0
+            if holds and way.way_class() == line_class:
+                for slot in range(CLASS_SLOTS[line_class]):
+                    line = way.occupant(slot)
+                    if line is None:
+                        found.append((0, way_index, order, slot, 0, True))
+                    else:
+                        cost = self.keep_value(bank, set_index, way_index, line)
+                        found.append((cost, way_index, order, slot, 1 << line, True))
+                    order += 1
+            if free or (holds and way.way_class() == CLASS_ZERO):
+                found.append((0, way_index, order, 0, 0, holds))
+                order += 1
+            cost, evicted = self.empty_cost(bank, set_index, way_index, way)
+            found.append((cost, way_index, order, 0, evicted, False))
+        return found
+
+    def fill_class(self, record, line_addr):
+        compress = record["comp"]
+        zero_detect = record["zdet"]
+        logged = record["class"]
+        if record["zero"] != (logged == CLASS_ZERO):
+            raise Mismatch("fill logged zero=%d with class %d" % (record["zero"], logged))
+        data, known = self.line_data(line_addr)
+        if known == FULL_MASK:
+            expected = line_class(data, compress, zero_detect)
+            if logged != expected:
+                raise Mismatch("fill of class %d, model compresses line 0x%09x to class %d "
+                               "(comp=%d zdet=%d)" % (logged, line_addr, expected, compress,
+                                                      zero_detect))
+            return expected
+        # poisoned or forgotten bytes leave the class to the log, within the mode
+        self.stats["class_unknown"] += 1
+        if (logged in (CLASS_32, CLASS_16) and not compress) or \
+                (logged == CLASS_ZERO and not zero_detect):
+            raise Mismatch("fill of class %d with comp=%d zdet=%d"
+                           % (logged, compress, zero_detect))
+        return logged
 
     def apply_fill(self, bank, record):
         line_addr, sb_addr, line, set_index = self.split(record)
@@ -462,63 +812,91 @@ class Model:
         if mask >> 16:
             raise LogError("line %d: allocation mask wider than 16 bits" % record.lineno)
         mask &= (1 << self.num_ways) - 1
-        choice = self.placement(bank, set_index, mask)
-
-        if choice is None:
+        if mask == 0:
             if record["placed"] or record["victim"]:
                 raise Mismatch("empty allocation mask, logged placed %d victim %d"
                                % (record["placed"], record["victim"]))
             return
+
         if not record["placed"]:
-            raise Mismatch("fill not placed, model places it in way %d" % choice)
+            raise Mismatch("fill not placed, model places it")
+        line_class = self.fill_class(record, line_addr)
+        found = self.candidates(bank, set_index, mask, sb_addr, line_class)
+        cost, choice, _, slot, evicted, keep = min(found)
         if record["way"] != choice:
-            raise Mismatch("fill placed in way %d, model chooses way %d"
-                           % (record["way"], choice))
+            raise Mismatch("fill placed in way %d, model chooses way %d (cost %d)"
+                           % (record["way"], choice, cost))
+        expected_slot = slot if line_class != CLASS_ZERO else 0
+        if record["slot"] != expected_slot:
+            raise Mismatch("fill placed in slot %d, model chooses slot %d"
+                           % (record["slot"], expected_slot))
         self.stats["placed"] += 1
+        self.stats[{CLASS_64: "fills_64", CLASS_32: "fills_32", CLASS_16: "fills_16",
+                    CLASS_ZERO: "fills_zero"}[line_class]] += 1
 
         ways = bank.ways[set_index]
         rrpv = bank.rrpv[set_index]
         old = ways[choice]
-        evicting = old is not None and old.valid != 0
-        if evicting:
-            self.check_victim(record, old)
+        if evicted:
+            self.check_victim(record, old, evicted)
             highest = max(rrpv[way_index][other]
                           for way_index, way in enumerate(ways) if way is not None
-                          for other in range(LINES_PER_SB) if (way.valid >> other) & 1)
+                          for other in range(LINES_PER_SB) if (way.resident() >> other) & 1)
             for other in range(LINES_PER_SB):
-                if (old.valid >> other) & 1:
+                if (evicted >> other) & 1:
                     del bank.resident[old.sb_addr * LINES_PER_SB + other]
+                    old.remove(other)
             if highest < RRPV_MAX:
                 for way_index, way in enumerate(ways):
-                    if way is None or way_index == choice:
+                    if way is None:
                         continue
                     for other in range(LINES_PER_SB):
-                        if (way.valid >> other) & 1:
+                        if (way.resident() >> other) & 1:
                             rrpv[way_index][other] += RRPV_MAX - highest
         elif record["victim"]:
-            raise Mismatch("logged a victim, model chooses empty way %d" % choice)
+            raise Mismatch("logged a victim, model evicts nothing from way %d" % choice)
 
-        new = Way(sb_addr)
-        new.valid = 1 << line
-        new.dirty = record["dirty"] << line
-        new.poison = record["poison"] << line
-        ways[choice] = new
+        if keep and old is not None:
+            way = old
+        else:
+            way = Way(sb_addr)
+            ways[choice] = way
+        if line_class == CLASS_ZERO:
+            way.zero |= 1 << line
+        else:
+            way.line_class = line_class
+            way.valid |= 1 << line
+            way.slot[line] = slot
+        way.dirty |= record["dirty"] << line
+        way.poison |= record["poison"] << line
         rrpv[choice][line] = RRPV_INSERT
         bank.resident[line_addr] = choice
 
-    def check_victim(self, record, old):
+    def check_victim(self, record, old, evicted):
         if not record["victim"]:
             raise Mismatch("no victim logged, model evicts superblock 0x%08x lines 0x%x"
-                           % (old.sb_addr, old.valid))
-        expected = (old.sb_addr, old.valid, old.dirty & old.valid)
-        logged = (record["victim_sb"], record["victim_lines"], record["victim_dirty"])
+                           % (old.sb_addr, evicted))
+        slots = 0
+        for line in range(LINES_PER_SB):
+            if ((evicted & old.valid) >> line) & 1:
+                slots |= old.slot[line] << (2 * line)
+        expected = (old.sb_addr, evicted & old.valid, old.dirty & evicted, evicted & old.zero,
+                    slots)
+        logged = (record["victim_sb"], record["victim_lines"], record["victim_dirty"],
+                  record["victim_zero"], record["victim_slots"])
         if logged != expected:
-            raise Mismatch("victim superblock 0x%08x lines 0x%x dirty 0x%x, "
-                           "model expects 0x%08x lines 0x%x dirty 0x%x"
-                           % (logged + expected))
+            raise Mismatch("victim superblock 0x%08x lines 0x%x dirty 0x%x zero 0x%x "
+                           "slots 0x%02x, model expects 0x%08x lines 0x%x dirty 0x%x zero 0x%x "
+                           "slots 0x%02x" % (logged + expected))
+        count = bin(evicted).count("1")
         self.stats["victims"] += 1
+        self.stats["evicted_lines"] += count
+        if count > 1:
+            self.stats["multi_victims"] += 1
         if expected[2]:
             self.stats["dirty_victims"] += 1
+        if expected[3]:
+            self.stats["zero_victims"] += 1
 
     def apply_poison(self, bank, record):
         if record["result"] != "none":
@@ -549,11 +927,14 @@ class Model:
         return compared, skipped
 
 
-def run(log_path, num_sets, num_ways, shadow_path=None, out=None):
-    model = Model(num_sets, num_ways)
-    for record in read_log(log_path):
+def run(log_path, num_sets, num_ways, shadow_path=None, out=None, mix=None):
+    model = Model(num_sets, num_ways, mix)
+    form = LogForm()
+    for record in read_log(log_path, form):
         model.apply(record)
+    model.compression_fields = bool(form.compressed)
     summary = " ".join("%s=%d" % item for item in model.stats.items())
+    summary += " compression_fields=%d" % model.compression_fields
     if shadow_path:
         compared, skipped = model.compare_shadow(read_shadow(shadow_path))
         summary += " shadow_lines=%d shadow_unknown=%d" % (compared, skipped)
@@ -567,9 +948,11 @@ def main(argv=None):
     parser.add_argument("--shadow")
     parser.add_argument("--sets", type=int, required=True)
     parser.add_argument("--ways", type=int, required=True)
+    parser.add_argument("--mix", help="memory contents mix R,H,Q,Z in percent")
     args = parser.parse_args(argv)
     try:
-        run(args.log, args.sets, args.ways, args.shadow)
+        mix = parse_mix(args.mix) if args.mix is not None else None
+        run(args.log, args.sets, args.ways, args.shadow, mix=mix)
     except (Mismatch, LogError, ValueError, OSError) as error:
         print("refmodel FAIL: %s" % error, file=sys.stderr)
         return 1
