@@ -168,7 +168,9 @@ module hl_bank #(
   wire [`HL_LINE_W-1:0] drsp_data;
   wire drsp_error;
   wire [`HL_CLASS_W-1:0] drsp_class;
-  wire unused_drsp_class = ^drsp_class;
+  wire drsp_extract;
+  wire drsp_direct;
+  wire dcmp_read;
 
   wire ecc_valid;
   wire ecc_uncorrectable;
@@ -196,6 +198,14 @@ module hl_bank #(
   wire mq_no_alloc;
   wire mq_comp;
   wire mq_zdet;
+  wire mq_extract;
+  wire mq_extract_read;
+  wire mq_poison;
+  wire [`HL_MSHR_ID_W-1:0] mq_alloc_id;
+  wire ext_valid;
+  wire [`HL_MSHR_ID_W-1:0] ext_mshr;
+  wire [`HL_LINE_W-1:0] ext_data;
+  wire ext_error;
 
   wire mp_rsp_valid;
   wire [`HL_PORT_W-1:0] mp_rsp_port;
@@ -460,7 +470,8 @@ module hl_bank #(
       scrub_sr <= {scrub_sr[3:0], iq_go && iq_kind == `HL_OP_SCRUB_TAG};
       last_valid_reg <= adm_valid;
       rsp_reserved_reg <= rsp_reserved_reg + {{RSP_CNT_W{1'b0}}, port_go}
-          - {{RSP_CNT_W{1'b0}}, res_release} - {{RSP_CNT_W{1'b0}}, drsp_valid};
+          - {{RSP_CNT_W{1'b0}}, res_release} - {{RSP_CNT_W{1'b0}}, drsp_direct}
+          - {{RSP_CNT_W{1'b0}}, dcmp_read};
       vb_credit_reg <= vb_credit_reg + {{VB_CNT_W{1'b0}}, vb_release}
           + {{(VB_CNT_W - 2) {1'b0}}, res_vb_return}
           - (fill_go ? FILL_CREDITS : {(VB_CNT_W + 1) {1'b0}})
@@ -531,6 +542,10 @@ module hl_bank #(
       .mq_no_alloc(mq_no_alloc),
       .mq_comp(mq_comp),
       .mq_zdet(mq_zdet),
+      .mq_extract(mq_extract),
+      .mq_extract_read(mq_extract_read),
+      .mq_poison(mq_poison),
+      .mq_alloc_id(mq_alloc_id),
       .fill_done_valid(fill_done_valid),
       .fill_done_id(fill_done_id),
       .fill_done_placed(fill_done_placed),
@@ -653,6 +668,7 @@ module hl_bank #(
       .drsp_data(drsp_data),
       .drsp_error(drsp_error),
       .drsp_class(drsp_class),
+      .drsp_extract(drsp_extract),
       .vic_valid(vic_data_valid),
       .vic_data(vic_data),
       .vic_poison(vic_data_poison),
@@ -696,6 +712,14 @@ module hl_bank #(
       .mq_no_alloc(mq_no_alloc),
       .mq_comp(mq_comp),
       .mq_zdet(mq_zdet),
+      .mq_extract(mq_extract),
+      .mq_extract_read(mq_extract_read),
+      .mq_poison(mq_poison),
+      .mq_alloc_id(mq_alloc_id),
+      .ext_valid(ext_valid),
+      .ext_mshr(ext_mshr),
+      .ext_data(ext_data),
+      .ext_error(ext_error),
       .mp_rsp_valid(mp_rsp_valid),
       .mp_rsp_port(mp_rsp_port),
       .mp_rsp_index(mp_rsp_index),
@@ -745,6 +769,47 @@ module hl_bank #(
   assign wbq_valid = mshr_wbq_valid && wbq_credit;
   assign mshr_wbq_ready = wbq_ready && wbq_credit;
 
+  // compressed read hits and extraction reads pass the decompressor
+
+  // The payload of a slot is the only part of the read line that is not zero, so folding the
+  // macros together selects it.
+  localparam DCMP_TAG_W = 1 + `HL_PORT_W + `HL_IDX_W + 1;
+  localparam MACRO_DATA_W = `HL_MACRO_DATA_W;
+  wire drsp_compressed = drsp_class == `HL_CLASS_32 || drsp_class == `HL_CLASS_16;
+  assign drsp_direct = drsp_valid && !drsp_extract && !drsp_compressed;
+  wire [2*MACRO_DATA_W-1:0] drsp_payload = drsp_class == `HL_CLASS_16 ? {
+    {MACRO_DATA_W{1'b0}},
+    drsp_data[0+:MACRO_DATA_W] | drsp_data[MACRO_DATA_W+:MACRO_DATA_W]
+        | drsp_data[2*MACRO_DATA_W+:MACRO_DATA_W] | drsp_data[3*MACRO_DATA_W+:MACRO_DATA_W]
+  } : drsp_data[0+:2*MACRO_DATA_W] | drsp_data[2*MACRO_DATA_W+:2*MACRO_DATA_W];
+  wire dcmp_out_valid;
+  wire [`HL_LINE_W-1:0] dcmp_out_line;
+  wire [DCMP_TAG_W-1:0] dcmp_out_tag;
+
+  hl_dcmp #(
+      .TAG_W(DCMP_TAG_W)
+  ) u_dcmp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(drsp_valid && (drsp_extract || drsp_compressed)),
+      .in_payload(drsp_payload),
+      .in_tag({drsp_extract, drsp_port, drsp_index, drsp_error}),
+      .out_valid(dcmp_out_valid),
+      .out_line(dcmp_out_line),
+      .out_tag(dcmp_out_tag)
+  );
+
+  wire dcmp_extract = dcmp_out_tag[DCMP_TAG_W-1];
+  assign dcmp_read = dcmp_out_valid && !dcmp_extract;
+  wire [`HL_PORT_W-1:0] dcmp_port = dcmp_out_tag[1+`HL_IDX_W+:`HL_PORT_W];
+  wire [`HL_IDX_W-1:0] dcmp_index = dcmp_out_tag[1+:`HL_IDX_W];
+  wire dcmp_error = dcmp_out_tag[0];
+  assign ext_valid = dcmp_out_valid && dcmp_extract;
+  assign ext_mshr  = dcmp_index[`HL_MSHR_ID_W-1:0];
+  assign ext_data  = dcmp_out_line;
+  assign ext_error = dcmp_error;
+  wire unused_dcmp_index = dcmp_index[`HL_IDX_W-1];
+
   // response queue
 
   wire [RSP_W-1:0] c5_rsp = mp_rsp_valid ? {mp_rsp_port, mp_rsp_index, mp_rsp_data, mp_rsp_error}
@@ -757,12 +822,16 @@ module hl_bank #(
   hl_bank_mpq #(
       .WIDTH (RSP_W),
       .DEPTH (RSPQ_DEPTH),
-      .PUSHES(3)
+      .PUSHES(4)
   ) u_rspq (
       .clk(clk),
       .rst_n(rst_n),
-      .push({sv_take, drsp_valid, mp_rsp_valid || res_rsp_error}),
+      .push({dcmp_read, sv_take, drsp_direct, mp_rsp_valid || res_rsp_error}),
       .push_data({
+        dcmp_port,
+        dcmp_index,
+        dcmp_out_line,
+        dcmp_error,
         sv_rsp_port,
         sv_rsp_index,
         sv_rsp_data,

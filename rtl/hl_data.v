@@ -35,6 +35,7 @@ module hl_data #(
     output wire [`HL_LINE_W-1:0] drsp_data,
     output wire drsp_error,
     output wire [`HL_CLASS_W-1:0] drsp_class,
+    output wire drsp_extract,
 
     // victim data, in order of the victim operations
     output wire vic_valid,
@@ -82,7 +83,7 @@ module hl_data #(
       `HL_LINE_ADDR_W + 1 + `HL_PORT_W + `HL_IDX_W + 1 + `HL_CLASS_W + `HL_VICS_W + RECORD_W;
 
   // macro use of a new operation, decoded before the queue to keep it off the issue path
-  wire new_read = dop_kind == `HL_DOP_READ;
+  wire new_read = dop_kind == `HL_DOP_READ || dop_kind == `HL_DOP_EXTRACT;
   wire new_write = dop_kind == `HL_DOP_WRITE;
   wire new_victim = dop_kind == `HL_DOP_VICTIM;
   wire new_scrub = dop_kind == `HL_DOP_SCRUB;
@@ -450,6 +451,7 @@ module hl_data #(
 
   // stage 2: correct, merge and encode
   wire s2_read = s2_kind_reg == `HL_DOP_READ;
+  wire s2_extract = s2_kind_reg == `HL_DOP_EXTRACT;
   wire s2_write = s2_kind_reg == `HL_DOP_WRITE;
   wire s2_victim = s2_kind_reg == `HL_DOP_VICTIM;
   wire s2_scrub = s2_kind_reg == `HL_DOP_SCRUB;
@@ -521,27 +523,29 @@ module hl_data #(
   reg [`HL_PORT_W-1:0] drsp_port_reg;
   reg [`HL_IDX_W-1:0] drsp_index_reg;
   reg [`HL_CLASS_W-1:0] drsp_class_reg;
+  reg drsp_extract_reg;
   reg [`HL_LINE_W-1:0] line_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       drsp_valid_reg <= 1'b0;
     end else begin
-      drsp_valid_reg <= s2_valid_reg & s2_respond_reg & (s2_read | s2_write);
+      drsp_valid_reg <= s2_valid_reg & (s2_respond_reg & (s2_read | s2_write) | s2_extract);
     end
   end
 
   always @(posedge clk) begin
     if (s2_valid_reg) begin
       drsp_error_reg <= s2_bad_any | (s2_read & s2_poison_reg);
-      drsp_port_reg  <= s2_port_reg;
+      drsp_port_reg <= s2_port_reg;
       drsp_index_reg <= s2_index_reg;
       drsp_class_reg <= s2_write ? `HL_CLASS_64 : s2_class_reg;
+      drsp_extract_reg <= s2_extract;
     end
   end
 
   always @(posedge clk) begin
-    if (s2_valid_reg & s2_read) begin
+    if (s2_valid_reg & (s2_read | s2_extract)) begin
       for (macro = 0; macro < MACROS; macro = macro + 1) begin
         line_reg[macro*MACRO_DATA_W+:MACRO_DATA_W] <= s2_read_mask_reg[macro] ?
             s2_data[macro*MACRO_DATA_W+:MACRO_DATA_W] : {MACRO_DATA_W{1'b0}};
@@ -550,11 +554,12 @@ module hl_data #(
   end
 
   assign drsp_valid = drsp_valid_reg;
-  assign drsp_port  = drsp_port_reg;
+  assign drsp_port = drsp_port_reg;
   assign drsp_index = drsp_index_reg;
-  assign drsp_data  = line_reg;
+  assign drsp_data = line_reg;
   assign drsp_error = drsp_error_reg;
   assign drsp_class = drsp_class_reg;
+  assign drsp_extract = drsp_extract_reg;
 
   // victims of one operation leave one per cycle in list order
   // A double-bit error in any macro read by the operation poisons every victim of it, because

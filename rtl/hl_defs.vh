@@ -120,6 +120,7 @@
 `define HL_DOP_WRITE 3'd1
 `define HL_DOP_VICTIM 3'd2
 `define HL_DOP_SCRUB 3'd3
+`define HL_DOP_EXTRACT 3'd4
 
 // error log types
 `define HL_ERR_TYPE_W 4

@@ -24,6 +24,18 @@ module hl_mshr #(
     input wire mq_comp,
     input wire mq_zdet,
 
+    // a write that extracts a resident line, with the old data read (or zeros) and its poison
+    input wire mq_extract,
+    input wire mq_extract_read,
+    input wire mq_poison,
+    output wire [`HL_MSHR_ID_W-1:0] mq_alloc_id,
+
+    // old data of an extraction, decompressed
+    input wire ext_valid,
+    input wire [`HL_MSHR_ID_W-1:0] ext_mshr,
+    input wire [`HL_LINE_W-1:0] ext_data,
+    input wire ext_error,
+
     // response in the same cycle as mq_valid, into a reserved place
     output wire mp_rsp_valid,
     output wire [`HL_PORT_W-1:0] mp_rsp_port,
@@ -101,6 +113,8 @@ module hl_mshr #(
   reg [NUM_MSHRS-1:0] no_alloc_reg;
   reg [NUM_MSHRS-1:0] comp_reg;
   reg [NUM_MSHRS-1:0] zdet_reg;
+  reg [NUM_MSHRS-1:0] extract_reg;
+  reg drain_extract_reg;
   reg [`HL_MASK_W-1:0] wmask_reg[0:NUM_MSHRS-1];
   reg [`HL_LINE_ADDR_W-1:0] line_reg[0:NUM_MSHRS-1];
   reg [`HL_PORT_W-1:0] port_reg[0:NUM_MSHRS-1];
@@ -147,17 +161,21 @@ module hl_mshr #(
   // on sv_rsp_ready without a path back to mp_rsp_valid.
   wire drain_hit = mq_valid && drain_valid_reg && match[drain_id_reg];
   wire mshr_hit = mq_valid && |match && !drain_hit;
-  wire miss = mq_valid && !(|match) && !fb_hit;
+  wire miss = mq_valid && (mq_extract || !(|match) && !fb_hit);
   wire alloc = miss;
   wire add_target = (mshr_hit || miss) && !mq_write;
   wire merge = mshr_hit && mq_write;
   wire [MSHR_W-1:0] owner_id = miss ? free_id : match_id;
   wire write_buffer = mq_write && (mshr_hit || drain_hit || miss);
 
+  // a zero line or a full-line write needs no old data, and the line is written whole
+  wire whole = mq_extract && !mq_extract_read;
+
   // drain line
   reg [`HL_LINE_W-1:0] first_line;
   reg [`HL_LINE_W-1:0] drain_next;
   wire [`HL_LINE_W-1:0] fetch_rdata;
+  wire [`HL_LINE_W-1:0] extract_rdata;
   wire [`HL_LINE_W-1:0] write_rdata;
   wire [`HL_LINE_W-1:0] drain_line = drain_first_reg ? first_line : drain_data_reg;
 
@@ -165,6 +183,7 @@ module hl_mshr #(
     for (b = 0; b < `HL_MASK_W; b = b + 1) begin
       if (pending_mask_reg[b]) first_line[8*b+:8] = pending_data_reg[8*b+:8];
       else if (drain_mask_reg[b]) first_line[8*b+:8] = write_rdata[8*b+:8];
+      else if (drain_extract_reg) first_line[8*b+:8] = extract_rdata[8*b+:8];
       else first_line[8*b+:8] = fetch_rdata[8*b+:8];
       if (drain_hit && mq_write && mq_wmask[b]) drain_next[8*b+:8] = mq_wdata[8*b+:8];
       else drain_next[8*b+:8] = drain_line[8*b+:8];
@@ -269,6 +288,8 @@ module hl_mshr #(
 
   wire response = mem_rsp_valid && ({1'b0, mem_rsp_mshr} < MSHR_LIMIT);
   wire [MSHR_W-1:0] response_id = mem_rsp_mshr[MSHR_W-1:0];
+  wire extract_response = ext_valid && ({1'b0, ext_mshr} < MSHR_LIMIT);
+  wire [MSHR_W-1:0] extract_id = ext_mshr[MSHR_W-1:0];
 
   // data buffer: memory data and written bytes are kept apart, so that a write merge and
   // a memory response in the same cycle each take one write port
@@ -286,6 +307,21 @@ module hl_mshr #(
       .sleep(1'b0)
   );
 
+  // old data of extractions, apart from memory data so both can arrive in one cycle
+  hl_ram_1r1w #(
+      .DEPTH(NUM_MSHRS),
+      .WIDTH(`HL_LINE_W)
+  ) u_extract_ram (
+      .clk(clk),
+      .rd_en(select),
+      .rd_addr(select_id),
+      .rd_data(extract_rdata),
+      .wr_en(extract_response),
+      .wr_addr(extract_id),
+      .wr_data(ext_data),
+      .sleep(1'b0)
+  );
+
   genvar lane;
   generate
     for (lane = 0; lane < `HL_MASK_W; lane = lane + 1) begin : g_write_lane
@@ -297,9 +333,9 @@ module hl_mshr #(
           .rd_en(select),
           .rd_addr(select_id),
           .rd_data(write_rdata[8*lane+:8]),
-          .wr_en(write_buffer && mq_wmask[lane]),
+          .wr_en(write_buffer && (mq_wmask[lane] || whole)),
           .wr_addr(owner_id),
-          .wr_data(mq_wdata[8*lane+:8]),
+          .wr_data(mq_wmask[lane] ? mq_wdata[8*lane+:8] : 8'h00),
           .sleep(1'b0)
       );
     end
@@ -309,6 +345,7 @@ module hl_mshr #(
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {NUM_MSHRS{1'b0}};
+      extract_reg <= {NUM_MSHRS{1'b0}};
       issued_reg <= {NUM_MSHRS{1'b0}};
       arrived_reg <= {NUM_MSHRS{1'b0}};
       error_reg <= {NUM_MSHRS{1'b0}};
@@ -320,13 +357,14 @@ module hl_mshr #(
     end else begin
       if (alloc) begin
         valid_reg[free_id] <= 1'b1;
-        issued_reg[free_id] <= 1'b0;
+        issued_reg[free_id] <= mq_extract_read;
         arrived_reg[free_id] <= 1'b0;
-        error_reg[free_id] <= 1'b0;
+        error_reg[free_id] <= mq_poison;
         written_reg[free_id] <= mq_write;
         draining_reg[free_id] <= 1'b0;
         no_alloc_reg[free_id] <= mq_no_alloc;
-        wmask_reg[free_id] <= mq_write ? mq_wmask : {`HL_MASK_W{1'b0}};
+        extract_reg[free_id] <= mq_extract_read;
+        wmask_reg[free_id] <= whole ? {`HL_MASK_W{1'b1}} : mq_write ? mq_wmask : {`HL_MASK_W{1'b0}};
       end
 
       for (i = 0; i < NUM_MSHRS; i = i + 1)
@@ -341,6 +379,10 @@ module hl_mshr #(
       if (response) begin
         arrived_reg[response_id] <= 1'b1;
         error_reg[response_id]   <= mem_rsp_error;
+      end
+      if (extract_response) begin
+        arrived_reg[extract_id] <= 1'b1;
+        if (ext_error) error_reg[extract_id] <= 1'b1;
       end
 
       if (select) draining_reg[select_id] <= 1'b1;
@@ -390,7 +432,8 @@ module hl_mshr #(
 
   always @(posedge clk) begin
     if (select) begin
-      drain_mask_reg   <= wmask_reg[select_id];
+      drain_mask_reg <= wmask_reg[select_id];
+      drain_extract_reg <= extract_reg[select_id];
       pending_mask_reg <= (merge && match_id == select_id) ? mq_wmask : {`HL_MASK_W{1'b0}};
       pending_data_reg <= mq_wdata;
     end
@@ -398,7 +441,8 @@ module hl_mshr #(
     read_line_reg <= line_reg[read_id];
   end
 
-  assign mshr_free = free_reg;
+  assign mshr_free   = free_reg;
+  assign mq_alloc_id = {{(`HL_MSHR_ID_W - MSHR_W) {1'b0}}, free_id};
 
   // fill buffer
   hl_mshr_fb #(

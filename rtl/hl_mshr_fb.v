@@ -63,6 +63,7 @@ module hl_mshr_fb #(
   localparam [STATE_W-1:0] ST_OFFER = 3'd2;
   localparam [STATE_W-1:0] ST_TAKEN = 3'd3;
   localparam [STATE_W-1:0] ST_WRITEBACK = 3'd4;
+  localparam [STATE_W-1:0] ST_COMPRESS = 3'd5;
 
   // a moved line is neither offered nor written back until every request admitted up to
   // the move has passed the MSHR stage, because such a request may still merge into it
@@ -82,6 +83,9 @@ module hl_mshr_fb #(
   reg [FILL_ENTRIES-1:0] no_alloc_reg;
   reg [FILL_ENTRIES-1:0] comp_reg;
   reg [FILL_ENTRIES-1:0] zdet_reg;
+  reg [FILL_ENTRIES-1:0] zero_reg;
+  reg [`HL_CLASS_W-1:0] class_reg[0:FILL_ENTRIES-1];
+  reg [2*`HL_MACRO_DATA_W-1:0] payload_reg[0:FILL_ENTRIES-1];
   reg [`HL_PORT_W-1:0] port_reg[0:FILL_ENTRIES-1];
   reg [`HL_SIG_W-1:0] signature_reg[0:FILL_ENTRIES-1];
 
@@ -146,11 +150,12 @@ module hl_mshr_fb #(
   assign fill_valid = |offer;
   assign fill_id = offer_id;
   assign fill_line_addr = line_reg[offer_id];
-  assign fill_data = data_reg[offer_id];
+  assign fill_data = (class_reg[offer_id] == `HL_CLASS_32 || class_reg[offer_id] == `HL_CLASS_16) ?
+      {{(`HL_LINE_W - 2 * `HL_MACRO_DATA_W) {1'b0}}, payload_reg[offer_id]} : data_reg[offer_id];
   assign fill_dirty = dirty_reg[offer_id];
   assign fill_poison = poison_reg[offer_id];
   assign fill_comp = comp_reg[offer_id];
-  assign fill_class = `HL_CLASS_64;
+  assign fill_class = class_reg[offer_id];
   assign fill_zdet = zdet_reg[offer_id];
   assign fill_port = port_reg[offer_id];
   assign fill_signature = signature_reg[offer_id];
@@ -162,6 +167,71 @@ module hl_mshr_fb #(
   assign wbq_poison = poison_reg[writeback_id];
 
   wire merge = lookup_valid && lookup_write && |hit;
+
+  // the zero check follows every merge, so a line that is not compressed needs no check later
+  reg [`HL_LINE_W-1:0] merged_line;
+  always @* begin
+    for (b = 0; b < `HL_MASK_W; b = b + 1)
+    merged_line[8*b+:8] = lookup_wmask[b] ? lookup_wdata[8*b+:8] : data_reg[hit_id][8*b+:8];
+  end
+
+  // compressor, taken in the order the entries finished waiting
+  wire [FILL_ENTRIES-1:0] wait_done;
+  wire [FB_W-1:0] cmp_head;
+  wire cmp_empty;
+  wire cmp_ready;
+  wire cmp_take = !cmp_empty && cmp_ready;
+  wire cmp_out_valid;
+  wire [`HL_CLASS_W-1:0] cmp_out_class;
+  wire [2*`HL_MACRO_DATA_W-1:0] cmp_out_payload;
+  wire [FB_W-1:0] cmp_out_tag;
+  reg [FB_W-1:0] done_id;
+  wire unused_cmp_full;
+  wire [FB_W:0] unused_cmp_count;
+
+  genvar e;
+  generate
+    for (e = 0; e < FILL_ENTRIES; e = e + 1) begin : g_wait
+      assign wait_done[e] = state_reg[e] == ST_WAIT && wait_reg[e] == 1 && !no_alloc_reg[e]
+          && comp_reg[e];
+    end
+  endgenerate
+
+  always @* begin
+    done_id = {FB_W{1'b0}};
+    for (j = 0; j < FILL_ENTRIES; j = j + 1) if (wait_done[j]) done_id = j[FB_W-1:0];
+  end
+
+  hl_fifo #(
+      .WIDTH(FB_W),
+      .DEPTH(FILL_ENTRIES)
+  ) u_cmp_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(|wait_done),
+      .push_data(done_id),
+      .pop(cmp_take),
+      .pop_data(cmp_head),
+      .full(unused_cmp_full),
+      .empty(cmp_empty),
+      .count(unused_cmp_count)
+  );
+
+  hl_cmp #(
+      .TAG_W(FB_W)
+  ) u_cmp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(!cmp_empty),
+      .in_ready(cmp_ready),
+      .in_line(data_reg[cmp_head]),
+      .in_zero_en(zdet_reg[cmp_head]),
+      .in_tag(cmp_head),
+      .out_valid(cmp_out_valid),
+      .out_class(cmp_out_class),
+      .out_payload(cmp_out_payload),
+      .out_tag(cmp_out_tag)
+  );
 
   // entry states
   always @(posedge clk) begin
@@ -176,8 +246,10 @@ module hl_mshr_fb #(
         case (state_reg[j])
           ST_WAIT: begin
             wait_reg[j] <= wait_reg[j] - 1'b1;
-            if (wait_reg[j] == 1) state_reg[j] <= no_alloc_reg[j] ? ST_WRITEBACK : ST_OFFER;
+            if (wait_reg[j] == 1)
+              state_reg[j] <= no_alloc_reg[j] ? ST_WRITEBACK : comp_reg[j] ? ST_COMPRESS : ST_OFFER;
           end
+          ST_COMPRESS: if (cmp_out_valid && cmp_out_tag == j[FB_W-1:0]) state_reg[j] <= ST_OFFER;
           ST_OFFER: if (fill_take && offer_id == j[FB_W-1:0]) state_reg[j] <= ST_TAKEN;
           ST_TAKEN:
           if (fill_done_valid && fill_done_id == j[FB_W-1:0])
@@ -199,14 +271,26 @@ module hl_mshr_fb #(
 
   // line contents
   always @(posedge clk) begin
-    if (merge)
-      for (b = 0; b < `HL_MASK_W; b = b + 1)
-      if (lookup_wmask[b]) data_reg[hit_id][8*b+:8] <= lookup_wdata[8*b+:8];
+    if (merge) begin
+      data_reg[hit_id] <= merged_line;
+      zero_reg[hit_id] <= merged_line == {`HL_LINE_W{1'b0}};
+    end
+
+    // a line that bypasses the compressor is 64 B or a zero line
+    for (j = 0; j < FILL_ENTRIES; j = j + 1) begin
+      if (state_reg[j] == ST_WAIT && wait_reg[j] == 1 && !comp_reg[j])
+        class_reg[j] <= (zdet_reg[j] && zero_reg[j]) ? `HL_CLASS_NONE : `HL_CLASS_64;
+    end
+    if (cmp_out_valid) begin
+      class_reg[cmp_out_tag]   <= cmp_out_class;
+      payload_reg[cmp_out_tag] <= cmp_out_payload;
+    end
 
     if (move_valid) begin
       line_reg[free_id] <= move_line_addr;
       data_reg[free_id] <= move_data;
       poison_reg[free_id] <= move_poison;
+      zero_reg[free_id] <= move_data == {`HL_LINE_W{1'b0}};
       comp_reg[free_id] <= move_comp;
       zdet_reg[free_id] <= move_zdet;
       no_alloc_reg[free_id] <= move_no_alloc;

@@ -66,6 +66,10 @@ module hl_tag #(
     output reg mq_no_alloc,
     output reg mq_comp,
     output reg mq_zdet,
+    output reg mq_extract,
+    output reg mq_extract_read,
+    output reg mq_poison,
+    input wire [`HL_MSHR_ID_W-1:0] mq_alloc_id,
 
     // fills and victims, cycle 5
     output reg fill_done_valid,
@@ -668,6 +672,9 @@ module hl_tag #(
   wire [LINES*`HL_SLOT_W-1:0] n_victim_slots;
   wire [`HL_CLASS_W-1:0] n_class;
   wire [`HL_SLOT_W-1:0] n_slot;
+  wire n_extract;
+  wire n_extract_read;
+  wire n_extract_poison;
   wire [NUM_WAYS-1:0] n_invalidate;
   wire [`HL_EV_W-1:0] n_ev;
   wire [`HL_HIT_MACROS_W-1:0] n_hit_macros;
@@ -744,6 +751,9 @@ module hl_tag #(
       .dec_victim_slots(n_victim_slots),
       .dec_class(n_class),
       .dec_slot(n_slot),
+      .dec_extract(n_extract),
+      .dec_extract_read(n_extract_read),
+      .dec_extract_poison(n_extract_poison),
       .dec_invalidate(n_invalidate),
       .dec_ev(n_ev),
       .dec_hit_macros(n_hit_macros),
@@ -777,6 +787,8 @@ module hl_tag #(
   reg [7:0] log_victim_slots;
   reg [1:0] log_class;
   reg [1:0] log_slot;
+  reg log_zero;
+  reg log_extract;
   reg [15:0] log_invalidate_ways;
   reg log_fill_dirty;
   reg log_fill_poison;
@@ -843,6 +855,9 @@ module hl_tag #(
     mq_no_alloc <= port_mask4 == {NUM_WAYS{1'b0}};
     mq_comp <= comp_mode != `HL_COMP_MODE_OFF && comp_mode != `HL_COMP_MODE_OFF_ALSO;
     mq_zdet <= zero_en;
+    mq_extract <= n_extract;
+    mq_extract_read <= n_extract_read;
+    mq_poison <= n_extract_poison;
     fill_done_placed <= n_placed;
     vic_alloc_count <= n_vic_count;
     vic_alloc_line_addr <= n_vic_lines;
@@ -871,6 +886,8 @@ module hl_tag #(
     log_victim_slots <= n_victim_slots;
     log_class <= n_class;
     log_slot <= n_slot;
+    log_zero <= n_class == `HL_CLASS_NONE;
+    log_extract <= n_extract;
     log_invalidate_ways <= wide_invalidate;
     log_fill_dirty <= kind4 == `HL_OP_FILL && fill_dirty_reg[4];
     log_fill_poison <= kind4 == `HL_OP_FILL && fill_poison_reg[4];
@@ -892,6 +909,14 @@ module hl_tag #(
 
   // data operation issue, victim read ahead of the fill write
 
+  // an extraction read names the MSHR its miss takes in this cycle, so its data finds it
+  localparam INDEX_LO = `HL_PORT_W + 1 + `HL_LINE_ADDR_W + `HL_MASK_W + `HL_LINE_W +
+      `HL_MACROS_PER_WAY + WAY_W + SET_W + `HL_DOP_W;
+  wire extract_issue = dop_b_data_reg[`HL_DOP_W-1:0] == `HL_DOP_EXTRACT;
+  wire [DOP_ENTRY_W-1:0] dop_b_issue = dop_b_data_reg | (extract_issue ?
+      {{(DOP_ENTRY_W - INDEX_LO - `HL_MSHR_ID_W) {1'b0}}, mq_alloc_id, {INDEX_LO{1'b0}}} :
+      {DOP_ENTRY_W{1'b0}});
+
   // a fill with a dirty victim decides two data operations in one cycle, so a short queue
   // spreads them, and the admission count of owed operations bounds it
 
@@ -903,7 +928,7 @@ module hl_tag #(
   wire [$clog2(DOPQ_DEPTH + 1)-1:0] queue_count;
   wire bypass = queue_empty;
   wire [DOP_ENTRY_W-1:0] issue = !queue_empty ? queue_head : dop_a_reg ? dop_a_data_reg
-      : dop_b_data_reg;
+      : dop_b_issue;
 
   hl_bank_mpq #(
       .WIDTH (DOP_ENTRY_W),
@@ -913,7 +938,7 @@ module hl_tag #(
       .clk(clk),
       .rst_n(rst_n),
       .push({dop_b_reg && !(bypass && !dop_a_reg), dop_a_reg && !bypass}),
-      .push_data({dop_b_data_reg, dop_a_data_reg}),
+      .push_data({dop_b_issue, dop_a_data_reg}),
       .pop(!queue_empty),
       .head(queue_head),
       .empty(queue_empty),

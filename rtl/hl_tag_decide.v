@@ -84,6 +84,9 @@ module hl_tag_decide #(
     output reg [`HL_LINES_PER_SB*`HL_SLOT_W-1:0] dec_victim_slots,
     output reg [`HL_CLASS_W-1:0] dec_class,
     output reg [`HL_SLOT_W-1:0] dec_slot,
+    output reg dec_extract,
+    output reg dec_extract_read,
+    output reg dec_extract_poison,
     output reg [NUM_WAYS-1:0] dec_invalidate,
     output reg [`HL_EV_W-1:0] dec_ev,
     output reg [`HL_HIT_MACROS_W-1:0] dec_hit_macros,
@@ -202,6 +205,7 @@ module hl_tag_decide #(
   wire [`HL_CLASS_W-1:0] hit_class = hit_zero ? `HL_CLASS_NONE : hit_entry[TAG_W+:`HL_CLASS_W];
   wire [`HL_MACROS_PER_WAY-1:0] hit_macros = slot_macros(hit_class, hit_slot);
   wire fill_zero = fill_class == `HL_CLASS_NONE;
+  wire hit_extract = hit_zero || hit_class == `HL_CLASS_32 || hit_class == `HL_CLASS_16;
 
   reg [`HL_MACROS_PER_WAY-1:0] write_macros;
   integer m;
@@ -238,6 +242,9 @@ module hl_tag_decide #(
     dec_victim_slots = {LINES * `HL_SLOT_W{1'b0}};
     dec_class = `HL_CLASS_64;
     dec_slot = {`HL_SLOT_W{1'b0}};
+    dec_extract = 1'b0;
+    dec_extract_read = 1'b0;
+    dec_extract_poison = 1'b0;
     dec_release = 1'b0;
     dec_vb_return = 3'd0;
     dec_rsp_error = 1'b0;
@@ -294,11 +301,40 @@ module hl_tag_decide #(
             dec_way = hit_way;
             dec_class = hit_class;
             dec_slot = hit_zero ? {`HL_SLOT_W{1'b0}} : hit_slot;
-            dec_record = 1'b1;
-            dec_row_en = 1'b1;
-            dec_row[(hit_way*LINES+{30'd0, line4})*`HL_RRPV_W+:`HL_RRPV_W] = `HL_RRPV_HIT;
-            dec_dop_b = 1'b1;
-            if (kind == `HL_OP_READ) begin
+            if (kind == `HL_OP_WRITE && hit_extract) begin
+              // the line leaves its way and its MSHR takes the write, as for a miss
+              dec_ev[`HL_EV_WRITE_HIT] = 1'b1;
+              dec_extract = 1'b1;
+              dec_extract_read = !hit_zero && !full_write4;
+              dec_extract_poison = hit_poison && !full_write4;
+              dec_mq = 1'b1;
+              dec_release = 1'b1;
+              new_entry = hit_entry;
+              new_entry[LS_LO+line4*`HL_LSTATE_W+:`HL_LSTATE_W] = {`HL_LSTATE_W{1'b0}};
+              if (!place_entry_valid(new_entry)) new_entry[TAG_W+:`HL_CLASS_W] = `HL_CLASS_NONE;
+              dec_wr_entry[hit_way*ENTRY_W+:ENTRY_W] = new_entry;
+              dec_wr_ways[hit_way] = 1'b1;
+              dec_dop_b = dec_extract_read;
+              dec_dop_b_data = {
+                hit_class,
+                {`HL_VICS_W{1'b0}},
+                1'b0,
+                {`HL_IDX_W{1'b0}},
+                {`HL_PORT_W{1'b0}},
+                1'b0,
+                line_addr,
+                {`HL_MASK_W{1'b0}},
+                {`HL_LINE_W{1'b0}},
+                hit_macros,
+                hit_way,
+                set,
+                `HL_DOP_EXTRACT
+              };
+            end else if (kind == `HL_OP_READ) begin
+              dec_record = 1'b1;
+              dec_row_en = 1'b1;
+              dec_row[(hit_way*LINES+{30'd0, line4})*`HL_RRPV_W+:`HL_RRPV_W] = `HL_RRPV_HIT;
+              dec_dop_b = 1'b1;
               dec_ev[`HL_EV_READ_HIT] = 1'b1;
               dec_hit_macros = {2'b00, hit_macros[0]} + {2'b00, hit_macros[1]} + {2'b00, hit_macros[2]}
                   + {2'b00, hit_macros[3]};
@@ -318,6 +354,10 @@ module hl_tag_decide #(
                 `HL_DOP_READ
               };
             end else begin
+              dec_record = 1'b1;
+              dec_row_en = 1'b1;
+              dec_row[(hit_way*LINES+{30'd0, line4})*`HL_RRPV_W+:`HL_RRPV_W] = `HL_RRPV_HIT;
+              dec_dop_b = 1'b1;
               dec_ev[`HL_EV_WRITE_HIT] = 1'b1;
               new_entry = hit_entry;
               new_entry[LS_LO+line4*`HL_LSTATE_W+`HL_LSTATE_DIRTY] = 1'b1;
@@ -535,6 +575,19 @@ module hl_tag_decide #(
       endcase
     end
   end
+
+  function place_entry_valid;
+    input [ENTRY_W-1:0] valid_entry;
+    integer t;
+    reg any;
+    begin
+      any = 1'b0;
+      for (t = 0; t < LINES; t = t + 1) begin
+        any = any | valid_entry[LS_LO+t*`HL_LSTATE_W+`HL_LSTATE_VALID];
+      end
+      place_entry_valid = any;
+    end
+  endfunction
 
   // a way holds lines when any line is valid or zero
   function place_entry_held;

@@ -63,6 +63,14 @@ module hl_oplog #(
     input logic [`HL_WAY_MASK_W-1:0] log_invalidate_ways,
     input logic log_fill_dirty,
     input logic log_fill_poison,
+    input logic log_fill_comp,
+    input logic log_fill_zdet,
+    input logic [`HL_CLASS_W-1:0] log_class,
+    input logic [`HL_SLOT_W-1:0] log_slot,
+    input logic log_zero,
+    input logic log_extract,
+    input logic [`HL_LINES_PER_SB-1:0] log_victim_zero,
+    input logic [`HL_LINES_PER_SB*`HL_SLOT_W-1:0] log_victim_slots,
     input logic [`HL_MASK_W-1:0] log_wmask,
     input logic [`HL_LINE_W-1:0] log_wdata
 );
@@ -123,25 +131,36 @@ module hl_oplog #(
       text = {
         text,
         $sformatf(
-            " placed=%0d alloc=0x%h dirty=%0d poison=%0d victim=%0d",
+            " placed=%0d alloc=0x%h dirty=%0d poison=%0d victim=%0d comp=%0d zdet=%0d",
             log_placed,
             log_alloc_mask,
             log_fill_dirty,
             log_fill_poison,
-            log_victim_valid
+            log_victim_valid,
+            log_fill_comp,
+            log_fill_zdet
         )
       };
+      if (log_placed !== 1'b0)
+        text = {text, $sformatf(" class=%0d slot=%0d zero=%0d", log_class, log_slot, log_zero)};
       if (log_victim_valid !== 1'b0)
         text = {
           text,
           $sformatf(
-              " victim_sb=0x%h victim_lines=0x%h victim_dirty=0x%h",
+              " victim_sb=0x%h victim_lines=0x%h victim_dirty=0x%h victim_zero=0x%h victim_slots=0x%h",
               log_victim_sb,
               log_victim_lines,
-              log_victim_dirty
+              log_victim_dirty,
+              log_victim_zero,
+              log_victim_slots
           )
         };
     end
+
+    if ((log_op == `HL_OP_READ || log_op == `HL_OP_WRITE) && log_result == `HL_RESULT_HIT)
+      text = {text, $sformatf(" class=%0d slot=%0d", log_class, log_slot)};
+    if (log_op == `HL_OP_WRITE && log_result == `HL_RESULT_HIT)
+      text = {text, $sformatf(" extract=%0d", log_extract)};
 
     if (log_op == `HL_OP_READ || log_op == `HL_OP_WRITE)
       text = {text, $sformatf(" alloc=0x%h", log_alloc_mask)};

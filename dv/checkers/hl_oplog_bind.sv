@@ -21,6 +21,14 @@ bind hl_tag hl_oplog #(
     .log_invalidate_ways(log_invalidate_ways),
     .log_fill_dirty(log_fill_dirty),
     .log_fill_poison(log_fill_poison),
+    .log_fill_comp(log_fill_comp),
+    .log_fill_zdet(log_fill_zdet),
+    .log_class(log_class),
+    .log_slot(log_slot),
+    .log_zero(log_zero),
+    .log_extract(log_extract),
+    .log_victim_zero(log_victim_zero),
+    .log_victim_slots(log_victim_slots),
     .log_wmask(log_wmask),
     .log_wdata(log_wdata)
 );

@@ -28,6 +28,8 @@ module hl_tag_chk #(
     input logic queue_overflow,
     input logic fill_done_valid,
     input logic [`HL_LINES_PER_SB-1:0] log_victim_dirty,
+    input logic vic_alloc_valid,
+    input logic [2:0] vic_alloc_count,
     input logic [`HL_OP_W-1:0] log_op
 );
 
@@ -128,15 +130,19 @@ module hl_tag_chk #(
   a_dop_queue :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow);
 
-  // one victim address per fill through the frozen interface
-  a_one_dirty_victim :
+  // one victim address for every dirty line a fill evicts
+  a_victim_addresses :
   assert property (@(posedge clk) disable iff (!rst_n)
-      log_valid && log_op == `HL_OP_FILL |-> $countones(
+      log_valid && log_op == `HL_OP_FILL |->
+      (vic_alloc_valid ? int'(vic_alloc_count) : 0) == $countones(
       log_victim_dirty
-  ) <= 1);
+  ));
 
   a_victim_with_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) dop_a_reg |-> dop_b_reg && fill_done_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) dop_a_reg |-> fill_done_valid);
+
+  a_victims_read_with_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) vic_alloc_valid |-> dop_a_reg);
 
 endmodule
 
@@ -164,5 +170,7 @@ bind hl_tag hl_tag_chk #(
     .queue_overflow(queue_overflow),
     .fill_done_valid(fill_done_valid),
     .log_victim_dirty(log_victim_dirty),
+    .vic_alloc_valid(vic_alloc_valid),
+    .vic_alloc_count(vic_alloc_count),
     .log_op(log_op)
 );

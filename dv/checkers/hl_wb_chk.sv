@@ -11,6 +11,7 @@ module hl_wb_chk #(
     input logic [1:0] mem_rd_ready,
     input logic [2*`HL_LINE_ADDR_W-1:0] mem_rd_line_addr,
     input logic [1:0] vic_alloc_valid,
+    input logic [2*3-1:0] vic_alloc_count,
     input logic [1:0] vic_data_valid,
     input logic [1:0] wbq_valid,
     input logic [1:0] wbq_ready,
@@ -125,7 +126,7 @@ module hl_wb_chk #(
       released  <= '{0, 0};
     end else begin
       for (int b = 0; b < 2; b++) begin
-        allocated[b] <= allocated[b] + int'(vic_alloc_valid[b]) +
+        allocated[b] <= allocated[b] + (vic_alloc_valid[b] ? int'(vic_alloc_count[b*3+:3]) : 0) +
             int'(wbq_valid[b] && wbq_ready[b]);
         released[b] <= released[b] + int'(vb_release[b]);
       end
@@ -145,9 +146,13 @@ module hl_wb_chk #(
 
   a_vic_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(vic_alloc_valid[0] && &valid[0+:VB_ENTRIES]) &&
-        !(vic_alloc_valid[1] && &valid[VB_ENTRIES+:VB_ENTRIES]))
-  else $error("victim with no free entry");
+    !(vic_alloc_valid[0] &&
+        VB_ENTRIES - $countones(
+      valid[0+:VB_ENTRIES]
+  ) < int'(vic_alloc_count[0+:3])) && !(vic_alloc_valid[1] && VB_ENTRIES - $countones(
+      valid[VB_ENTRIES+:VB_ENTRIES]
+  ) < int'(vic_alloc_count[3+:3])))
+  else $error("victims with too few free entries");
 
   // AXI handshakes hold
   a_aw_stable :
@@ -198,6 +203,7 @@ bind hl_wb hl_wb_chk #(
     .mem_rd_ready(mem_rd_ready),
     .mem_rd_line_addr(mem_rd_line_addr),
     .vic_alloc_valid(vic_alloc_valid),
+    .vic_alloc_count(vic_alloc_count),
     .vic_data_valid(vic_data_valid),
     .wbq_valid(wbq_valid),
     .wbq_ready(wbq_ready),

@@ -5,6 +5,7 @@ rtl/hl_ram_1r1w.v
 -f rtl/macros.f
 rtl/hl_mshr.v
 rtl/hl_mshr_tgt.v
+rtl/hl_cmp.v
 rtl/hl_mshr_fb.v
 rtl/hl_bank_mpq.v
 rtl/hl_dcmp.v
