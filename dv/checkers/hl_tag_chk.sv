@@ -44,14 +44,18 @@ module hl_tag_chk #(
     return int'(state_after[way*ENTRY_W+LS_LO+line*`HL_LSTATE_W+`HL_LSTATE_SLOT+:`HL_SLOT_W]);
   endfunction
 
-  // set state after each decision
+  function automatic logic resident(input int way, input int line);
+    return field(way, line, `HL_LSTATE_VALID) || field(way, line, `HL_LSTATE_ZERO);
+  endfunction
+
+  // set state after each decision, zero lines included
   function automatic logic lines_resident_once();
     for (int a = 0; a < NUM_WAYS; a++) begin
       for (int b = a + 1; b < NUM_WAYS; b++) begin
         if (!unc4[a] && !unc4[b]
             && state_after[a*ENTRY_W+:TAG_W] == state_after[b*ENTRY_W+:TAG_W]) begin
           for (int l = 0; l < LINES; l++) begin
-            if (field(a, l, `HL_LSTATE_VALID) && field(b, l, `HL_LSTATE_VALID)) return 1'b0;
+            if (resident(a, l) && resident(b, l)) return 1'b0;
           end
         end
       end
@@ -72,7 +76,8 @@ module hl_tag_chk #(
           : class_code == `HL_CLASS_16 ? 4 : 0;
       if (!unc4[w]) begin
         for (int l = 0; l < LINES; l++) begin
-          if (field(w, l, `HL_LSTATE_VALID) && !field(w, l, `HL_LSTATE_ZERO)) begin
+          if (field(w, l, `HL_LSTATE_VALID) && field(w, l, `HL_LSTATE_ZERO)) return 1'b0;
+          if (field(w, l, `HL_LSTATE_VALID)) begin
             int slot;
             slot = slot_of(w, l);
             if (slot >= slots || used[slot]) return 1'b0;
