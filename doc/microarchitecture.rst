@@ -122,7 +122,8 @@ the module ports.
      - event
    * - ``hl_tag``
      - ``hl_wb``
-     - ``vic_alloc_*`` victim address in the cycle of its tag write, data later
+     - ``vic_alloc_*`` up to four victim addresses in the cycle of their tag
+       write, data later
        from ``hl_data`` in the same order
      - events, victim-buffer entries reserved at admission and returned by
        ``vb_release``
@@ -358,31 +359,85 @@ Each bank has one compressor (``hl_cmp``) between its fill buffer and
 admission, and one decompressor (``hl_dcmp``) after its data arrays. Each
 write-back unit has one more decompressor for dirty victims.
 
-A fill-buffer entry whose line is to be compressed is passed to ``hl_cmp`` when
-it is complete, and the class and payload return to the entry before it is
-offered to admission. ``hl_cmp`` accepts one line every two cycles. A line that
-is not compressed bypasses it, and its zero check is made in the fill buffer.
-When both fills and refills wait for the compressor they take it in the order
-their entries completed, so a load above its rate makes fills wait in the fill
-buffer and none is dropped or reordered within a line.
+Fill path
+---------
 
-A read hit on a 16 B or 32 B line passes the data of its slot through the
-bank's ``hl_dcmp``, which decodes two words per stage and has a fixed latency
-of at most 9 cycles. The response place reserved at admission is used when the
-line leaves the decompressor. The extraction read of a compressed line passes
-the same decompressor and goes to its miss status holding register as memory
-read data does.
+A fill-buffer entry whose line is to be compressed first waits, as every entry
+does, until no older request can still merge into it (Miss path), and its number
+then joins a queue in front of ``hl_cmp``. The queue keeps the order in which the entries finished
+waiting, and ``hl_cmp`` takes its head whenever it is ready, so it accepts at
+most one line every two cycles. The class and payload return to the entry after
+the compressor's fixed latency, and only then is the entry offered to
+admission. A load above the compressor's rate therefore makes fills wait in the
+fill buffer, and no line is dropped or reordered. The line itself stays in the
+entry, so later requests are still served from it and a fill that is not placed
+is written back whole.
 
-A victim travels to the write-back unit in its stored form with its class, and
-is decompressed there before its W beat. A way emptied by a fill is read once
-with the macros of its dirty lines enabled, and its dirty lines are passed to
-the write-back unit one per cycle in slot order, with the dirty zero lines
-after them.
+A line that is not compressed bypasses ``hl_cmp``. Its zero check comes from a
+flag that each entry keeps for its line, computed when the line enters and
+again at every merge, so the check costs no wide compare at the end of the
+wait.
 
-The ``dop_*`` operation of a data read or write carries the class and slot,
-from which ``hl_data`` enables 4, 2, 1 or no macros. A 16 B or 32 B write needs
+The fill's data operation carries the payload copied into every slot of the
+way, so the macro enables of its class and slot alone decide where it lands.
+``hl_data`` enables 4, 2 or 1 macros for a 64 B, 32 B or 16 B line, and none
+for a zero line, which has no data operation at all. A 16 B or 32 B write needs
 no read first, because slots fall on macro boundaries.
 
+Placement decision
+------------------
+
+Placement is decided in two stages. In cycle 3 ``hl_repl`` reduces the
+candidates of every way to one, keeping the earliest of equal cost, and records
+its cost, kind (slot, open way, emptied way, or a zero line joining its
+superblock), slot, the lines it evicts and the list of dirty victims in
+write-back order. In cycle 4 the cheapest way wins, the lowest on a tie, and
+the decision takes the winner's records. The aging of the row is computed in
+cycle 3 alongside and applied in cycle 4 only when the winner evicts a line.
+
+Victims
+-------
+
+A fill that evicts dirty lines issues one victim operation. It reads the way
+once with the macros of its dirty data lines enabled, and carries the list of
+victims: the data lines in slot order, then the dirty zero lines. ``hl_data``
+sends them to the write-back unit one per cycle in list order, each in its
+stored form with its class, and a zero line as 64 zero bytes of class 64 B. A
+victim operation waits at the head of the data queue while the victims of the
+one before it are still leaving. A double-bit error in any macro that a victim
+operation reads poisons every victim of that operation, because the lines of a
+compressed way can share a failing macro.
+
+The write-back unit takes all victim addresses of a fill in the cycle of its
+tag write, each into its own victim-buffer entry, and enters them in the hazard
+table at once. The fill reserved four entries at admission, and the decision
+returns those it did not use. Victim data is stored as it arrives. A compressed
+victim is decompressed when it is chosen for the master port. The unit's
+``hl_dcmp`` holds one line at a time, so while a line is in it or waits for the
+W channel, other compressed victims wait and uncompressed ones still leave.
+
+Read hits and extraction
+------------------------
+
+A read hit on a 16 B or 32 B line returns the macros of its slot, and the other
+macros read as zero, so folding the four macros together yields the payload.
+The payload passes the bank's ``hl_dcmp`` with the port, index and error of the
+read, and enters the response queue when it leaves the decompressor, where the
+place reserved at admission is then returned. A read hit on a zero line reads
+no macro and returns zeros at the latency of a 64 B hit.
+
+A write hit on a 16 B, 32 B or zero line is an extraction. The decision clears
+the line in its way, and the way takes class 3 when no data line is left. The
+write then passes the MSHR stage as a write miss does, except that it always
+takes a new MSHR, which starts with the line's poison bit unless the write
+covers the whole line. A full-line write and a zero line need no old data, and
+the MSHR starts whole with zeros under the bytes not written. Otherwise the
+extraction read is issued in the same cycle as the MSHR is taken and carries
+its number. The read passes the bank's ``hl_dcmp`` and is written into a line
+store of its own, one line per MSHR, so it never competes with memory data for
+a write port. A double-bit error on that read marks the MSHR as a memory read
+error does, and no poison operation is queued for it, because the line has
+already left the way.
 
 Errors
 ======
