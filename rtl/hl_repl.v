@@ -96,8 +96,9 @@ module hl_repl #(
   reg [LINES-1:0] dirty;
   reg [LINES-1:0] zero;
   reg [LINES-1:0] poison;
-  reg [LINES-1:0] leaving;
-  reg [2:0] count;
+  reg [2:0] rank;
+  reg [`HL_VICS_W-1:0] empty_list;
+  reg [`HL_VICS_W-1:0] slot_victim;
 
   integer w;
   integer i;
@@ -113,8 +114,9 @@ module hl_repl #(
     dirty = {LINES{1'b0}};
     zero = {LINES{1'b0}};
     poison = {LINES{1'b0}};
-    leaving = {LINES{1'b0}};
-    count = 3'd0;
+    rank = 3'd0;
+    empty_list = {`HL_VICS_W{1'b0}};
+    slot_victim = {`HL_VICS_W{1'b0}};
     entry = {ENTRY_W{1'b0}};
     way_class = `HL_CLASS_NONE;
     valid = {LINES{1'b0}};
@@ -134,6 +136,8 @@ module hl_repl #(
       way_class = entry[TAG_W+:`HL_CLASS_W];
 
       // line state and keep values
+      empty_list = {`HL_VICS_W{1'b0}};
+      slot_victim = {`HL_VICS_W{1'b0}};
       occupant = {LINES * LINES{1'b0}};
       keep_sum = {COST_W{1'b0}};
       for (i = 0; i < LINES; i = i + 1) begin
@@ -198,26 +202,34 @@ module hl_repl #(
         end
       end
 
-      // dirty victims in write-back order
-      leaving = evict[w*LINES+:LINES] & dirty;
-      count   = 3'd0;
-      for (t = 0; t < LINES; t = t + 1) begin
-        for (i = 0; i < LINES; i = i + 1) begin
-          if (occupant[t*LINES+i] && leaving[i]) begin
-            victims[w*`HL_VICS_W+count*`HL_VIC_W+:`HL_VIC_W] = {
+      // dirty victims in write-back order, for the emptied way and for a taken slot alike, so
+      // the lists stay off the cost comparison
+      for (i = 0; i < LINES; i = i + 1) begin
+        line_slot = entry[LS_LO+i*`HL_LSTATE_W+`HL_LSTATE_SLOT+:`HL_SLOT_W];
+        rank = 3'd0;
+        for (t = 0; t < LINES; t = t + 1) begin
+          if (valid[i] && valid[t] && dirty[t]
+              && entry[LS_LO+t*`HL_LSTATE_W+`HL_LSTATE_SLOT+:`HL_SLOT_W] < line_slot)
+            rank = rank + 3'd1;
+          if (zero[i] && (valid[t] && dirty[t] || zero[t] && dirty[t] && t < i)) rank = rank + 3'd1;
+        end
+        for (t = 0; t < LINES; t = t + 1) begin
+          if (dirty[i] && way_resident[i] && rank == t[2:0]) begin
+            empty_list[t*`HL_VIC_W+:`HL_VIC_W] = {
+              1'b1, zero[i], poison[i], i[1:0], valid[i] ? line_slot : {`HL_SLOT_W{1'b0}}
+            };
+          end
+          if (occupant[t*LINES+i] && dirty[i]) begin
+            slot_victim[t*`HL_VIC_W+:`HL_VIC_W] = {
               1'b1, 1'b0, poison[i], i[1:0], t[`HL_SLOT_W-1:0]
             };
-            count = count + 3'd1;
           end
         end
       end
-      for (i = 0; i < LINES; i = i + 1) begin
-        if (zero[i] && leaving[i]) begin
-          victims[w*`HL_VICS_W+count*`HL_VIC_W+:`HL_VIC_W] = {
-            1'b1, 1'b1, poison[i], i[1:0], {`HL_SLOT_W{1'b0}}
-          };
-          count = count + 3'd1;
-        end
+      if (kind[w*`HL_PLACE_W+:`HL_PLACE_W] == `HL_PLACE_EMPTY) begin
+        victims[w*`HL_VICS_W+:`HL_VICS_W] = empty_list;
+      end else if (kind[w*`HL_PLACE_W+:`HL_PLACE_W] == `HL_PLACE_SLOT) begin
+        victims[w*`HL_VICS_W+:`HL_VIC_W] = slot_victim[best_slot*`HL_VIC_W+:`HL_VIC_W];
       end
     end
   end
