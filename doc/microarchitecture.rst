@@ -362,16 +362,18 @@ write-back unit has one more decompressor for dirty victims.
 Fill path
 ---------
 
-A fill-buffer entry whose line is to be compressed first waits, as every entry
-does, until no older request can still merge into it (Miss path), and its number
-then joins a queue in front of ``hl_cmp``. The queue keeps the order in which the entries finished
-waiting, and ``hl_cmp`` takes its head whenever it is ready, so it accepts at
-most one line every two cycles. The class and payload return to the entry after
-the compressor's fixed latency, and only then is the entry offered to
-admission. A load above the compressor's rate therefore makes fills wait in the
-fill buffer, and no line is dropped or reordered. The line itself stays in the
-entry, so later requests are still served from it and a fill that is not placed
-is written back whole.
+A fill-buffer entry whose line is to be compressed joins a queue in front of
+``hl_cmp`` when its line moves in, so compression runs while the entry waits
+until no older request can still merge into it (Miss path). ``hl_cmp`` takes
+the head of the queue whenever it is ready, so it accepts at most one line every
+two cycles, and the queue keeps the order of the moves. A merge during the wait
+changes the line, so the entry joins the queue again, and a generation bit
+carried with the line through ``hl_cmp`` drops any result for the older line.
+The entry is offered to admission only when its wait is over and the class and
+payload of its current line have returned. A load above the compressor's rate
+therefore makes fills wait in the fill buffer, and no line is dropped or
+reordered. The line itself stays in the entry, so later requests are still
+served from it and a fill that is not placed is written back whole.
 
 A line that is not compressed bypasses ``hl_cmp``. Its zero check comes from a
 flag that each entry keeps for its line, computed when the line enters and

@@ -175,8 +175,13 @@ module hl_mshr_fb #(
     merged_line[8*b+:8] = lookup_wmask[b] ? lookup_wdata[8*b+:8] : data_reg[hit_id][8*b+:8];
   end
 
-  // compressor, taken in the order the entries finished waiting
-  wire [FILL_ENTRIES-1:0] wait_done;
+  // compressor, started at the move and taken in move order
+  // A merge during the wait changes the line, so the entry goes back into the queue and the
+  // generation bit drops any result still in flight for the old line.
+  localparam CMP_TAG_W = FB_W + 1;
+  reg [FILL_ENTRIES-1:0] cmp_queued_reg;
+  reg [FILL_ENTRIES-1:0] cmp_done_reg;
+  reg [FILL_ENTRIES-1:0] gen_reg;
   wire [FB_W-1:0] cmp_head;
   wire cmp_empty;
   wire cmp_ready;
@@ -184,41 +189,33 @@ module hl_mshr_fb #(
   wire cmp_out_valid;
   wire [`HL_CLASS_W-1:0] cmp_out_class;
   wire [2*`HL_MACRO_DATA_W-1:0] cmp_out_payload;
-  wire [FB_W-1:0] cmp_out_tag;
-  reg [FB_W-1:0] done_id;
-  wire unused_cmp_full;
+  wire [CMP_TAG_W-1:0] cmp_out_tag;
+  wire [FB_W-1:0] cmp_out_id = cmp_out_tag[FB_W-1:0];
+  wire cmp_out_current = cmp_out_valid && cmp_out_tag[FB_W] == gen_reg[cmp_out_id];
+  wire cmp_start = move_valid && move_comp && !move_no_alloc;
+  wire cmp_again = merge && comp_reg[hit_id] && !no_alloc_reg[hit_id]
+      && (!cmp_queued_reg[hit_id] || cmp_take && cmp_head == hit_id);
+  wire unused_cmp_overflow;
   wire [FB_W:0] unused_cmp_count;
 
-  genvar e;
-  generate
-    for (e = 0; e < FILL_ENTRIES; e = e + 1) begin : g_wait
-      assign wait_done[e] = state_reg[e] == ST_WAIT && wait_reg[e] == 1 && !no_alloc_reg[e]
-          && comp_reg[e];
-    end
-  endgenerate
-
-  always @* begin
-    done_id = {FB_W{1'b0}};
-    for (j = 0; j < FILL_ENTRIES; j = j + 1) if (wait_done[j]) done_id = j[FB_W-1:0];
-  end
-
-  hl_fifo #(
-      .WIDTH(FB_W),
-      .DEPTH(FILL_ENTRIES)
+  hl_bank_mpq #(
+      .WIDTH (FB_W),
+      .DEPTH (FILL_ENTRIES),
+      .PUSHES(2)
   ) u_cmp_order (
       .clk(clk),
       .rst_n(rst_n),
-      .push(|wait_done),
-      .push_data(done_id),
+      .push({cmp_start, cmp_again}),
+      .push_data({free_id, hit_id}),
       .pop(cmp_take),
-      .pop_data(cmp_head),
-      .full(unused_cmp_full),
+      .head(cmp_head),
       .empty(cmp_empty),
-      .count(unused_cmp_count)
+      .count(unused_cmp_count),
+      .overflow(unused_cmp_overflow)
   );
 
   hl_cmp #(
-      .TAG_W(FB_W)
+      .TAG_W(CMP_TAG_W)
   ) u_cmp (
       .clk(clk),
       .rst_n(rst_n),
@@ -226,12 +223,32 @@ module hl_mshr_fb #(
       .in_ready(cmp_ready),
       .in_line(data_reg[cmp_head]),
       .in_zero_en(zdet_reg[cmp_head]),
-      .in_tag(cmp_head),
+      .in_tag({gen_reg[cmp_head], cmp_head}),
       .out_valid(cmp_out_valid),
       .out_class(cmp_out_class),
       .out_payload(cmp_out_payload),
       .out_tag(cmp_out_tag)
   );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_queued_reg <= {FILL_ENTRIES{1'b0}};
+      cmp_done_reg <= {FILL_ENTRIES{1'b0}};
+      gen_reg <= {FILL_ENTRIES{1'b0}};
+    end else begin
+      if (cmp_take) cmp_queued_reg[cmp_head] <= 1'b0;
+      if (cmp_out_current) cmp_done_reg[cmp_out_id] <= 1'b1;
+      if (merge) begin
+        gen_reg[hit_id] <= !gen_reg[hit_id];
+        cmp_done_reg[hit_id] <= 1'b0;
+      end
+      if (cmp_again) cmp_queued_reg[hit_id] <= 1'b1;
+      if (move_valid) begin
+        cmp_queued_reg[free_id] <= cmp_start;
+        cmp_done_reg[free_id]   <= 1'b0;
+      end
+    end
+  end
 
   // entry states
   always @(posedge clk) begin
@@ -247,9 +264,10 @@ module hl_mshr_fb #(
           ST_WAIT: begin
             wait_reg[j] <= wait_reg[j] - 1'b1;
             if (wait_reg[j] == 1)
-              state_reg[j] <= no_alloc_reg[j] ? ST_WRITEBACK : comp_reg[j] ? ST_COMPRESS : ST_OFFER;
+              state_reg[j] <= no_alloc_reg[j] ? ST_WRITEBACK
+                  : (comp_reg[j] && !cmp_done_reg[j]) ? ST_COMPRESS : ST_OFFER;
           end
-          ST_COMPRESS: if (cmp_out_valid && cmp_out_tag == j[FB_W-1:0]) state_reg[j] <= ST_OFFER;
+          ST_COMPRESS: if (cmp_done_reg[j]) state_reg[j] <= ST_OFFER;
           ST_OFFER: if (fill_take && offer_id == j[FB_W-1:0]) state_reg[j] <= ST_TAKEN;
           ST_TAKEN:
           if (fill_done_valid && fill_done_id == j[FB_W-1:0])
@@ -281,9 +299,9 @@ module hl_mshr_fb #(
       if (state_reg[j] == ST_WAIT && wait_reg[j] == 1 && !comp_reg[j])
         class_reg[j] <= (zdet_reg[j] && zero_reg[j]) ? `HL_CLASS_NONE : `HL_CLASS_64;
     end
-    if (cmp_out_valid) begin
-      class_reg[cmp_out_tag]   <= cmp_out_class;
-      payload_reg[cmp_out_tag] <= cmp_out_payload;
+    if (cmp_out_current) begin
+      class_reg[cmp_out_id]   <= cmp_out_class;
+      payload_reg[cmp_out_id] <= cmp_out_payload;
     end
 
     if (move_valid) begin
