@@ -139,6 +139,10 @@ the module ports.
      - ``hl_dcmp``
      - ``in_*``: payload, tag of the caller; ``out_*``: line, tag
      - events at a fixed latency, one line per cycle
+   * - ``hl_dcmp`` of the bank
+     - ``hl_mshr``
+     - ``ext_*``: old line of an extraction, MSHR number, error
+     - event, the MSHR is waiting for it
    * - ``hl_csr``
      - ``hl_bank``
      - ``part_mask``, ``inj_*``
