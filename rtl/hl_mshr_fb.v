@@ -63,6 +63,7 @@ module hl_mshr_fb #(
   localparam [STATE_W-1:0] ST_OFFER = 3'd2;
   localparam [STATE_W-1:0] ST_TAKEN = 3'd3;
   localparam [STATE_W-1:0] ST_WRITEBACK = 3'd4;
+  localparam [STATE_W-1:0] ST_COMPRESS = 3'd5;
 
   // a moved line is neither offered nor written back until every request admitted up to
   // the move has passed the MSHR stage, because such a request may still merge into it
@@ -82,6 +83,9 @@ module hl_mshr_fb #(
   reg [FILL_ENTRIES-1:0] no_alloc_reg;
   reg [FILL_ENTRIES-1:0] comp_reg;
   reg [FILL_ENTRIES-1:0] zdet_reg;
+  reg [FILL_ENTRIES-1:0] zero_reg;
+  reg [`HL_CLASS_W-1:0] class_reg[0:FILL_ENTRIES-1];
+  reg [2*`HL_MACRO_DATA_W-1:0] payload_reg[0:FILL_ENTRIES-1];
   reg [`HL_PORT_W-1:0] port_reg[0:FILL_ENTRIES-1];
   reg [`HL_SIG_W-1:0] signature_reg[0:FILL_ENTRIES-1];
 
@@ -146,11 +150,12 @@ module hl_mshr_fb #(
   assign fill_valid = |offer;
   assign fill_id = offer_id;
   assign fill_line_addr = line_reg[offer_id];
-  assign fill_data = data_reg[offer_id];
+  assign fill_data = (class_reg[offer_id] == `HL_CLASS_32 || class_reg[offer_id] == `HL_CLASS_16) ?
+      {{(`HL_LINE_W - 2 * `HL_MACRO_DATA_W) {1'b0}}, payload_reg[offer_id]} : data_reg[offer_id];
   assign fill_dirty = dirty_reg[offer_id];
   assign fill_poison = poison_reg[offer_id];
   assign fill_comp = comp_reg[offer_id];
-  assign fill_class = `HL_CLASS_64;
+  assign fill_class = class_reg[offer_id];
   assign fill_zdet = zdet_reg[offer_id];
   assign fill_port = port_reg[offer_id];
   assign fill_signature = signature_reg[offer_id];
@@ -162,6 +167,88 @@ module hl_mshr_fb #(
   assign wbq_poison = poison_reg[writeback_id];
 
   wire merge = lookup_valid && lookup_write && |hit;
+
+  // the zero check follows every merge, so a line that is not compressed needs no check later
+  reg [`HL_LINE_W-1:0] merged_line;
+  always @* begin
+    for (b = 0; b < `HL_MASK_W; b = b + 1)
+    merged_line[8*b+:8] = lookup_wmask[b] ? lookup_wdata[8*b+:8] : data_reg[hit_id][8*b+:8];
+  end
+
+  // compressor, started at the move and taken in move order
+  // A merge during the wait changes the line, so the entry goes back into the queue and the
+  // generation bit drops any result still in flight for the old line.
+  localparam CMP_TAG_W = FB_W + 1;
+  reg [FILL_ENTRIES-1:0] cmp_queued_reg;
+  reg [FILL_ENTRIES-1:0] cmp_done_reg;
+  reg [FILL_ENTRIES-1:0] gen_reg;
+  wire [FB_W-1:0] cmp_head;
+  wire cmp_empty;
+  wire cmp_ready;
+  wire cmp_take = !cmp_empty && cmp_ready;
+  wire cmp_out_valid;
+  wire [`HL_CLASS_W-1:0] cmp_out_class;
+  wire [2*`HL_MACRO_DATA_W-1:0] cmp_out_payload;
+  wire [CMP_TAG_W-1:0] cmp_out_tag;
+  wire [FB_W-1:0] cmp_out_id = cmp_out_tag[FB_W-1:0];
+  wire cmp_out_current = cmp_out_valid && cmp_out_tag[FB_W] == gen_reg[cmp_out_id];
+  wire cmp_start = move_valid && move_comp && !move_no_alloc;
+  wire cmp_again = merge && comp_reg[hit_id] && !no_alloc_reg[hit_id]
+      && (!cmp_queued_reg[hit_id] || cmp_take && cmp_head == hit_id);
+  wire unused_cmp_overflow;
+  wire [FB_W:0] unused_cmp_count;
+
+  hl_bank_mpq #(
+      .WIDTH (FB_W),
+      .DEPTH (FILL_ENTRIES),
+      .PUSHES(2)
+  ) u_cmp_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push({cmp_start, cmp_again}),
+      .push_data({free_id, hit_id}),
+      .pop(cmp_take),
+      .head(cmp_head),
+      .empty(cmp_empty),
+      .count(unused_cmp_count),
+      .overflow(unused_cmp_overflow)
+  );
+
+  hl_cmp #(
+      .TAG_W(CMP_TAG_W)
+  ) u_cmp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(!cmp_empty),
+      .in_ready(cmp_ready),
+      .in_line(data_reg[cmp_head]),
+      .in_zero_en(zdet_reg[cmp_head]),
+      .in_tag({gen_reg[cmp_head], cmp_head}),
+      .out_valid(cmp_out_valid),
+      .out_class(cmp_out_class),
+      .out_payload(cmp_out_payload),
+      .out_tag(cmp_out_tag)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmp_queued_reg <= {FILL_ENTRIES{1'b0}};
+      cmp_done_reg <= {FILL_ENTRIES{1'b0}};
+      gen_reg <= {FILL_ENTRIES{1'b0}};
+    end else begin
+      if (cmp_take) cmp_queued_reg[cmp_head] <= 1'b0;
+      if (cmp_out_current) cmp_done_reg[cmp_out_id] <= 1'b1;
+      if (merge) begin
+        gen_reg[hit_id] <= !gen_reg[hit_id];
+        cmp_done_reg[hit_id] <= 1'b0;
+      end
+      if (cmp_again) cmp_queued_reg[hit_id] <= 1'b1;
+      if (move_valid) begin
+        cmp_queued_reg[free_id] <= cmp_start;
+        cmp_done_reg[free_id]   <= 1'b0;
+      end
+    end
+  end
 
   // entry states
   always @(posedge clk) begin
@@ -176,8 +263,11 @@ module hl_mshr_fb #(
         case (state_reg[j])
           ST_WAIT: begin
             wait_reg[j] <= wait_reg[j] - 1'b1;
-            if (wait_reg[j] == 1) state_reg[j] <= no_alloc_reg[j] ? ST_WRITEBACK : ST_OFFER;
+            if (wait_reg[j] == 1)
+              state_reg[j] <= no_alloc_reg[j] ? ST_WRITEBACK
+                  : (comp_reg[j] && !cmp_done_reg[j]) ? ST_COMPRESS : ST_OFFER;
           end
+          ST_COMPRESS: if (cmp_done_reg[j]) state_reg[j] <= ST_OFFER;
           ST_OFFER: if (fill_take && offer_id == j[FB_W-1:0]) state_reg[j] <= ST_TAKEN;
           ST_TAKEN:
           if (fill_done_valid && fill_done_id == j[FB_W-1:0])
@@ -199,14 +289,26 @@ module hl_mshr_fb #(
 
   // line contents
   always @(posedge clk) begin
-    if (merge)
-      for (b = 0; b < `HL_MASK_W; b = b + 1)
-      if (lookup_wmask[b]) data_reg[hit_id][8*b+:8] <= lookup_wdata[8*b+:8];
+    if (merge) begin
+      data_reg[hit_id] <= merged_line;
+      zero_reg[hit_id] <= merged_line == {`HL_LINE_W{1'b0}};
+    end
+
+    // a line that bypasses the compressor is 64 B or a zero line
+    for (j = 0; j < FILL_ENTRIES; j = j + 1) begin
+      if (state_reg[j] == ST_WAIT && wait_reg[j] == 1 && !comp_reg[j])
+        class_reg[j] <= (zdet_reg[j] && zero_reg[j]) ? `HL_CLASS_NONE : `HL_CLASS_64;
+    end
+    if (cmp_out_current) begin
+      class_reg[cmp_out_id]   <= cmp_out_class;
+      payload_reg[cmp_out_id] <= cmp_out_payload;
+    end
 
     if (move_valid) begin
       line_reg[free_id] <= move_line_addr;
       data_reg[free_id] <= move_data;
       poison_reg[free_id] <= move_poison;
+      zero_reg[free_id] <= move_data == {`HL_LINE_W{1'b0}};
       comp_reg[free_id] <= move_comp;
       zdet_reg[free_id] <= move_zdet;
       no_alloc_reg[free_id] <= move_no_alloc;

@@ -66,6 +66,10 @@ module hl_tag #(
     output reg mq_no_alloc,
     output reg mq_comp,
     output reg mq_zdet,
+    output reg mq_extract,
+    output reg mq_extract_read,
+    output reg mq_poison,
+    input wire [`HL_MSHR_ID_W-1:0] mq_alloc_id,
 
     // fills and victims, cycle 5
     output reg fill_done_valid,
@@ -109,8 +113,8 @@ module hl_tag #(
     // admission hold per half of the sets, bit 0 even
     output reg [1:0] wq_hold,
 
-    // the operation in cycle 4 is a read that decides a hit
-    output wire read_hit4
+    // the operation in cycle 4 is a port request that decides a hit without an MSHR
+    output wire plain_hit4
 );
 
   localparam TAG_W = 30 - SET_W;
@@ -567,26 +571,32 @@ module hl_tag #(
     row3 = (fwd3 && wr_row_en_reg) ? wr_row_reg : row3_reg;
   end
 
-  // A read that hits in cycle 3 decides a hit in cycle 4 unless the operation ahead of it, of the
-  // same set, forwards its tag writes, so admission need not hold an MSHR for it in cycle 4.
-  reg [NUM_WAYS-1:0] line_valid3;
+  // A hit in cycle 3 is decided as the same hit in cycle 4 unless the operation ahead of it, of
+  // the same set, forwards its tag writes. A read hit, and a write hit on an uncompressed line,
+  // take no MSHR, so admission need not hold one for them in cycle 4.
+  wire read3 = kind_reg[3] == `HL_OP_READ;
+  wire write3 = kind_reg[3] == `HL_OP_WRITE;
+  wire [1:0] line3 = line_reg[3][1:0];
+  reg [NUM_WAYS-1:0] plain3;
   integer v;
   always @* begin
     for (v = 0; v < NUM_WAYS; v = v + 1) begin
-      line_valid3[v] = entry3[v*ENTRY_W+LS_LO+line_reg[3][1:0]*`HL_LSTATE_W+`HL_LSTATE_VALID];
+      plain3[v] = match3[v] && entry3[v*ENTRY_W+LS_LO+line3*`HL_LSTATE_W+`HL_LSTATE_VALID]
+          && (read3 || (!entry3[v*ENTRY_W+LS_LO+line3*`HL_LSTATE_W+`HL_LSTATE_ZERO]
+          && entry3[v*ENTRY_W+TAG_W+:`HL_CLASS_W] == `HL_CLASS_64));
     end
   end
 
-  reg read_hit4_reg;
+  reg plain_hit4_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_hit4_reg <= 1'b0;
+      plain_hit4_reg <= 1'b0;
     end else begin
-      read_hit4_reg <= valid_reg[3] && kind_reg[3] == `HL_OP_READ && |(match3 & line_valid3)
+      plain_hit4_reg <= valid_reg[3] && (read3 || write3) && |plain3
           && !(valid_reg[4] && set_reg[4] == set_reg[3]);
     end
   end
-  assign read_hit4 = read_hit4_reg;
+  assign plain_hit4 = plain_hit4_reg;
 
   reg [EN_W-1:0] entry4_reg;
   reg [NUM_WAYS-1:0] match4_reg;
@@ -668,6 +678,9 @@ module hl_tag #(
   wire [LINES*`HL_SLOT_W-1:0] n_victim_slots;
   wire [`HL_CLASS_W-1:0] n_class;
   wire [`HL_SLOT_W-1:0] n_slot;
+  wire n_extract;
+  wire n_extract_read;
+  wire n_extract_poison;
   wire [NUM_WAYS-1:0] n_invalidate;
   wire [`HL_EV_W-1:0] n_ev;
   wire [`HL_HIT_MACROS_W-1:0] n_hit_macros;
@@ -744,6 +757,9 @@ module hl_tag #(
       .dec_victim_slots(n_victim_slots),
       .dec_class(n_class),
       .dec_slot(n_slot),
+      .dec_extract(n_extract),
+      .dec_extract_read(n_extract_read),
+      .dec_extract_poison(n_extract_poison),
       .dec_invalidate(n_invalidate),
       .dec_ev(n_ev),
       .dec_hit_macros(n_hit_macros),
@@ -777,6 +793,8 @@ module hl_tag #(
   reg [7:0] log_victim_slots;
   reg [1:0] log_class;
   reg [1:0] log_slot;
+  reg log_zero;
+  reg log_extract;
   reg [15:0] log_invalidate_ways;
   reg log_fill_dirty;
   reg log_fill_poison;
@@ -843,6 +861,9 @@ module hl_tag #(
     mq_no_alloc <= port_mask4 == {NUM_WAYS{1'b0}};
     mq_comp <= comp_mode != `HL_COMP_MODE_OFF && comp_mode != `HL_COMP_MODE_OFF_ALSO;
     mq_zdet <= zero_en;
+    mq_extract <= n_extract;
+    mq_extract_read <= n_extract_read;
+    mq_poison <= n_extract_poison;
     fill_done_placed <= n_placed;
     vic_alloc_count <= n_vic_count;
     vic_alloc_line_addr <= n_vic_lines;
@@ -871,6 +892,8 @@ module hl_tag #(
     log_victim_slots <= n_victim_slots;
     log_class <= n_class;
     log_slot <= n_slot;
+    log_zero <= n_class == `HL_CLASS_NONE;
+    log_extract <= n_extract;
     log_invalidate_ways <= wide_invalidate;
     log_fill_dirty <= kind4 == `HL_OP_FILL && fill_dirty_reg[4];
     log_fill_poison <= kind4 == `HL_OP_FILL && fill_poison_reg[4];
@@ -892,6 +915,14 @@ module hl_tag #(
 
   // data operation issue, victim read ahead of the fill write
 
+  // an extraction read names the MSHR its miss takes in this cycle, so its data finds it
+  localparam INDEX_LO = `HL_PORT_W + 1 + `HL_LINE_ADDR_W + `HL_MASK_W + `HL_LINE_W +
+      `HL_MACROS_PER_WAY + WAY_W + SET_W + `HL_DOP_W;
+  wire extract_issue = dop_b_data_reg[`HL_DOP_W-1:0] == `HL_DOP_EXTRACT;
+  wire [DOP_ENTRY_W-1:0] dop_b_issue = dop_b_data_reg | (extract_issue ?
+      {{(DOP_ENTRY_W - INDEX_LO - `HL_MSHR_ID_W) {1'b0}}, mq_alloc_id, {INDEX_LO{1'b0}}} :
+      {DOP_ENTRY_W{1'b0}});
+
   // a fill with a dirty victim decides two data operations in one cycle, so a short queue
   // spreads them, and the admission count of owed operations bounds it
 
@@ -903,7 +934,7 @@ module hl_tag #(
   wire [$clog2(DOPQ_DEPTH + 1)-1:0] queue_count;
   wire bypass = queue_empty;
   wire [DOP_ENTRY_W-1:0] issue = !queue_empty ? queue_head : dop_a_reg ? dop_a_data_reg
-      : dop_b_data_reg;
+      : dop_b_issue;
 
   hl_bank_mpq #(
       .WIDTH (DOP_ENTRY_W),
@@ -913,7 +944,7 @@ module hl_tag #(
       .clk(clk),
       .rst_n(rst_n),
       .push({dop_b_reg && !(bypass && !dop_a_reg), dop_a_reg && !bypass}),
-      .push_data({dop_b_data_reg, dop_a_data_reg}),
+      .push_data({dop_b_issue, dop_a_data_reg}),
       .pop(!queue_empty),
       .head(queue_head),
       .empty(queue_empty),
