@@ -127,9 +127,31 @@ and is not reset.
      - fills
      - ``log_placed``, ``log_alloc_mask``, ``log_fill_dirty``,
        ``log_fill_poison``, ``log_victim_valid``
-   * - ``victim_sb``, ``victim_lines``, ``victim_dirty``
+   * - ``comp``, ``zdet``
+     - fills
+     - 1 when the line is compressed (``CTRL.COMP_MODE`` other than 1) and
+       when zero detection applies (``CTRL.ZERO_EN``), as sampled at the
+       decision of its miss or extraction
+   * - ``class``, ``slot``
+     - fills with ``placed=1``, reads and writes with ``result=hit``
+     - class of the placed or hit line (0 64 B, 1 32 B, 2 16 B, 3 zero line)
+       and its slot, decimal, where a 64 B line and a zero line give slot 0
+   * - ``zero``
+     - fills with ``placed=1``
+     - 1 when the line is placed as a zero line, which then has ``class=3``
+   * - ``extract``
+     - writes with ``result=hit``
+     - 1 when the write extracts a 16 B, 32 B or zero line, 0 for a write
+       performed in place
+   * - ``victim_sb``, ``victim_lines``, ``victim_dirty``, ``victim_zero``
      - fills with ``victim=1``
-     - hexadecimal
+     - hexadecimal, the superblock of the way that gives up lines, and of its
+       lines the evicted data lines, the evicted dirty lines (data or zero) and
+       the evicted zero lines
+   * - ``victim_slots``
+     - fills with ``victim=1``
+     - two hexadecimal digits, the slot of evicted data line ``i`` in bits
+       ``[2i+1:2i]`` and 0 for every other line
    * - ``inval``
      - ``result=tag_error``
      - ``log_invalidate_ways``
@@ -141,8 +163,22 @@ and is not reset.
 For example::
 
    reset cycle=0 bank=2 sets=2 ways=4
-   op cycle=7 bank=0 op=fill line=0x000000028 port=0 index=0x00 result=none way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=0
+   op cycle=7 bank=0 op=fill line=0x000000028 port=0 index=0x00 result=none way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=1 zdet=1 class=1 slot=0 zero=0
+   op cycle=8 bank=0 op=read line=0x000000028 port=1 index=0x00 result=hit way=0 alloc=0xffff class=1 slot=0
    op cycle=9 bank=0 op=read line=0x000000046 port=0 index=0x00 result=tag_error way=0 alloc=0xffff inval=0x0002
+   op cycle=40 bank=0 op=fill line=0x00000002a port=0 index=0x01 result=none way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=1 zdet=1 class=1 slot=1 zero=0
+
+``victim`` is 1 when the fill evicts at least one line, either the line in
+the slot it takes or every resident line of the way it empties. A write hit
+with ``extract=1`` takes the line out of its way, and the line returns by a
+later fill record with ``dirty=1``, as after a write miss.
+
+A build without compression leaves out ``comp``, ``zdet``, ``class``,
+``slot``, ``zero``, ``extract``, ``victim_zero`` and ``victim_slots``
+altogether. A reader takes such a log as one in which every fill has
+``comp=0`` and ``zdet=0``, and refuses a log whose records carry those fields
+in some records and not in others. The model reports the form it read as
+``compression_fields`` in its summary.
 
 A signal that is unknown in simulation is written with ``x`` or ``z`` digits,
 which makes the record unreadable. A reader must refuse a record kind, a field or a value it does not
@@ -154,13 +190,6 @@ features that are not built add these fields:
 
    * - Feature
      - Fields
-   * - compression
-     - ``class`` (line class 0 to 2) and ``slot`` on fills and hits,
-       ``victim_slots`` on fills that give up single slots, and extraction of a
-       compressed line by a write as ``result=hit extract=1``
-   * - zero lines
-     - ``zero=1`` on fills of a zero line, ``victim_zero`` (zero lines of the
-       evicted way)
    * - signature predictor
      - ``rrpv`` (insertion or promotion value) on fills and hits, and a record
        ``pred`` with ``cycle``, ``bank``, ``entry`` and ``value`` for every
@@ -179,14 +208,14 @@ Reference model
 ``dv/model/hl_refmodel.py`` replays an operation log and needs Python 3 and
 its standard library only::
 
-   python3 dv/model/hl_refmodel.py --log PATH [--shadow SHADOW] --sets N --ways N
+   python3 dv/model/hl_refmodel.py --log PATH [--shadow SHADOW] [--mix R,H,Q,Z] --sets N --ways N
 
-It keeps, for every bank, set and way, the superblock, the valid, dirty and
-poison bits of each line and the RRPV of each line, and for every line its
-outstanding miss and its data. Each bank is replayed in log order. The model
-exits 0 and prints one summary line (``refmodel pass: ...``) when the log
-agrees, and exits 1 with the first mismatch, its line number and the record
-otherwise. A log it cannot read fails the same way.
+It keeps, for every bank, set and way, the superblock, the class of the data
+lines, the valid, zero, dirty and poison bits and the slot of each line and
+the RRPV of each line, and for every line its outstanding miss and its data.
+Each bank is replayed in log order. The model exits 0 and prints one summary
+line (``refmodel pass: ...``) when the log agrees, and exits 1 with the first
+mismatch, its line number and the record otherwise. A log it cannot read fails the same way.
 
 The model applies the rules of the microarchitecture specification (Tag entry,
 Placement and replacement) and the address mapping of the interface
@@ -204,13 +233,16 @@ specification. It checks the following.
        ``ways`` of a reset record equal the model's
    * - read or write
      - ``hit`` exactly when the line is resident, in the way that holds it,
-       ``miss`` exactly when it is not
+       with its ``class`` and ``slot``, ``miss`` exactly when it is not
+   * - write hit
+     - ``extract`` is 1 exactly when the line is a 16 B, 32 B or zero line
    * - fill
      - a miss that allocates can be outstanding for the line and the line is
        not resident, ``dirty`` is set exactly when a write missed on the line
-       or was merged while it was in flight, ``placed`` is 0 exactly when the
-       mask has no way below ``NUM_WAYS``, the way, and the victim superblock,
-       lines and dirty mask
+       or was merged while it was in flight or extracted it, ``placed`` is 0
+       exactly when the mask has no way below ``NUM_WAYS``, the class, ``zero``
+       agreeing with it, the way and slot, and the victim superblock, lines,
+       dirty mask, zero lines and slots
    * - fill with a tag error
      - the same miss and ``dirty`` checks, ``placed`` and ``victim`` are 0
    * - scrub and poison
@@ -225,6 +257,31 @@ the ways in ``inval`` are emptied. A fill that meets a tag error ends its miss
 without placing the line, which is written back whole when dirty and dropped
 when clean. A poison operation marks the logged line when it is still resident
 in the logged way, also when the line is already poisoned.
+
+Compressed placement
+--------------------
+
+The model predicts the class of every placed fill with its own compressor
+(see Compressor below) over its image of the line, which is the memory
+contents with every write of the log merged in log order. Whether the line is
+compressed and whether zero detection applies are taken from the fill's
+``comp`` and ``zdet`` fields, because the model does not see the register
+writes. When any byte of the line is unknown the logged class is taken, and it
+must still agree with ``comp`` and ``zdet``. Such fills are counted in the
+summary as ``class_unknown``.
+
+With the class known, the model lists the candidates of every way in the
+allocation mask in the order of the microarchitecture specification (Placement
+and replacement), takes the lowest cost, then the lowest way, then the earliest
+candidate, and compares the way and slot with the log. A candidate that evicts
+lines gives the expected victim fields, and the aging that follows uses the
+highest RRPV of the set before the fill. A way whose valid lines have all left
+has class 3 whatever its tag held before, and a way without a resident line is
+free.
+
+A write hit with ``extract=1`` removes the line from its way and opens a miss
+for it as a write miss would, with the allocation mask of the write, so the
+refill must be logged dirty.
 
 Misses
 ------
@@ -274,16 +331,73 @@ clears the bytes the testbench cannot settle, such as racing writes from two
 ports, and a missing ``known`` means every byte. Lines in which no byte can be
 compared are counted in the summary as ``shadow_unknown``.
 
-Memory pattern
---------------
+Memory contents
+---------------
 
-Memory that was never written holds a pattern that the testbench memory model
-and the reference model compute the same way. For byte address ``A``, with
-every product taken modulo 2\ :sup:`32`::
+Memory that was never written holds contents that the testbench memory model
+and the reference model compute the same way. By default every line holds a
+pattern. For byte address ``A``, with every product taken modulo
+2\ :sup:`32`::
 
    h = A[39:6] * 0x9E3779B1
    h = h ^ (h >> 15)
    byte = (h[7:0] + A[5:0] * 37) mod 256
+
+A pattern line codes to 560 bits and is stored as a 64 B line. To exercise
+compression, a mix of four percentages ``R,H,Q,Z`` adding to 100 makes some
+lines compressible. It is given to the testbench as ``+mix=R,H,Q,Z`` and to
+the reference model as ``--mix R,H,Q,Z``, and both must be given the same
+mix. Without a mix every line holds the pattern. With a mix, line address
+``a`` (``A[39:6]``) takes one of four kinds::
+
+   h = ((a * 0x2545F491) mod 2^32) >> 7
+   k = h mod 100
+   kind = raw if k < R, 2x if k < R + H, 4x if k < R + H + Q, zero otherwise
+
+The words of a line are numbered as in the interface specification (Line
+compression), word ``i`` being bytes ``4i`` to ``4i + 3``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Words
+     - Length
+     - Class
+   * - raw
+     - the pattern above
+     - 560 bits
+     - 64 B
+   * - 2x
+     - ``w0 = 0xA5000000 | h[23:0]``, ``w[i] = {w0[31:8], (w0 + 17i)[7:0]}``
+       for ``i`` from 1 to 7, ``w[i] = 1 + ((h >> 3) + i) mod 100`` for ``i``
+       from 8 to 15
+     - 236 bits
+     - 32 B
+   * - 4x
+     - ``w0`` to ``w3`` as for 2x, ``w4`` to ``w15`` zero
+     - 104 bits
+     - 16 B
+   * - zero
+     - every word zero
+     - 32 bits
+     - zero line with zero detection on, 16 B otherwise
+
+The classes hold with compression on. The mix decides only the contents before
+the first write, so a write can still move a line to another class.
+
+Compressor
+----------
+
+The model has its own compressor, written from the interface specification
+(Line compression) without reference to the RTL. ``encode(line)`` returns the
+class the line takes with compression on, its payload and its length in bits,
+and ``decode(payload)`` returns the line and the length of its codes.
+``line_class(line, compress, zero_detect)`` adds the zero line and the
+uncompressed case. A line is given as an integer with byte 0 in the least
+significant bits, and a payload with its bit 0 in the least significant bit.
+The unit testbench of ``hl_cmp`` and ``hl_dcmp`` takes its expected classes
+and payloads from ``encode``.
 
 Not checked
 -----------
@@ -300,18 +414,117 @@ The log holds decisions, not responses, so the model does not check:
 * whether a memory read failed. A line whose miss had an empty mask and whose
   memory read failed is written back poisoned, but the model keeps the bytes
   known, so a shadow comparison of such a line can fail,
-* the error log, counters, latency and admission order.
+* the error log, counters, latency and admission order,
+* whether ``comp`` and ``zdet`` agree with ``CTRL`` at the decision of the
+  miss or extraction, which the log does not show,
+* the stored payload of a compressed line, which reaches the testbench only
+  as read data.
 
 A log with maintenance operations or with fields of the features that are not
 built is refused.
 
 The model's own tests are ``dv/model/test_refmodel.py`` (``make
-test-refmodel_unit``). They replay the hand-made logs
+test-refmodel_unit``). The compressor tests compare the payload of hand-made
+lines with codes written out bit by bit from the code table (an all-zero line,
+a raw word followed by matches, byte codes of both signs, upper-three and
+upper-two codes with the lowest index, and lines of exactly 128, 129, 256 and
+257 bits), decode 3000 random and crafted lines back, and check that every
+kind of the memory mix takes its class and length. They also replay the
+hand-made logs
 ``dv/tests/cases/refmodel_*.oplog``, which cover placement ties, aging that
 changes a victim, dirty victims from write misses and from writes merged into
 a miss, allocation masks, misses with an empty mask, writes with no strobe
 set, tag errors on requests and fills, and poison, and check that a changed
-way, victim, dirty flag or result in those logs is caught.
+way, victim, dirty flag or result in those logs is caught. The compressed
+cases are listed below, each with outcomes worked out by hand from the
+placement rules and written as comments in the log.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Log
+     - Contents
+   * - ``refmodel_exact_class.oplog``
+     - a 16 B line that passes over the free 32 B slot of its superblock
+       (design review R9), a free slot of the same class, a zero line that
+       gives a way class 3 and the first data line that gives it a class
+   * - ``refmodel_sibling.oplog``
+     - a line that evicts its sibling from one slot, and a tie that only the
+       aging of the sibling left in the way decides
+   * - ``refmodel_empty_way.oplog``
+     - a way emptied with three 16 B lines and a dirty zero line, and the
+       clean refill of one of them compressed again
+   * - ``refmodel_zero_lines.oplog``
+     - zero lines that join their superblock's way, data lines that join a
+       class 3 way, an all-zero line with zero detection off and a zero line
+       with compression off
+   * - ``refmodel_extract.oplog``
+     - a write in place in a 64 B line, extraction by a write that grows a
+       line into another way, by a write that makes it zero and by a write to
+       a zero line, and a refill with compression off
+   * - ``refmodel_mix.oplog``
+     - lines of all four kinds of the memory mix ``30,40,20,10`` read from
+       memory, and a clean zero line evicted with its way
+
+The compressed cases also check that a changed class, slot, extraction flag,
+victim slot or victim zero mask is caught. A random run of 20,000 requests and
+fills in one set, each fill logged as the model places it, checks the model's
+bookkeeping (distinct slots within the class, no line both valid and zero,
+residency and the RRPV range), which the model also checks after every
+request and fill of a real log. That run takes the model as its own oracle, so
+it cannot find a wrong placement rule.
+
+Compressor unit test
+====================
+
+``make test-cmp_unit`` checks ``hl_cmp`` and ``hl_dcmp`` against the model's
+compressor. Before the simulation, ``dv/unit/cmp/cmp_vectors.py`` writes the
+vectors into ``build/work/cmp_unit/vectors`` from the seed ``SEED``, with the
+expected class and payload of every line from ``encode``. The testbench
+``dv/unit/cmp/tb_cmp.sv`` reads them with ``$readmemh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lines
+     - Contents
+   * - crafted
+     - all zero with zero detection on and off, all raw, pattern lines, a raw
+       word followed by matches, alternating matches, byte codes of both signs
+       and the words just outside them, upper-three and upper-two codes against
+       every earlier position, several earlier words that qualify for one code,
+       and lengths of 128, 129, 256 and 257 bits
+   * - mix
+     - 600 lines of the memory mix ``25,25,25,25`` at random addresses
+   * - random
+     - 2400 lines whose words take random codes against random earlier words,
+       with a share of raw words that varies by line
+
+Zero detection is chosen at random for every line that is not all zero. Each
+unit takes the first half of its vectors back to back and the rest with random
+gaps. ``hl_cmp`` is offered a line in every cycle and must accept one every two
+cycles, and ``hl_dcmp`` is given a line in every cycle. The testbench checks
+the class of every line, the whole 256-bit payload of every 16 B and 32 B line,
+the decoded line of every 16 B and 32 B payload, the returned tags, the order of
+results and that each unit has one latency. It prints these results:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Requirement
+   * - ``cmp_lines_per_cycle``
+     - 0.5, over the lines taken back to back
+   * - ``cmp_latency``
+     - the same for every line
+   * - ``dcmp_latency``
+     - at most 9 cycles, the same for every line
+
+``make test-cmp_unit_verilator`` runs the same testbench and vectors built in
+Verilator. The payload of a 64 B line and of a zero line is not compared.
+Half of the 16 B payloads given to ``hl_dcmp`` carry random bits in
+[255:128], which a 16 B line does not store, and the others are given as the
+encoder writes them.
 
 Protocol models
 ===============

@@ -47,10 +47,12 @@ module hl_bank #(
 
     // dirty victims: address at the tag write, data later in the same order
     output wire vic_alloc_valid,
-    output wire [`HL_LINE_ADDR_W-1:0] vic_alloc_line_addr,
+    output wire [2:0] vic_alloc_count,
+    output wire [`HL_LINES_PER_SB*`HL_LINE_ADDR_W-1:0] vic_alloc_line_addr,
     output wire vic_data_valid,
     output wire [`HL_LINE_W-1:0] vic_data,
     output wire vic_data_poison,
+    output wire [`HL_CLASS_W-1:0] vic_data_class,
 
     // whole-line write-backs of lines that are not placed
     output wire wbq_valid,
@@ -64,6 +66,8 @@ module hl_bank #(
 
     // register block
     input wire [`HL_NUM_PORTS*`HL_WAY_MASK_W-1:0] part_mask,
+    input wire [`HL_COMP_MODE_W-1:0] comp_mode,
+    input wire zero_en,
     input wire inj_arm,
     input wire inj_target_data,
     input wire [`HL_INJ_MASK_W-1:0] inj_mask,
@@ -103,7 +107,7 @@ module hl_bank #(
   localparam REC_DEPTH = 32;
   localparam REC_W = $clog2(REC_DEPTH);
   localparam [REC_W:0] REC_LIMIT = REC_DEPTH;
-  localparam DOP_W = `HL_DOP_W + SET_W + WAY_W + `HL_MACROS_PER_WAY + `HL_LINE_W +
+  localparam DOP_W = `HL_CLASS_W + `HL_VICS_W + `HL_DOP_W + SET_W + WAY_W + `HL_MACROS_PER_WAY + `HL_LINE_W +
   `HL_MASK_W
   + `HL_LINE_ADDR_W + 1 + `HL_PORT_W + `HL_IDX_W + 1 + REC_W;
 
@@ -137,6 +141,8 @@ module hl_bank #(
   wire [`HL_PORT_W-1:0] dop_port;
   wire [`HL_IDX_W-1:0] dop_index;
   wire dop_poison;
+  wire [`HL_CLASS_W-1:0] dop_class;
+  wire [`HL_VICS_W-1:0] dop_victims;
   wire [REC_W-1:0] dop_record;
   wire tag_dop_valid;
   wire [`HL_DOP_W-1:0] tag_dop_kind;
@@ -150,6 +156,8 @@ module hl_bank #(
   wire [`HL_PORT_W-1:0] tag_dop_port;
   wire [`HL_IDX_W-1:0] tag_dop_index;
   wire tag_dop_poison;
+  wire [`HL_CLASS_W-1:0] tag_dop_class;
+  wire [`HL_VICS_W-1:0] tag_dop_victims;
   wire [REC_W-1:0] tag_dop_record;
   wire dq_ready;
   wire [3:0] dop_backlog;
@@ -159,6 +167,10 @@ module hl_bank #(
   wire [`HL_IDX_W-1:0] drsp_index;
   wire [`HL_LINE_W-1:0] drsp_data;
   wire drsp_error;
+  wire [`HL_CLASS_W-1:0] drsp_class;
+  wire drsp_extract;
+  wire drsp_direct;
+  wire dcmp_read;
 
   wire ecc_valid;
   wire ecc_uncorrectable;
@@ -184,6 +196,16 @@ module hl_bank #(
   wire [`HL_LINE_W-1:0] mq_wdata;
   wire [`HL_MASK_W-1:0] mq_wmask;
   wire mq_no_alloc;
+  wire mq_comp;
+  wire mq_zdet;
+  wire mq_extract;
+  wire mq_extract_read;
+  wire mq_poison;
+  wire [`HL_MSHR_ID_W-1:0] mq_alloc_id;
+  wire ext_valid;
+  wire [`HL_MSHR_ID_W-1:0] ext_mshr;
+  wire [`HL_LINE_W-1:0] ext_data;
+  wire ext_error;
 
   wire mp_rsp_valid;
   wire [`HL_PORT_W-1:0] mp_rsp_port;
@@ -209,6 +231,9 @@ module hl_bank #(
   wire [`HL_LINE_W-1:0] fill_data;
   wire fill_dirty;
   wire fill_poison;
+  wire fill_comp;
+  wire [`HL_CLASS_W-1:0] fill_class;
+  wire fill_zdet;
   wire [`HL_PORT_W-1:0] fill_port;
   wire [`HL_SIG_W-1:0] fill_signature;
   wire fill_done_valid;
@@ -445,7 +470,8 @@ module hl_bank #(
       scrub_sr <= {scrub_sr[3:0], iq_go && iq_kind == `HL_OP_SCRUB_TAG};
       last_valid_reg <= adm_valid;
       rsp_reserved_reg <= rsp_reserved_reg + {{RSP_CNT_W{1'b0}}, port_go}
-          - {{RSP_CNT_W{1'b0}}, res_release} - {{RSP_CNT_W{1'b0}}, drsp_valid};
+          - {{RSP_CNT_W{1'b0}}, res_release} - {{RSP_CNT_W{1'b0}}, drsp_direct}
+          - {{RSP_CNT_W{1'b0}}, dcmp_read};
       vb_credit_reg <= vb_credit_reg + {{VB_CNT_W{1'b0}}, vb_release}
           + {{(VB_CNT_W - 2) {1'b0}}, res_vb_return}
           - (fill_go ? FILL_CREDITS : {(VB_CNT_W + 1) {1'b0}})
@@ -481,10 +507,15 @@ module hl_bank #(
       .adm_fill_id(fill_id),
       .adm_fill_dirty(fill_dirty),
       .adm_fill_poison(fill_poison),
+      .adm_fill_comp(fill_comp),
+      .adm_fill_class(fill_class),
+      .adm_fill_zdet(fill_zdet),
       .adm_way(adm_way),
       .adm_macro(adm_macro),
       .adm_lines(adm_lines),
       .part_mask(part_mask),
+      .comp_mode(comp_mode),
+      .zero_en(zero_en),
       .dop_valid(tag_dop_valid),
       .dop_kind(tag_dop_kind),
       .dop_set(tag_dop_set),
@@ -497,6 +528,8 @@ module hl_bank #(
       .dop_port(tag_dop_port),
       .dop_index(tag_dop_index),
       .dop_poison(tag_dop_poison),
+      .dop_class(tag_dop_class),
+      .dop_victims(tag_dop_victims),
       .dop_backlog(dop_backlog),
       .mq_valid(mq_valid),
       .mq_write(mq_write),
@@ -507,10 +540,17 @@ module hl_bank #(
       .mq_wdata(mq_wdata),
       .mq_wmask(mq_wmask),
       .mq_no_alloc(mq_no_alloc),
+      .mq_comp(mq_comp),
+      .mq_zdet(mq_zdet),
+      .mq_extract(mq_extract),
+      .mq_extract_read(mq_extract_read),
+      .mq_poison(mq_poison),
+      .mq_alloc_id(mq_alloc_id),
       .fill_done_valid(fill_done_valid),
       .fill_done_id(fill_done_id),
       .fill_done_placed(fill_done_placed),
       .vic_alloc_valid(vic_alloc_valid),
+      .vic_alloc_count(vic_alloc_count),
       .vic_alloc_line_addr(vic_alloc_line_addr),
       .res_release(res_release),
       .res_vb_return(res_vb_return),
@@ -544,6 +584,8 @@ module hl_bank #(
   // The data queue only takes an operation while it reports room, so the admission
   // reservations count against this queue and a busy data array never holds a fill.
   wire [DOP_W-1:0] tag_dop = {
+    tag_dop_class,
+    tag_dop_victims,
     tag_dop_kind,
     tag_dop_set,
     tag_dop_way,
@@ -579,6 +621,8 @@ module hl_bank #(
 
   assign dop_valid = dq_ready && (!dopq_empty || tag_dop_valid);
   assign {
+    dop_class,
+    dop_victims,
     dop_kind,
     dop_set,
     dop_way,
@@ -614,6 +658,8 @@ module hl_bank #(
       .dop_port(dop_port),
       .dop_index(dop_index),
       .dop_poison(dop_poison),
+      .dop_class(dop_class),
+      .dop_victims(dop_victims),
       .dop_record(dop_record),
       .dq_ready(dq_ready),
       .drsp_valid(drsp_valid),
@@ -621,9 +667,12 @@ module hl_bank #(
       .drsp_index(drsp_index),
       .drsp_data(drsp_data),
       .drsp_error(drsp_error),
+      .drsp_class(drsp_class),
+      .drsp_extract(drsp_extract),
       .vic_valid(vic_data_valid),
       .vic_data(vic_data),
       .vic_poison(vic_data_poison),
+      .vic_class(vic_data_class),
       .ecc_valid(ecc_valid),
       .ecc_uncorrectable(ecc_uncorrectable),
       .ecc_kind(ecc_kind),
@@ -661,6 +710,16 @@ module hl_bank #(
       .mq_wdata(mq_wdata),
       .mq_wmask(mq_wmask),
       .mq_no_alloc(mq_no_alloc),
+      .mq_comp(mq_comp),
+      .mq_zdet(mq_zdet),
+      .mq_extract(mq_extract),
+      .mq_extract_read(mq_extract_read),
+      .mq_poison(mq_poison),
+      .mq_alloc_id(mq_alloc_id),
+      .ext_valid(ext_valid),
+      .ext_mshr(ext_mshr),
+      .ext_data(ext_data),
+      .ext_error(ext_error),
       .mp_rsp_valid(mp_rsp_valid),
       .mp_rsp_port(mp_rsp_port),
       .mp_rsp_index(mp_rsp_index),
@@ -683,6 +742,9 @@ module hl_bank #(
       .fill_data(fill_data),
       .fill_dirty(fill_dirty),
       .fill_poison(fill_poison),
+      .fill_comp(fill_comp),
+      .fill_class(fill_class),
+      .fill_zdet(fill_zdet),
       .fill_port(fill_port),
       .fill_signature(fill_signature),
       .fill_done_valid(fill_done_valid),
@@ -707,6 +769,47 @@ module hl_bank #(
   assign wbq_valid = mshr_wbq_valid && wbq_credit;
   assign mshr_wbq_ready = wbq_ready && wbq_credit;
 
+  // compressed read hits and extraction reads pass the decompressor
+
+  // The payload of a slot is the only part of the read line that is not zero, so folding the
+  // macros together selects it.
+  localparam DCMP_TAG_W = 1 + `HL_PORT_W + `HL_IDX_W + 1;
+  localparam MACRO_DATA_W = `HL_MACRO_DATA_W;
+  wire drsp_compressed = drsp_class == `HL_CLASS_32 || drsp_class == `HL_CLASS_16;
+  assign drsp_direct = drsp_valid && !drsp_extract && !drsp_compressed;
+  wire [2*MACRO_DATA_W-1:0] drsp_payload = drsp_class == `HL_CLASS_16 ? {
+    {MACRO_DATA_W{1'b0}},
+    drsp_data[0+:MACRO_DATA_W] | drsp_data[MACRO_DATA_W+:MACRO_DATA_W]
+        | drsp_data[2*MACRO_DATA_W+:MACRO_DATA_W] | drsp_data[3*MACRO_DATA_W+:MACRO_DATA_W]
+  } : drsp_data[0+:2*MACRO_DATA_W] | drsp_data[2*MACRO_DATA_W+:2*MACRO_DATA_W];
+  wire dcmp_out_valid;
+  wire [`HL_LINE_W-1:0] dcmp_out_line;
+  wire [DCMP_TAG_W-1:0] dcmp_out_tag;
+
+  hl_dcmp #(
+      .TAG_W(DCMP_TAG_W)
+  ) u_dcmp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(drsp_valid && (drsp_extract || drsp_compressed)),
+      .in_payload(drsp_payload),
+      .in_tag({drsp_extract, drsp_port, drsp_index, drsp_error}),
+      .out_valid(dcmp_out_valid),
+      .out_line(dcmp_out_line),
+      .out_tag(dcmp_out_tag)
+  );
+
+  wire dcmp_extract = dcmp_out_tag[DCMP_TAG_W-1];
+  assign dcmp_read = dcmp_out_valid && !dcmp_extract;
+  wire [`HL_PORT_W-1:0] dcmp_port = dcmp_out_tag[1+`HL_IDX_W+:`HL_PORT_W];
+  wire [`HL_IDX_W-1:0] dcmp_index = dcmp_out_tag[1+:`HL_IDX_W];
+  wire dcmp_error = dcmp_out_tag[0];
+  assign ext_valid = dcmp_out_valid && dcmp_extract;
+  assign ext_mshr  = dcmp_index[`HL_MSHR_ID_W-1:0];
+  assign ext_data  = dcmp_out_line;
+  assign ext_error = dcmp_error;
+  wire unused_dcmp_index = dcmp_index[`HL_IDX_W-1];
+
   // response queue
 
   wire [RSP_W-1:0] c5_rsp = mp_rsp_valid ? {mp_rsp_port, mp_rsp_index, mp_rsp_data, mp_rsp_error}
@@ -719,12 +822,16 @@ module hl_bank #(
   hl_bank_mpq #(
       .WIDTH (RSP_W),
       .DEPTH (RSPQ_DEPTH),
-      .PUSHES(3)
+      .PUSHES(4)
   ) u_rspq (
       .clk(clk),
       .rst_n(rst_n),
-      .push({sv_take, drsp_valid, mp_rsp_valid || res_rsp_error}),
+      .push({dcmp_read, sv_take, drsp_direct, mp_rsp_valid || res_rsp_error}),
       .push_data({
+        dcmp_port,
+        dcmp_index,
+        dcmp_out_line,
+        dcmp_error,
         sv_rsp_port,
         sv_rsp_index,
         sv_rsp_data,

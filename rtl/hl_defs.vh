@@ -60,6 +60,11 @@
 `define HL_CLASS_16 2'd2
 `define HL_CLASS_NONE 2'd3
 
+// CTRL.COMP_MODE, 0 and 2 compress, 3 acts as 1
+`define HL_COMP_MODE_W 2
+`define HL_COMP_MODE_OFF 2'd1
+`define HL_COMP_MODE_OFF_ALSO 2'd3
+
 // per-line tag fields, one group per line of the superblock
 `define HL_SLOT_W 2
 `define HL_LSTATE_VALID 0
@@ -75,6 +80,22 @@
 `define HL_RRPV_MAX 3'd7
 `define HL_RRPV_INSERT 3'd6
 `define HL_RRPV_HIT 3'd0
+
+// placement candidate taken by a fill
+`define HL_PLACE_W 2
+`define HL_PLACE_SLOT 2'd0
+`define HL_PLACE_OPEN 2'd1
+`define HL_PLACE_EMPTY 2'd2
+`define HL_PLACE_JOIN 2'd3
+
+// dirty victims of one fill in write-back order: data lines by slot, then zero lines
+`define HL_VIC_SLOT 0
+`define HL_VIC_LINE 2
+`define HL_VIC_POISON 4
+`define HL_VIC_ZERO 5
+`define HL_VIC_VALID 6
+`define HL_VIC_W 7
+`define HL_VICS_W (`HL_LINES_PER_SB * `HL_VIC_W)
 
 // bank operation kinds
 `define HL_OP_W 3
@@ -99,6 +120,7 @@
 `define HL_DOP_WRITE 3'd1
 `define HL_DOP_VICTIM 3'd2
 `define HL_DOP_SCRUB 3'd3
+`define HL_DOP_EXTRACT 3'd4
 
 // error log types
 `define HL_ERR_TYPE_W 4

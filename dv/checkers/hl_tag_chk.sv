@@ -28,6 +28,8 @@ module hl_tag_chk #(
     input logic queue_overflow,
     input logic fill_done_valid,
     input logic [`HL_LINES_PER_SB-1:0] log_victim_dirty,
+    input logic vic_alloc_valid,
+    input logic [2:0] vic_alloc_count,
     input logic [`HL_OP_W-1:0] log_op
 );
 
@@ -42,14 +44,18 @@ module hl_tag_chk #(
     return int'(state_after[way*ENTRY_W+LS_LO+line*`HL_LSTATE_W+`HL_LSTATE_SLOT+:`HL_SLOT_W]);
   endfunction
 
-  // set state after each decision
+  function automatic logic resident(input int way, input int line);
+    return field(way, line, `HL_LSTATE_VALID) || field(way, line, `HL_LSTATE_ZERO);
+  endfunction
+
+  // set state after each decision, zero lines included
   function automatic logic lines_resident_once();
     for (int a = 0; a < NUM_WAYS; a++) begin
       for (int b = a + 1; b < NUM_WAYS; b++) begin
         if (!unc4[a] && !unc4[b]
             && state_after[a*ENTRY_W+:TAG_W] == state_after[b*ENTRY_W+:TAG_W]) begin
           for (int l = 0; l < LINES; l++) begin
-            if (field(a, l, `HL_LSTATE_VALID) && field(b, l, `HL_LSTATE_VALID)) return 1'b0;
+            if (resident(a, l) && resident(b, l)) return 1'b0;
           end
         end
       end
@@ -70,7 +76,8 @@ module hl_tag_chk #(
           : class_code == `HL_CLASS_16 ? 4 : 0;
       if (!unc4[w]) begin
         for (int l = 0; l < LINES; l++) begin
-          if (field(w, l, `HL_LSTATE_VALID) && !field(w, l, `HL_LSTATE_ZERO)) begin
+          if (field(w, l, `HL_LSTATE_VALID) && field(w, l, `HL_LSTATE_ZERO)) return 1'b0;
+          if (field(w, l, `HL_LSTATE_VALID)) begin
             int slot;
             slot = slot_of(w, l);
             if (slot >= slots || used[slot]) return 1'b0;
@@ -128,15 +135,19 @@ module hl_tag_chk #(
   a_dop_queue :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow);
 
-  // one victim address per fill through the frozen interface
-  a_one_dirty_victim :
+  // one victim address for every dirty line a fill evicts
+  a_victim_addresses :
   assert property (@(posedge clk) disable iff (!rst_n)
-      log_valid && log_op == `HL_OP_FILL |-> $countones(
+      log_valid && log_op == `HL_OP_FILL |->
+      (vic_alloc_valid ? int'(vic_alloc_count) : 0) == $countones(
       log_victim_dirty
-  ) <= 1);
+  ));
 
   a_victim_with_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) dop_a_reg |-> dop_b_reg && fill_done_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) dop_a_reg |-> fill_done_valid);
+
+  a_victims_read_with_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) vic_alloc_valid |-> dop_a_reg);
 
 endmodule
 
@@ -164,5 +175,7 @@ bind hl_tag hl_tag_chk #(
     .queue_overflow(queue_overflow),
     .fill_done_valid(fill_done_valid),
     .log_victim_dirty(log_victim_dirty),
+    .vic_alloc_valid(vic_alloc_valid),
+    .vic_alloc_count(vic_alloc_count),
     .log_op(log_op)
 );

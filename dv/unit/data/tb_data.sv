@@ -83,6 +83,10 @@ module tb;
       .dop_port(dop_port),
       .dop_index(dop_index),
       .dop_poison(dop_poison),
+      .dop_class(`HL_CLASS_64),
+      .dop_victims({
+        {3 * `HL_VIC_W{1'b0}}, dop_kind == `HL_DOP_VICTIM, 1'b0, dop_poison, 2'd0, 2'd0
+      }),
       .dop_record(dop_record),
       .dq_ready(dq_ready),
       .drsp_valid(drsp_valid),
@@ -90,9 +94,11 @@ module tb;
       .drsp_index(drsp_index),
       .drsp_data(drsp_data),
       .drsp_error(drsp_error),
+      .drsp_class(),
       .vic_valid(vic_valid),
       .vic_data(vic_data),
       .vic_poison(vic_poison),
+      .vic_class(),
       .ecc_valid(ecc_valid),
       .ecc_uncorrectable(ecc_uncorrectable),
       .ecc_kind(ecc_kind),
