@@ -5,14 +5,19 @@ TOP_STRESS := -GNUM_SETS=2 -GNUM_WAYS=4 -GNUM_MSHRS=2
 TOP_WIDE := -GNUM_SETS=16 -GNUM_WAYS=4 -GNUM_MSHRS=32
 TOP_FULL := -GNUM_SETS=1024 -GNUM_WAYS=16 -GNUM_MSHRS=32
 
-# name, parameters, test, sets, ways, plusargs
+# memory contents of the compressed-storage tests, raw, 2x, 4x and zero lines in percent
+TOP_MIX := 30,40,20,10
+TOP_MIX_SIM := +mix=$(TOP_MIX) +kind_writes=50
+TOP_MIX_MODEL := --mix $(TOP_MIX)
+
+# name, parameters, test, sets, ways, plusargs, model arguments
 top_test = mkdir -p $(WORK)/$(1) && \
 	$(call sim_test,$(1),$(TOP_TB_LIST),tb $(2) +test=$(3) +oplog=$(WORK)/$(1)/oplog.txt \
 		+shadow=$(WORK)/$(1)/shadow.txt $(6)) && \
 	grep '^MEASURE' $(WORK)/$(1)/sim.log | tee $(WORK)/$(1)/measure.txt; \
 	grep -q '^TEST PASSED' $(WORK)/$(1)/sim.log && \
 	python3 $(TOP_MODEL) --log $(WORK)/$(1)/oplog.txt --shadow $(WORK)/$(1)/shadow.txt \
-		--sets $(4) --ways $(5) > $(WORK)/$(1)/model.log 2>&1
+		--sets $(4) --ways $(5) $(7) > $(WORK)/$(1)/model.log 2>&1
 
 TOP_VERILATOR_DIR := $(WORK)/top_verilator
 TOP_ASSERT_DIR := $(WORK)/top_verilator_assert
@@ -23,7 +28,11 @@ TOP_TESTS := top_regs top_reset top_first_access top_bursts top_order top_partia
 	top_stress_2 top_reset_traffic top_reset_miss top_hit_latency top_hit_bw top_miss_bw \
 	top_fill_rate top_smoke top_verilator top_victim_poison top_poison_race top_poison_fill \
 	top_poison_partial top_noalloc_hazard top_qos top_tag_scrub top_verilator_assert \
-	top_poison_macro top_poison_macro_aged top_poison_stream
+	top_poison_macro top_poison_macro_aged top_poison_stream top_poison_younger top_poison_older \
+	top_hit_under_miss top_cmp_grow top_cmp_zero top_cmp_modes top_cmp_evict_race top_cmp_ecc_4x \
+	top_cmp_poison_extract top_cmp_victim_wuser top_cmp_exact_class top_cmp_rate top_cmp_random_1 \
+	top_cmp_random_2 top_cmp_stress top_cmp_reset_traffic top_cmp_mem_error top_cmp_hit_latency \
+	top_hit_macros
 
 TESTS += $(TOP_TESTS)
 
@@ -150,6 +159,78 @@ test-top_poison_macro_aged:
 
 test-top_poison_stream:
 	@$(call top_test,top_poison_stream,$(TOP_SMALL),poison-stream,16,4)
+
+# A read that fails after a write to its line was decided takes the oldest error record of its
+# set and way, whose line the write has cancelled, so the failing line is not poisoned.
+KNOWN_FAIL += top_poison_younger
+
+# Each port request holds an MSHR reservation for five cycles, so with 4 MSHRs free a bank
+# admits about two hits in three cycles.
+KNOWN_FAIL += top_hit_under_miss
+
+# Lines are stored uncompressed in this build and the reference model has no memory mix.
+KNOWN_FAIL += top_cmp_grow top_cmp_zero top_cmp_modes top_cmp_evict_race top_cmp_ecc_4x \
+	top_cmp_poison_extract top_cmp_victim_wuser top_cmp_exact_class top_cmp_rate top_cmp_random_1 \
+	top_cmp_random_2 top_cmp_stress top_cmp_reset_traffic top_cmp_mem_error top_cmp_hit_latency \
+	top_hit_macros
+
+test-top_poison_younger:
+	@$(call top_test,top_poison_younger,$(TOP_SMALL),poison-younger,16,4)
+
+test-top_poison_older:
+	@$(call top_test,top_poison_older,$(TOP_SMALL),poison-older,16,4)
+
+test-top_hit_under_miss:
+	@$(call top_test,top_hit_under_miss,$(TOP_WIDE),hit-under-miss,16,4)
+
+# compressed storage, on memory contents with the compressibility mix
+test-top_cmp_grow:
+	@$(call top_test,top_cmp_grow,$(TOP_SMALL),cmp-grow,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
+
+test-top_cmp_zero:
+	@$(call top_test,top_cmp_zero,$(TOP_SMALL),cmp-zero,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
+
+test-top_cmp_modes:
+	@$(call top_test,top_cmp_modes,$(TOP_SMALL),cmp-modes,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
+
+test-top_cmp_evict_race:
+	@$(call top_test,top_cmp_evict_race,$(TOP_SMALL),cmp-evict-race,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
+
+test-top_cmp_ecc_4x:
+	@$(call top_test,top_cmp_ecc_4x,$(TOP_SMALL),cmp-ecc-4x,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
+
+test-top_cmp_poison_extract:
+	@$(call top_test,top_cmp_poison_extract,$(TOP_SMALL),cmp-poison-extract,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
+
+test-top_cmp_victim_wuser:
+	@$(call top_test,top_cmp_victim_wuser,$(TOP_SMALL),cmp-victim-wuser,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
+
+test-top_cmp_exact_class:
+	@$(call top_test,top_cmp_exact_class,$(TOP_SMALL),cmp-exact-class,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
+
+test-top_cmp_rate:
+	@$(call top_test,top_cmp_rate,$(TOP_WIDE),cmp-rate,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
+
+test-top_cmp_random_1:
+	@$(call top_test,top_cmp_random_1,$(TOP_SMALL),random,16,4,$(TOP_MIX_SIM) +seed=1 +count=400,$(TOP_MIX_MODEL))
+
+test-top_cmp_random_2:
+	@$(call top_test,top_cmp_random_2,$(TOP_SMALL),random,16,4,$(TOP_MIX_SIM) +seed=2 +count=400,$(TOP_MIX_MODEL))
+
+test-top_cmp_stress:
+	@$(call top_test,top_cmp_stress,$(TOP_STRESS),random,2,4,$(TOP_MIX_SIM) +seed=3 +count=400,$(TOP_MIX_MODEL))
+
+test-top_cmp_reset_traffic:
+	@$(call top_test,top_cmp_reset_traffic,$(TOP_SMALL),reset-traffic,16,4,$(TOP_MIX_SIM) +seed=4,$(TOP_MIX_MODEL))
+
+test-top_cmp_mem_error:
+	@$(call top_test,top_cmp_mem_error,$(TOP_SMALL),cmp-mem-error,16,4,$(TOP_MIX_SIM) +seed=5 +count=400,$(TOP_MIX_MODEL))
+
+test-top_cmp_hit_latency:
+	@$(call top_test,top_cmp_hit_latency,$(TOP_SMALL),cmp-hit-latency,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
+
+test-top_hit_macros:
+	@$(call top_test,top_hit_macros,$(TOP_SMALL),hit-macros,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
 
 # the same testbench in Verilator, built without optimization because the C++ compile
 # of the whole block otherwise takes longer than the test time-out

@@ -222,6 +222,7 @@ module hl_tb_mem #(
         if (beat.poison && !poison_allowed)
           fail($sformatf(
                "master %0d W: line %010h written back poisoned", MASTER, {request.line, 6'd0}));
+        if (beat.poison && auto_unsettle) unsettle_line(request.line, beat.data);
         if (beat.poison) poisoned_lines[request.line] = 1;
         else if (poisoned_lines.exists(request.line)) poisoned_lines.delete(request.line);
         mem_writes[MASTER]++;

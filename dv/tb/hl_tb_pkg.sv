@@ -90,9 +90,59 @@ package hl_tb_pkg;
     return data;
   endfunction
 
+  // compressibility mix of the memory contents, in percent of raw, 2x, 4x and zero lines
+  localparam int KIND_RAW = 0;
+  localparam int KIND_2X = 1;
+  localparam int KIND_4X = 2;
+  localparam int KIND_ZERO = 3;
+
+  bit mix_on;
+  int mix_pct[4];
+  int kind_write_pct;
+
+  function automatic bit [31:0] mix_hash(line_addr_t line_address);
+    bit [31:0] product;
+    product = 32'(line_address) * 32'h2545_f491;
+    return product >> 7;
+  endfunction
+
+  function automatic int line_kind(line_addr_t line_address);
+    int k;
+    if (!mix_on) return KIND_RAW;
+    k = int'(mix_hash(line_address) % 100);
+    if (k < mix_pct[0]) return KIND_RAW;
+    if (k < mix_pct[0] + mix_pct[1]) return KIND_2X;
+    if (k < mix_pct[0] + mix_pct[1] + mix_pct[2]) return KIND_4X;
+    return KIND_ZERO;
+  endfunction
+
+  // a 2x line codes to 236 bits and a 4x line to 104 bits whatever the hash
+  function automatic line_t kind_data(bit [31:0] hash, int kind);
+    line_t data;
+    bit [31:0] first;
+    data  = '0;
+    first = 32'ha500_0000 | (hash & 32'h00ff_ffff);
+    if (kind == KIND_ZERO) return data;
+    data[31:0] = first;
+    for (int i = 1; i < 8; i++) begin
+      if (kind == KIND_4X && i > 3) break;
+      data[32*i+:32] = (first & 32'hffff_ff00) | ((first + 32'(17 * i)) & 32'hff);
+    end
+    if (kind == KIND_2X)
+      for (int i = 8; i < 16; i++) data[32*i+:32] = 32'(1 + ((hash >> 3) + 32'(i)) % 100);
+    return data;
+  endfunction
+
+  function automatic line_t initial_line(line_addr_t line_address);
+    int kind;
+    kind = line_kind(line_address);
+    if (kind == KIND_RAW) return pattern_line(line_address);
+    return kind_data(mix_hash(line_address), kind);
+  endfunction
+
   function automatic line_t mem_line(line_addr_t line_address);
     if (mem_store.exists(line_address)) return mem_store[line_address];
-    return pattern_line(line_address);
+    return initial_line(line_address);
   endfunction
 
   function automatic byte unsigned mem_byte(addr_t address);
@@ -551,6 +601,19 @@ package hl_tb_pkg;
     $fclose(file);
   endfunction
 
+  // A poisoned write-back leaves memory bytes the shadow cannot predict, so with auto_unsettle
+  // they are skipped until the next OKAY write. Runs with random memory errors set it.
+  bit auto_unsettle;
+
+  function automatic void unsettle_line(line_addr_t line_address, line_t data);
+    bit [63:0] mask;
+    bit ambiguous;
+    mask = unsettled.exists(line_address) ? unsettled[line_address] : 64'h0;
+    for (int i = 0; i < 64; i++)
+    if (final_byte({line_address, 6'(i)}, ambiguous) != data[8*i+:8] || ambiguous) mask[i] = 1'b1;
+    unsettled[line_address] = mask;
+  endfunction
+
   // reset drops everything in flight, and memory then holds the truth
   function automatic void reset_traffic();
     for (int p = 0; p < PORTS; p++) begin
@@ -603,12 +666,20 @@ package hl_tb_pkg;
     int first_lane;
     int last_lane;
     bit [31:0] strobe;
+    line_t pattern;
+    bit compressible;
     t = new_read(port, id, address, len, size, burst);
     t.is_write = 1;
+    compressible = 0;
+    if (kind_write_pct > 0) begin
+      compressible = ($urandom % 100) < kind_write_pct;
+      pattern = kind_data($urandom, 1 + $urandom % 3);
+    end
     for (int beat = 0; beat <= len; beat++) begin
       bit [255:0] data;
       for (int word = 0; word < 8; word++) data[32*word+:32] = $urandom;
       beat_address = beat_addr(t, beat);
+      if (compressible) data = beat_address[5] ? pattern[511:256] : pattern[255:0];
       first_lane = beat_address % 32;
       last_lane = beat_last_byte(t, beat);
       strobe = 0;

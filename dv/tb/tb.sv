@@ -338,6 +338,7 @@ module tb #(
 
   initial begin
     string test_name;
+    string mix_text;
     int seed;
     num_sets = NUM_SETS;
     num_ways = NUM_WAYS;
@@ -349,9 +350,25 @@ module tb #(
     if (!$value$plusargs("test=%s", test_name)) test_name = "regs";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("watchdog=%d", watchdog_limit));
+    void'($value$plusargs("kind_writes=%d", kind_write_pct));
+    if ($value$plusargs("mix=%s", mix_text)) begin
+      if ($sscanf(
+              mix_text, "%d,%d,%d,%d", mix_pct[0], mix_pct[1], mix_pct[2], mix_pct[3]
+          ) != 4 || mix_pct.sum() != 100)
+        fail($sformatf("+mix=%s is not four percentages adding to 100", mix_text));
+      mix_on = 1;
+    end
     void'($value$plusargs("latency=%d", mem_cfg[0].latency));
     mem_cfg[1].latency = mem_cfg[0].latency;
     $display("test %s, %0d sets, %0d ways, %0d MSHRs", test_name, NUM_SETS, NUM_WAYS, NUM_MSHRS);
+    if (mix_on)
+      $display(
+          "memory mix %0d%% raw, %0d%% 2x, %0d%% 4x, %0d%% zero",
+          mix_pct[0],
+          mix_pct[1],
+          mix_pct[2],
+          mix_pct[3]
+      );
     run_test(test_name);
     finish_test();
   end

@@ -521,6 +521,7 @@ endtask
 
 // random traffic
 bit traffic_stop;
+int traffic_expect = EXPECT_OKAY;
 
 task automatic port_traffic(int port, int count, addr_t base, int lines, int write_percent,
                             int max_len);
@@ -548,7 +549,8 @@ task automatic port_traffic(int port, int count, addr_t base, int lines, int wri
     if ($urandom % 100 < write_percent)
       t = write_burst(port, 8'($urandom % 4), address, len, size, burst, $urandom % 2);
     else t = read_burst(port, 8'($urandom % 4), address, len, size, burst);
-    t.qos  = 4'($urandom);
+    t.expect_resp = traffic_expect;
+    t.qos = 4'($urandom);
     t.lock = ($urandom % 8) == 0;
     wait_queue(port, 4);
   end
@@ -1799,6 +1801,9 @@ task automatic test_poison_stream();
   final_readback();
 endtask
 
+`include "hl_tests_records.svh"
+`include "hl_tests_cmp.svh"
+
 task automatic run_test(string name);
   case (name)
     "regs": test_regs();
@@ -1834,6 +1839,21 @@ task automatic run_test(string name);
     "qos": test_qos();
     "poison-macro": test_poison_macro();
     "poison-stream": test_poison_stream();
+    "poison-younger": test_poison_younger();
+    "poison-older": test_poison_older();
+    "hit-under-miss": test_hit_under_miss();
+    "cmp-grow": test_cmp_grow();
+    "cmp-zero": test_cmp_zero();
+    "cmp-modes": test_cmp_modes();
+    "cmp-evict-race": test_cmp_evict_race();
+    "cmp-ecc-4x": test_cmp_ecc_4x();
+    "cmp-poison-extract": test_cmp_poison_extract();
+    "cmp-victim-wuser": test_cmp_victim_wuser();
+    "cmp-exact-class": test_cmp_exact_class();
+    "cmp-rate": test_cmp_rate();
+    "cmp-mem-error": test_cmp_mem_error();
+    "cmp-hit-latency": test_cmp_hit_latency();
+    "hit-macros": test_hit_macros();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
