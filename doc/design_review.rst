@@ -63,7 +63,7 @@ targets (``make test-NAME``).
      - Extraction copies the poison bit, an uncorrectable extraction read
        poisons the refill, an in-place write whose read is uncorrectable does
        not write, and only a full-line write clears poison.
-     - ``top_poison_partial``, ``top_ecc_partial``
+     - ``top_poison_partial``, ``top_ecc_partial``, ``top_cmp_poison_extract``
    * - R7
      - Four banks return hits for one port at once and the pipeline has
        nowhere to put them.
@@ -84,7 +84,7 @@ targets (``make test-NAME``).
      - medium
      - Only a free slot of exactly the line's class costs nothing. A way with
        no data lines takes the class of its first data line.
-     - not written, compression is not built
+     - ``top_cmp_exact_class``
    * - R10
      - Dropped predictor samples, late training and one dueling decision for
        all banks make victims unpredictable for the reference model.
@@ -99,7 +99,7 @@ targets (``make test-NAME``).
      - medium
      - None, the rate is the requirement's. The limit is stated and lines that
        are not compressed bypass the compressor.
-     - not written, compression is not built
+     - ``top_cmp_rate``
    * - S1
      - A partial write misses, merges into an MSHR and is acknowledged. A clean
        of the whole cache then finds nothing in the tags for that set and

@@ -85,6 +85,22 @@ Top-level tests
      - a line whose failing macro is rewritten by a partial write must still
        read SLVERR, after few and after many earlier operations, and streams of
        reads with uncorrectable errors
+   * - ``top_poison_younger``
+     - two reads of one line in flight around a write that plants a double-bit
+       error in one macro, swept over their spacing so that in most cases only
+       the younger read fails. A failing read must leave the line poisoned, so
+       after the macro is rewritten whole and after a partial write to another
+       macro the line still reads SLVERR, and a full-line write clears it
+   * - ``top_poison_older``
+     - the same with the error planted first and the write rewriting the
+       failing macro between the reads, so that only the older read fails. When
+       the younger read is OKAY the write has cancelled the poison and later
+       reads must be OKAY
+   * - ``top_hit_under_miss``
+     - read hits of one bank from three ports while 28 of its 32 MSHRs wait on
+       a memory latency of 6000 cycles. The hit rate is taken from ``CNT[0][0]``
+       over 2000 cycles and fails below 1.0 per cycle. The rate without misses
+       is reported too
    * - ``top_polling``, ``top_bank_rbp``, ``top_qos``
      - a write completing under polling reads, four banks hitting for one port
        with R backpressure, AxQOS order and the wait limit
@@ -99,8 +115,71 @@ Top-level tests
        reported against the 128 B per cycle target
    * - ``top_smoke``
      - the full-size configuration
+   * - ``top_cmp_grow``
+     - a write that makes a 4x line 64 B while its way holds three siblings,
+       one of them dirty, with the other ways of the set free and full. Every
+       line is checked by its data and by the macros its read hit enables, and
+       the way is then emptied with its dirty lines
+   * - ``top_cmp_zero``
+     - a zero line that takes data, a 4x line and a 2x line that become zero,
+       a 64 B line that stays 64 B when written with zeros or compressible data
+       in place, and dirty zero lines written back as 64 zero bytes
+   * - ``top_cmp_modes``
+     - every value of ``CTRL.COMP_MODE`` with ``ZERO_EN`` set and clear on 2x,
+       4x and zero lines, the mode taken at the miss while the memory read is
+       held, and an extraction under mode 1
+   * - ``top_cmp_evict_race``
+     - a fill of a 4x line of S returning while a fill from a port that may
+       allocate only into the way of S empties it, in both orders over twelve
+       spacings. The dirty line of the way must be written back and every line
+       must read back correctly
+   * - ``top_cmp_ecc_4x``
+     - a double-bit error in a 4x way, in a clean and in a dirty line, which
+       poisons all four lines. The clean lines are dropped and the dirty ones
+       leave with ``m_axi_wuser`` set
+   * - ``top_cmp_poison_extract``
+     - design-review case R6, with a partial write to a poisoned 4x line, a
+       full-line write to one, and partial writes whose extraction read finds a
+       double-bit error in a 4x and a 2x line, each checked by its response,
+       later reads and the bytes and ``m_axi_wuser`` of its write-back
+   * - ``top_cmp_victim_wuser``
+     - a poisoned dirty 2x line and its dirty sibling written back with
+       ``m_axi_wuser`` set, and a 2x line whose error is first found by the
+       victim read
+   * - ``top_cmp_exact_class``
+     - design-review case R9, with 4x lines of a superblock with a 32 B way that has
+       a free slot, and data lines and a written zero line joining a way of
+       zero lines, checked by hits and macros and by the reference model
+   * - ``top_cmp_rate``
+     - design-review case R11, with read misses of bank 0 from four ports with a
+       16-cycle memory, then write refills mixed with misses. The run fails
+       when the lines delivered by memory never lead the fills by four or more,
+       when a miss has no fill, or on any data error
+   * - ``top_cmp_random_1``, ``top_cmp_random_2``, ``top_cmp_stress``
+     - the random test on the mix with compressible writes, backpressure on
+       the ports and the master, at two seeds and at 2 sets
+   * - ``top_cmp_reset_traffic``
+     - reset asserted in mid-traffic on the mix
+   * - ``top_cmp_mem_error``
+     - random traffic on the mix with 3% of master reads and writes answered
+       with an error. Every response may be SLVERR, OKAY data is checked, and
+       the bytes of a poisoned write-back that the shadow memory cannot
+       predict are skipped until the next OKAY write
+   * - ``top_cmp_hit_latency``
+     - the unloaded read-hit latency of 2x and 4x lines against the limit of
+       23 cycles, and of zero lines against 14 cycles, failing when missed
+   * - ``top_hit_macros``
+     - data macros enabled per read hit over 1024 hits of 256 lines on the
+       mix, from ``CNT[b][0]`` and ``CNT[b][6]``, failing above 2.5
    * - ``top_verilator``, ``top_verilator_assert``
      - the same testbench built in Verilator, with assertions
+
+The tests named ``top_cmp_*`` and ``top_hit_macros`` run on memory contents
+with 30% raw, 40% 2x, 20% 4x and 10% zero lines (plusarg ``+mix``, model
+option ``--mix``), and half of their random writes carry compressible data
+(``+kind_writes``). Under this mix no superblock in memory has more than two
+4x lines, so the directed tests make the other lines of a 4x way by full-line
+writes.
 
 Planned tests
 =============
@@ -122,20 +201,6 @@ the landing that builds its part.
    * - maintenance
      - a range clean racing a partition change that empties one port's mask
        while that port streams misses to the range
-   * - compression
-     - a write that grows a 4x line whose way holds three siblings, one of them
-       dirty
-   * - compression
-     - a zero line overwritten with data, and data that becomes zero
-   * - compression
-     - a fill returning while its superblock's tag is being evicted
-   * - compression
-     - a double-bit error in a 4x way, which poisons all four lines
-   * - compression
-     - placement of mixed classes against the reference model, and data macros
-       per read hit on the stated mix
-   * - compression
-     - a mixed read-miss and write-refill run reporting the compressor's load
    * - predictor
      - reference-model replay of random traffic concentrated on sampled sets
    * - dueling
