@@ -1,5 +1,6 @@
 import io
 import os
+import random
 import sys
 import tempfile
 import unittest
@@ -10,7 +11,10 @@ import hl_refmodel as ref
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 CASE_LOGS = ("refmodel_placement.oplog", "refmodel_dirty.oplog", "refmodel_errors.oplog",
-             "refmodel_no_alloc.oplog")
+             "refmodel_no_alloc.oplog", "refmodel_exact_class.oplog", "refmodel_sibling.oplog",
+             "refmodel_empty_way.oplog", "refmodel_zero_lines.oplog", "refmodel_extract.oplog",
+             "refmodel_mix.oplog")
+CASE_MIX = {"refmodel_mix.oplog": (30, 40, 20, 10)}
 
 
 def case_text(name):
@@ -31,10 +35,10 @@ class LogFiles(unittest.TestCase):
             handle.write(text)
         return path
 
-    def replay(self, text, sets=2, ways=4, shadow=None):
+    def replay(self, text, sets=2, ways=4, shadow=None, mix=None):
         path = self.write("test.log", text)
         shadow_path = self.write("test.shadow", shadow) if shadow is not None else None
-        return ref.run(path, sets, ways, shadow_path, out=io.StringIO())
+        return ref.run(path, sets, ways, shadow_path, out=io.StringIO(), mix=mix)
 
     def replace_line(self, text, old, new):
         self.assertEqual(text.count(old), 1, old)
@@ -72,11 +76,186 @@ class AddressMapping(unittest.TestCase):
         self.assertEqual(ref.expand_mask(ref.FULL_MASK), (1 << 512) - 1)
 
 
+def layout(*codes):
+    """Payload from codes given as (prefix text, (value, width), ...), lowest bit first."""
+    bits = ""
+    for code in codes:
+        bits += code[0]
+        for value, width in code[1:]:
+            bits += "".join(str((value >> bit) & 1) for bit in range(width))
+    return int(bits[::-1], 2), len(bits)
+
+
+def craft(kinds):
+    # word 0 is raw and every later word takes the code named by its letter
+    first = 0x81234567
+    words = [first]
+    for count, kind in enumerate(kinds):
+        words.append({
+            "z": 0,
+            "m": first,
+            "b": 1 + count,
+            "u": (first & 0xFFFFFF00) | (0x10 + count),
+            "t": (first & 0xFFFF0000) | ((1 + count) << 8),
+            "r": ((0x9000 + count) << 16) | 0x5555,
+        }[kind])
+    return ref.words_line(words)
+
+
+class Compressor(unittest.TestCase):
+    def check(self, words, codes):
+        line = ref.words_line(words + [0] * (16 - len(words)))
+        codes = list(codes) + [("00",)] * (16 - len(words))
+        payload, length = layout(*codes)
+        self.assertEqual(ref.encode(line)[1:], (payload, length))
+        self.assertEqual(ref.decode(payload), (line, length))
+        return payload
+
+    def test_zero_line(self):
+        self.assertEqual(ref.encode(0), (ref.CLASS_16, 0, 32))
+        self.assertEqual(ref.decode(0), (0, 32))
+        self.assertEqual(ref.line_class(0, True, True), ref.CLASS_ZERO)
+        self.assertEqual(ref.line_class(0, False, True), ref.CLASS_ZERO)
+        self.assertEqual(ref.line_class(0, True, False), ref.CLASS_16)
+        self.assertEqual(ref.line_class(0, False, False), ref.CLASS_64)
+
+    def test_raw_then_matches(self):
+        line = ref.words_line([0x12345678] * 16)
+        expected = 0x7 | 0x12345678 << 3
+        for index in range(15):
+            expected |= 0x2 << (35 + 6 * index)
+        self.assertEqual(ref.encode(line), (ref.CLASS_16, expected, 125))
+        self.check([0x12345678] * 16, [("111", (0x12345678, 32))] + [("01", (0, 4))] * 15)
+
+    def test_byte_codes(self):
+        payload = self.check(
+            [0x80, 0xFFFFFF80, 0x7F, 0xFFFFFFFF, 0x100],
+            [("100", (0, 1), (0x80, 8)), ("100", (1, 1), (0x80, 8)), ("100", (0, 1), (0x7F, 8)),
+             ("100", (1, 1), (0xFF, 8)), ("110", (0, 4), (0x100, 16))])
+        self.assertEqual(payload & 0xFFFFFFFFF, 0x7F1809801)
+
+    def test_upper_codes(self):
+        self.check(
+            [0xCAFE1234, 0xCAFE12AB, 0xCAFE9999, 0x00012345, 0x000123FF, 0xCAFE12AB],
+            [("111", (0xCAFE1234, 32)), ("101", (0, 4), (0xAB, 8)), ("110", (0, 4), (0x9999, 16)),
+             ("111", (0x00012345, 32)), ("101", (3, 4), (0xFF, 8)), ("01", (1, 4))])
+
+    def test_lowest_index(self):
+        self.check(
+            [0x11112222, 0x11113333, 0x11113344, 0x11114444, 0x11113333, 0x11112222],
+            [("111", (0x11112222, 32)), ("110", (0, 4), (0x3333, 16)), ("101", (1, 4), (0x44, 8)),
+             ("110", (0, 4), (0x4444, 16)), ("01", (1, 4)), ("01", (0, 4))])
+
+    def test_match_before_byte(self):
+        self.check([0x5, 0x5, 0xFFFFFFF0, 0xFFFFFFF0],
+                   [("100", (0, 1), (0x5, 8)), ("01", (0, 4)), ("100", (1, 1), (0xF0, 8)),
+                    ("01", (2, 4))])
+
+    def test_class_bounds(self):
+        for kinds, length, line_class in (("zzzzzzzzzzzzttt", 128, ref.CLASS_16),
+                                          ("zzzzzzzzzzzzbtr", 129, ref.CLASS_32),
+                                          ("zzzzzzzzuurrrrr", 256, ref.CLASS_32),
+                                          ("zzzzzzzmburrrrr", 257, ref.CLASS_64)):
+            with self.subTest(kinds=kinds):
+                line = craft(kinds)
+                self.assertEqual(ref.encode(line)[::2], (line_class, length))
+                self.assertEqual(ref.line_class(line, True, True), line_class)
+                self.assertEqual(ref.line_class(line, False, True), ref.CLASS_64)
+
+    def test_longest_payload(self):
+        line = craft("r" * 15)
+        self.assertEqual(ref.encode(line)[::2], (ref.CLASS_64, 560))
+        self.assertEqual(ref.encode(ref.pattern_line(0x123))[::2], (ref.CLASS_64, 560))
+
+    def test_round_trip(self):
+        generator = random.Random(7)
+        for count in range(3000):
+            kind = count % 4
+            if kind == 0:
+                words = [generator.getrandbits(32) for _ in range(16)]
+            elif kind == 1:
+                pool = [generator.getrandbits(32) for _ in range(3)]
+                words = [generator.choice(pool) ^ generator.choice((0, generator.getrandbits(8),
+                                                                   generator.getrandbits(16)))
+                         for _ in range(16)]
+            elif kind == 2:
+                words = [generator.choice((0, generator.getrandbits(8),
+                                           0xFFFFFF00 | generator.getrandbits(8)))
+                         for _ in range(16)]
+            else:
+                words = ref.mix_words(generator.getrandbits(34), generator.choice(("2x", "4x")))
+            line = ref.words_line(words)
+            line_class, payload, length = ref.encode(line)
+            with self.subTest(line="0x%0128x" % line):
+                self.assertTrue(32 <= length <= 560)
+                self.assertLess(payload, 1 << length)
+                self.assertEqual(ref.decode(payload), (line, length))
+                bound = {ref.CLASS_16: 128, ref.CLASS_32: 256, ref.CLASS_64: 560}[line_class]
+                self.assertLessEqual(length, bound)
+
+    def test_bad_index(self):
+        payload, _ = layout(("01", (3, 4)))
+        with self.assertRaisesRegex(ValueError, "refers to word 3"):
+            ref.decode(payload)
+
+
+class MemoryMix(unittest.TestCase):
+    MIX = (30, 40, 20, 10)
+
+    def test_parse(self):
+        self.assertEqual(ref.parse_mix("30,40,20,10"), self.MIX)
+        for text in ("30,40,20", "30,40,20,20", "a,b,c,d", "110,-10,0,0"):
+            with self.assertRaises(ValueError):
+                ref.parse_mix(text)
+
+    def test_hash(self):
+        self.assertEqual(ref.mix_hash(1), 0x2545F491 >> 7)
+        self.assertEqual(ref.mix_hash(1 << 32), 0)
+        self.assertEqual(ref.mix_hash(1) % 100, 81)
+        self.assertEqual(ref.mix_kind(1, self.MIX), "4x")
+        self.assertEqual(ref.mix_kind(1 << 32, self.MIX), "raw")
+
+    def test_kinds_land_in_class(self):
+        seen = set()
+        for line_addr in range(0, 1 << 34, 0x1000003):
+            kind = ref.mix_kind(line_addr, self.MIX)
+            seen.add(kind)
+            line = ref.memory_line(line_addr, self.MIX)
+            line_class, _, length = ref.encode(line)
+            if kind == "raw":
+                self.assertEqual(line, ref.memory_line(line_addr))
+                self.assertEqual(line_class, ref.CLASS_64)
+            elif kind == "2x":
+                self.assertEqual((line_class, length), (ref.CLASS_32, 236))
+            elif kind == "4x":
+                self.assertEqual((line_class, length), (ref.CLASS_16, 104))
+            else:
+                self.assertEqual(line, 0)
+                self.assertEqual(ref.line_class(line, True, True), ref.CLASS_ZERO)
+        self.assertEqual(seen, set(ref.MIX_KINDS))
+
+    def test_mix_words(self):
+        words = ref.line_words(ref.memory_line(1, (0, 100, 0, 0)))
+        hashed = 0x2545F491 >> 7
+        self.assertEqual(words[0], 0xA5000000 | (hashed & 0xFFFFFF))
+        self.assertEqual(words[3], (words[0] & 0xFFFFFF00) | ((words[0] + 51) & 0xFF))
+        self.assertEqual(words[8], 1 + ((hashed >> 3) + 8) % 100)
+        words = ref.line_words(ref.memory_line(1, (0, 0, 100, 0)))
+        self.assertEqual(words[4:], [0] * 12)
+
+    def test_shares(self):
+        counts = dict.fromkeys(ref.MIX_KINDS, 0)
+        for line_addr in range(20000):
+            counts[ref.mix_kind(line_addr, self.MIX)] += 1
+        for kind, share in zip(ref.MIX_KINDS, self.MIX):
+            self.assertAlmostEqual(counts[kind] / 20000, share / 100, delta=0.02)
+
+
 class CaseLogs(LogFiles):
     def test_cases_pass(self):
         for name in CASE_LOGS:
             with self.subTest(name=name):
-                self.replay(case_text(name))
+                self.replay(case_text(name), mix=CASE_MIX.get(name))
 
     def test_placement_stats(self):
         model = self.replay(case_text("refmodel_placement.oplog"))
@@ -105,23 +284,25 @@ class WrongDecisions(LogFiles):
         self.expect_mismatch(
             "refmodel_placement.oplog",
             "cycle=230 bank=0 op=fill line=0x0cc port=1 index=0x03 result=none way=3 placed=1 "
-            "alloc=0xffff dirty=0 poison=0 victim=1 victim_sb=0x00000022",
+            "alloc=0xffff dirty=0 poison=0 victim=1 comp=0 zdet=0 class=0 slot=0 zero=0 "
+            "victim_sb=0x00000022",
             "cycle=230 bank=0 op=fill line=0x0cc port=1 index=0x03 result=none way=1 placed=1 "
-            "alloc=0xffff dirty=0 poison=0 victim=1 victim_sb=0x00000028",
+            "alloc=0xffff dirty=0 poison=0 victim=1 comp=0 zdet=0 class=0 slot=0 zero=0 "
+            "victim_sb=0x00000028",
             "model chooses way 3")
 
     def test_hit_on_missing_line(self):
         self.expect_mismatch(
             "refmodel_placement.oplog",
-            "line=0x0a0 port=0 index=0x0a result=miss",
-            "line=0x0a0 port=0 index=0x0a result=hit",
+            "line=0x0a0 port=0 index=0x0a result=miss way=0 alloc=0xffff",
+            "line=0x0a0 port=0 index=0x0a result=hit way=0 alloc=0xffff class=0 slot=0",
             "not resident")
 
     def test_miss_on_resident_line(self):
         self.expect_mismatch(
             "refmodel_placement.oplog",
-            "line=0x028 port=0 index=0x06 result=hit way=0",
-            "line=0x028 port=0 index=0x06 result=miss way=0",
+            "line=0x028 port=0 index=0x06 result=hit way=0 alloc=0xffff class=0 slot=0",
+            "line=0x028 port=0 index=0x06 result=miss way=0 alloc=0xffff",
             "model has line")
 
     def test_hit_in_wrong_way(self):
@@ -148,9 +329,11 @@ class WrongDecisions(LogFiles):
     def test_missing_victim(self):
         self.expect_mismatch(
             "refmodel_dirty.oplog",
-            "way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=1 victim_sb=0x0000000a "
-            "victim_lines=0x1 victim_dirty=0x1",
-            "way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=0",
+            "way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=1 comp=0 zdet=0 class=0 slot=0 "
+            "zero=0 victim_sb=0x0000000a victim_lines=0x1 victim_dirty=0x1 victim_zero=0x0 "
+            "victim_slots=0x00",
+            "way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=0 zdet=0 class=0 slot=0 "
+            "zero=0",
             "no victim logged")
 
     def test_write_in_flight_dirties_fill(self):
@@ -177,15 +360,16 @@ class WrongDecisions(LogFiles):
     def test_invalidated_way_misses(self):
         self.expect_mismatch(
             "refmodel_errors.oplog",
-            "line=0x046 port=0 index=0x04 result=miss",
-            "line=0x046 port=0 index=0x04 result=hit",
+            "line=0x046 port=0 index=0x04 result=miss way=0 alloc=0xffff",
+            "line=0x046 port=0 index=0x04 result=hit way=0 alloc=0xffff class=0 slot=0",
             "not resident")
 
     def test_empty_mask_not_placed(self):
         self.expect_mismatch(
             "refmodel_errors.oplog",
-            "way=0 placed=0 alloc=0x0000",
-            "way=0 placed=1 alloc=0x0000",
+            "way=0 placed=0 alloc=0x0000 dirty=0 poison=0 victim=0 comp=0 zdet=0",
+            "way=0 placed=1 alloc=0x0000 dirty=0 poison=0 victim=0 comp=0 zdet=0 class=0 slot=0 "
+            "zero=0",
             "empty allocation mask")
 
     def test_mask_limits_choice(self):
@@ -224,6 +408,253 @@ class WrongDecisions(LogFiles):
             self.replay(text)
 
 
+class CompressedPlacement(LogFiles):
+    def expect_mismatch(self, name, old, new, pattern, mix=None):
+        text = self.replace_line(case_text(name), old, new)
+        with self.assertRaisesRegex(ref.Mismatch, pattern):
+            self.replay(text, mix=mix)
+
+    def test_case_stats(self):
+        expected = {
+            "refmodel_exact_class.oplog": dict(fills_64=2, fills_32=2, fills_16=2, fills_zero=1,
+                                               victims=0),
+            "refmodel_sibling.oplog": dict(victims=2, evicted_lines=2, dirty_victims=2),
+            "refmodel_empty_way.oplog": dict(victims=2, evicted_lines=5, multi_victims=1,
+                                             zero_victims=1),
+            "refmodel_zero_lines.oplog": dict(fills_zero=3, fills_16=3, victims=0),
+            "refmodel_extract.oplog": dict(extractions=4, fills_32=1, fills_zero=1, victims=0),
+            "refmodel_mix.oplog": dict(fills_16=2, fills_32=1, fills_zero=1, zero_victims=1,
+                                       dirty_victims=0),
+        }
+        for name, stats in expected.items():
+            model = self.replay(case_text(name), mix=CASE_MIX.get(name))
+            for key, value in stats.items():
+                with self.subTest(name=name, key=key):
+                    self.assertEqual(model.stats[key], value)
+
+    def test_no_free_slot_of_larger_class(self):
+        self.expect_mismatch(
+            "refmodel_exact_class.oplog",
+            "line=0x029 port=0 index=0x41 result=none way=1 placed=1 alloc=0xffff dirty=1 "
+            "poison=0 victim=0 comp=1 zdet=1 class=2 slot=0",
+            "line=0x029 port=0 index=0x41 result=none way=0 placed=1 alloc=0xffff dirty=1 "
+            "poison=0 victim=0 comp=1 zdet=1 class=2 slot=1",
+            "model chooses way 1")
+
+    def test_class_three_way_takes_data_line(self):
+        self.expect_mismatch(
+            "refmodel_exact_class.oplog",
+            "line=0x044 port=1 index=0x00 result=none way=2",
+            "line=0x044 port=1 index=0x00 result=none way=3",
+            "model chooses way 2")
+
+    def test_free_slot_of_same_class(self):
+        self.expect_mismatch(
+            "refmodel_exact_class.oplog",
+            "class=1 slot=1 zero=0\nop cycle=26",
+            "class=1 slot=0 zero=0\nop cycle=26",
+            "model chooses slot 1")
+
+    def test_logged_class_checked(self):
+        self.expect_mismatch(
+            "refmodel_exact_class.oplog",
+            "dirty=1 poison=0 victim=0 comp=1 zdet=1 class=1 slot=0 zero=0",
+            "dirty=1 poison=0 victim=0 comp=1 zdet=1 class=2 slot=0 zero=0",
+            "compresses line 0x000000028 to class 1")
+
+    def test_compression_off_gives_64(self):
+        self.expect_mismatch(
+            "refmodel_exact_class.oplog",
+            "dirty=1 poison=0 victim=0 comp=1 zdet=1 class=1 slot=0 zero=0",
+            "dirty=1 poison=0 victim=0 comp=0 zdet=1 class=1 slot=0 zero=0",
+            "to class 0")
+
+    def test_hit_class_and_slot(self):
+        self.expect_mismatch(
+            "refmodel_exact_class.oplog",
+            "line=0x02b port=0 index=0x03 result=hit way=1 alloc=0xffff class=2 slot=1",
+            "line=0x02b port=0 index=0x03 result=hit way=1 alloc=0xffff class=2 slot=0",
+            "model has class 2 slot 1")
+        self.expect_mismatch(
+            "refmodel_exact_class.oplog",
+            "line=0x046 port=1 index=0x01 result=hit way=2 alloc=0xffff class=3",
+            "line=0x046 port=1 index=0x01 result=hit way=2 alloc=0xffff class=0",
+            "model has class 3 slot 0")
+
+    def test_sibling_slot(self):
+        self.expect_mismatch(
+            "refmodel_sibling.oplog",
+            "victim_lines=0x4 victim_dirty=0x4 victim_zero=0x0 victim_slots=0x10",
+            "victim_lines=0x4 victim_dirty=0x4 victim_zero=0x0 victim_slots=0x00",
+            "victim superblock")
+
+    def test_sibling_aging_decides_tie(self):
+        self.expect_mismatch(
+            "refmodel_sibling.oplog",
+            "line=0x02b port=0 index=0x43 result=none way=0 placed=1",
+            "line=0x02b port=0 index=0x43 result=none way=1 placed=1",
+            "model chooses way 0")
+
+    def test_four_victims(self):
+        for old, new in (("victim_lines=0x7 victim_dirty=0xf victim_zero=0x8",
+                          "victim_lines=0xf victim_dirty=0xf victim_zero=0x0"),
+                         ("victim_lines=0x7 victim_dirty=0xf victim_zero=0x8",
+                          "victim_lines=0x7 victim_dirty=0x7 victim_zero=0x8"),
+                         ("victim_zero=0x8 victim_slots=0x24", "victim_zero=0x8 victim_slots=0x00")):
+            with self.subTest(new=new):
+                self.expect_mismatch("refmodel_empty_way.oplog", old, new, "victim superblock")
+
+    def test_zero_line_joins_holder(self):
+        self.expect_mismatch(
+            "refmodel_empty_way.oplog",
+            "line=0x02b port=0 index=0x43 result=none way=0",
+            "line=0x02b port=0 index=0x43 result=none way=1",
+            "model chooses way 0")
+
+    def test_zero_detection_off(self):
+        self.expect_mismatch(
+            "refmodel_zero_lines.oplog",
+            "way=1 placed=1 alloc=0xffff dirty=1 poison=0 victim=0 comp=1 zdet=0 class=2 slot=0 zero=0",
+            "way=1 placed=1 alloc=0xffff dirty=1 poison=0 victim=0 comp=1 zdet=0 class=3 slot=0 zero=1",
+            "model compresses")
+
+    def test_zero_flag_matches_class(self):
+        self.expect_mismatch(
+            "refmodel_zero_lines.oplog",
+            "comp=0 zdet=1 class=3 slot=0 zero=1",
+            "comp=0 zdet=1 class=3 slot=0 zero=0",
+            "zero=0 with class 3")
+
+    def test_extract_flag(self):
+        self.expect_mismatch(
+            "refmodel_extract.oplog",
+            "class=2 slot=0 extract=1 wmask=0x0000000000ffff00",
+            "class=2 slot=0 extract=0 wmask=0x0000000000ffff00",
+            "model expects 1")
+        self.expect_mismatch(
+            "refmodel_extract.oplog",
+            "class=0 slot=0 extract=0 wmask=0x000000000000000f",
+            "class=0 slot=0 extract=1 wmask=0x000000000000000f",
+            "model expects 0")
+
+    def test_extracted_line_not_resident(self):
+        self.expect_mismatch(
+            "refmodel_extract.oplog",
+            "op cycle=32 bank=0 op=read line=0x028 port=0 index=0x01 result=miss way=0 alloc=0xffff",
+            "op cycle=32 bank=0 op=read line=0x028 port=0 index=0x01 result=hit way=0 alloc=0xffff "
+            "class=2 slot=0",
+            "not resident")
+
+    def test_grown_line_class(self):
+        self.expect_mismatch(
+            "refmodel_extract.oplog",
+            "way=2 placed=1 alloc=0xffff dirty=1 poison=0 victim=0 comp=1 zdet=1 class=1 slot=0",
+            "way=2 placed=1 alloc=0xffff dirty=1 poison=0 victim=0 comp=1 zdet=1 class=2 slot=0",
+            "to class 1")
+
+    def test_refill_is_dirty(self):
+        self.expect_mismatch(
+            "refmodel_extract.oplog",
+            "result=none way=2 placed=1 alloc=0xffff dirty=1 poison=0 victim=0 comp=1 zdet=1 "
+            "class=3",
+            "result=none way=2 placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=1 zdet=1 "
+            "class=3",
+            "fill dirty 0, model expects 1")
+
+    def test_mix_decides_class(self):
+        with self.assertRaisesRegex(ref.Mismatch, "to class 0"):
+            self.replay(case_text("refmodel_mix.oplog"))
+
+    def test_unknown_bytes_take_logged_class(self):
+        text = ("op cycle=10 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0 "
+                "alloc=0xffff\n"
+                "op cycle=20 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+                "placed=1 alloc=0xffff dirty=0 poison=1 victim=0 comp=1 zdet=1 class=%d slot=0 "
+                "zero=%d\n")
+        model = self.replay(text % (2, 0))
+        self.assertEqual(model.stats["class_unknown"], 1)
+        self.replay(text % (3, 1))
+        with self.assertRaisesRegex(ref.Mismatch, "comp=0"):
+            self.replay(text.replace("comp=1", "comp=0") % (2, 0))
+
+    def test_extraction_with_empty_mask(self):
+        text = self.replace_line(
+            case_text("refmodel_extract.oplog"),
+            "op cycle=31 bank=0 op=write line=0x028 port=0 index=0x43 result=hit way=0 alloc=0xffff",
+            "op cycle=31 bank=0 op=write line=0x028 port=0 index=0x43 result=hit way=0 alloc=0x0000")
+        # the later read may only have found the line gone to memory and filled it clean
+        with self.assertRaisesRegex(ref.Mismatch, "fill dirty 1, model expects 0"):
+            self.replay(text)
+
+    def test_fields_required(self):
+        cases = (
+            ("op cycle=1 bank=0 op=read line=0x028 port=0 index=0x00 result=hit way=0 "
+             "alloc=0xffff\n", "compression fields missing"),
+            ("op cycle=1 bank=0 op=read line=0x028 port=0 index=0x00 result=hit way=0 "
+             "alloc=0xffff class=0 slot=0 extract=0\n", "unexpected extract"),
+            ("op cycle=1 bank=0 op=write line=0x028 port=0 index=0x00 result=hit way=0 "
+             "alloc=0xffff class=0 slot=0 wmask=0x1 wdata=0x0\n", "missing extract"),
+            ("op cycle=1 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+             "placed=1 alloc=0xffff dirty=0 poison=0 victim=0\n", "compression fields missing"),
+            ("op cycle=1 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+             "placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=1 zdet=1\n",
+             "missing class, slot, zero"),
+            ("op cycle=1 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+             "placed=0 alloc=0x0 dirty=0 poison=0 victim=0 comp=1 zdet=1 class=0 slot=0 "
+             "zero=0\n", "unexpected class"),
+            ("op cycle=1 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+             "placed=1 alloc=0xffff dirty=0 poison=0 victim=1 comp=1 zdet=1 class=0 slot=0 "
+             "zero=0 victim_sb=0x0 victim_lines=0x1 victim_dirty=0x0\n",
+             "missing victim_slots, victim_zero"),
+            ("op cycle=1 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+             "placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=2 zdet=1 class=0 slot=0 "
+             "zero=0\n", "comp is not 0 or 1"),
+            ("op cycle=1 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+             "placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=1 zdet=1 class=4 slot=0 "
+             "zero=0\n", "out of range"),
+        )
+        # the first record sets the form of the log, so every case follows a full fill record
+        first = ("op cycle=0 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
+                 "placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=1 zdet=1 class=0 slot=0 "
+                 "zero=0\n")
+        for text, pattern in cases:
+            with self.subTest(pattern=pattern):
+                with self.assertRaisesRegex(ref.LogError, pattern):
+                    self.replay(first + text)
+
+    def strip_compression(self, text):
+        lines = []
+        for line in text.split("\n"):
+            lines.append(" ".join(token for token in line.split(" ")
+                                  if token.split("=")[0] not in ref.COMPRESSION_FIELDS))
+        return "\n".join(lines)
+
+    def test_build_without_compression(self):
+        for name in ("refmodel_placement.oplog", "refmodel_dirty.oplog",
+                     "refmodel_errors.oplog", "refmodel_no_alloc.oplog"):
+            with self.subTest(name=name):
+                model = self.replay(self.strip_compression(case_text(name)))
+                self.assertFalse(model.compression_fields)
+        model = self.replay(case_text("refmodel_placement.oplog"))
+        self.assertTrue(model.compression_fields)
+
+    def test_forms_not_mixed(self):
+        text = case_text("refmodel_placement.oplog")
+        stripped = self.strip_compression(text)
+        half = len(text.split("\n")) // 2
+        mixed = "\n".join(stripped.split("\n")[:half] + text.split("\n")[half:])
+        with self.assertRaisesRegex(ref.LogError, "compression fields given"):
+            self.replay(mixed)
+        mixed = "\n".join(text.split("\n")[:half] + stripped.split("\n")[half:])
+        with self.assertRaisesRegex(ref.LogError, "compression fields missing"):
+            self.replay(mixed)
+
+    def test_stripped_compressed_log_fails(self):
+        # without the fields every line is taken as 64 B, so a compressed placement is refused
+        with self.assertRaises(ref.Mismatch):
+            self.replay(self.strip_compression(case_text("refmodel_sibling.oplog")))
+
+
 class NoAllocation(LogFiles):
     def expect_mismatch(self, old, new, pattern):
         text = self.replace_line(case_text("refmodel_no_alloc.oplog"), old, new)
@@ -241,14 +672,15 @@ class NoAllocation(LogFiles):
             "op cycle=475 bank=0 op=read line=0x028 port=0 index=0x09 result=miss way=0 "
             "alloc=0x000f\n", "")
         text += ("op cycle=600 bank=0 op=fill line=0x028 port=1 index=0x00 result=none way=3 "
-                 "placed=1 alloc=0x000f dirty=0 poison=0 victim=0\n")
+                 "placed=1 alloc=0x000f dirty=0 poison=0 victim=0 comp=0 zdet=0 class=0 slot=0 "
+                 "zero=0\n")
         with self.assertRaisesRegex(ref.Mismatch, "empty allocation mask"):
             self.replay(text)
 
     def test_line_not_placed(self):
         self.expect_mismatch(
-            "line=0x028 port=1 index=0x01 result=miss way=0",
-            "line=0x028 port=1 index=0x01 result=hit way=0",
+            "line=0x028 port=1 index=0x01 result=miss way=0 alloc=0x0000",
+            "line=0x028 port=1 index=0x01 result=hit way=0 alloc=0x0000 class=0 slot=0",
             "not resident")
 
     def test_joined_write_dirties_fill(self):
@@ -280,8 +712,9 @@ class NoAllocation(LogFiles):
 
     def test_tag_error_fill_not_placed(self):
         self.expect_mismatch(
-            "result=tag_error way=0 placed=0 alloc=0x000f dirty=1",
-            "result=tag_error way=0 placed=1 alloc=0x000f dirty=1",
+            "result=tag_error way=0 placed=0 alloc=0x000f dirty=1 poison=0 victim=0 comp=0 zdet=0",
+            "result=tag_error way=0 placed=1 alloc=0x000f dirty=1 poison=0 victim=0 comp=0 zdet=0 "
+            "class=0 slot=0 zero=0",
             "fill with a tag error")
 
     def test_tag_error_fill_keeps_dirty_check(self):
@@ -292,8 +725,8 @@ class NoAllocation(LogFiles):
 
     def test_tag_error_fill_closes_miss(self):
         self.expect_mismatch(
-            "line=0x0a0 port=0 index=0x05 result=miss way=0",
-            "line=0x0a0 port=0 index=0x05 result=hit way=0",
+            "line=0x0a0 port=0 index=0x05 result=miss way=0 alloc=0x000f",
+            "line=0x0a0 port=0 index=0x05 result=hit way=0 alloc=0x000f class=0 slot=0",
             "not resident")
         text = self.replace_line(
             case_text("refmodel_no_alloc.oplog"),
@@ -317,7 +750,8 @@ class NoAllocation(LogFiles):
                 "op cycle=12 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0 "
                 "alloc=0x000f\n")
         fill = ("op cycle=80 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
-                "placed=1 alloc=0x000f dirty=%d poison=0 victim=0\n")
+                "placed=1 alloc=0x000f dirty=%d poison=0 victim=0 comp=0 zdet=0 class=0 slot=0 "
+                "zero=0\n")
         for dirty in (0, 1):
             with self.subTest(dirty=dirty):
                 self.replay(text + fill % dirty)
@@ -328,7 +762,8 @@ class NoAllocation(LogFiles):
                 "op cycle=12 bank=0 op=read line=0x028 port=0 index=0x00 result=miss way=0 "
                 "alloc=0x000f\n"
                 "op cycle=80 bank=0 op=fill line=0x028 port=0 index=0x00 result=none way=0 "
-                "placed=1 alloc=0x000f dirty=1 poison=0 victim=0\n")
+                "placed=1 alloc=0x000f dirty=1 poison=0 victim=0 comp=0 zdet=0 class=0 slot=0 "
+                "zero=0\n")
         with self.assertRaisesRegex(ref.Mismatch, "fill dirty 1, model expects 0"):
             self.replay(text)
 
@@ -336,7 +771,7 @@ class NoAllocation(LogFiles):
         text = ("op cycle=10 bank=0 op=read line=0x028 port=1 index=0x00 result=miss way=0 "
                 "alloc=0x00f0\n"
                 "op cycle=80 bank=0 op=fill line=0x028 port=1 index=0x00 result=none way=0 "
-                "placed=0 alloc=0x00f0 dirty=0 poison=0 victim=0\n")
+                "placed=0 alloc=0x00f0 dirty=0 poison=0 victim=0 comp=0 zdet=0\n")
         with self.assertRaisesRegex(ref.Mismatch, "empty allocation mask"):
             self.replay(text)
 
@@ -354,7 +789,7 @@ class Reset(LogFiles):
                  "alloc=0xffff\n")
         self.replay(text)
         text += ("op cycle=601 bank=0 op=read line=0x06c port=0 index=0x00 result=hit way=2 "
-                 "alloc=0xffff\n")
+                 "alloc=0xffff class=0 slot=0\n")
         with self.assertRaisesRegex(ref.Mismatch, "not resident"):
             self.replay(text)
 
