@@ -155,18 +155,14 @@ test-top_poison_macro_aged:
 test-top_poison_stream:
 	@$(call top_test,top_poison_stream,$(TOP_SMALL),poison-stream,16,4)
 
-# A read that fails after a write to its line was decided takes the oldest error record of its
-# set and way, whose line the write has cancelled, so the failing line is not poisoned.
-KNOWN_FAIL += top_poison_younger
-
 # Each port request holds an MSHR reservation for five cycles, so with 4 MSHRs free a bank
 # admits about two hits in three cycles.
 KNOWN_FAIL += top_hit_under_miss
 
-# Lines are stored uncompressed in this build and the reference model has no memory mix.
+# Lines are stored uncompressed in this build, so classes, macro counts and the poison of a
+# shared way differ from the specification.
 KNOWN_FAIL += top_cmp_grow top_cmp_zero top_cmp_modes top_cmp_evict_race top_cmp_ecc_4x \
-	top_cmp_poison_extract top_cmp_victim_wuser top_cmp_exact_class top_cmp_rate top_cmp_random_1 \
-	top_cmp_random_2 top_cmp_stress top_cmp_reset_traffic top_cmp_mem_error top_cmp_hit_latency \
+	top_cmp_poison_extract top_cmp_victim_wuser top_cmp_exact_class top_cmp_hit_latency \
 	top_hit_macros
 
 test-top_poison_younger:
