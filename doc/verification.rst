@@ -467,7 +467,12 @@ placement rules and written as comments in the log.
        memory, and a clean zero line evicted with its way
 
 The compressed cases also check that a changed class, slot, extraction flag,
-victim slot or victim zero mask is caught.
+victim slot or victim zero mask is caught. A random run of 20,000 requests and
+fills in one set, each fill logged as the model places it, checks the model's
+bookkeeping (distinct slots within the class, no line both valid and zero,
+residency and the RRPV range), which the model also checks after every
+request and fill of a real log. That run takes the model as its own oracle, so
+it cannot find a wrong placement rule.
 
 Compressor unit test
 ====================
@@ -516,9 +521,10 @@ results and that each unit has one latency. It prints these results:
      - at most 9 cycles, the same for every line
 
 ``make test-cmp_unit_verilator`` runs the same testbench and vectors built in
-Verilator. The payload of a 64 B line and of a zero line is not compared, and
-``hl_dcmp`` is given only payloads that the encoder writes, with zeros above
-the last code.
+Verilator. The payload of a 64 B line and of a zero line is not compared.
+Half of the 16 B payloads given to ``hl_dcmp`` carry random bits in
+[255:128], which a 16 B line does not store, and the others are given as the
+encoder writes them.
 
 Protocol models
 ===============
