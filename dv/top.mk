@@ -155,10 +155,6 @@ test-top_poison_macro_aged:
 test-top_poison_stream:
 	@$(call top_test,top_poison_stream,$(TOP_SMALL),poison-stream,16,4)
 
-# Each port request holds an MSHR reservation for five cycles, so with 4 MSHRs free a bank
-# admits about two hits in three cycles.
-KNOWN_FAIL += top_hit_under_miss
-
 # Lines are stored uncompressed in this build, so classes, macro counts and the poison of a
 # shared way differ from the specification.
 KNOWN_FAIL += top_cmp_grow top_cmp_zero top_cmp_modes top_cmp_evict_race top_cmp_ecc_4x \
