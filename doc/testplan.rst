@@ -149,9 +149,9 @@ Top-level tests
        ``m_axi_wuser`` set, and a 2x line whose error is first found by the
        victim read
    * - ``top_cmp_exact_class``
-     - design-review case R9, with 4x lines of a superblock with a 32 B way that has
-       a free slot, and data lines and a written zero line joining a way of
-       zero lines, checked by hits and macros and by the reference model
+     - design-review case R9, with 4x lines of a superblock with a 32 B way
+       that has a free slot, and data lines and a written zero line joining a
+       way of zero lines, checked by hits and macros and by the reference model
    * - ``top_cmp_rate``
      - design-review case R11, with read misses of bank 0 from four ports with a
        16-cycle memory, then write refills mixed with misses. The run fails
