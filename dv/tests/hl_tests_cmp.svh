@@ -5,6 +5,9 @@ localparam int CTRL_COMP_ON = 2;
 localparam int CTRL_ZERO_EN = 4;
 localparam int CTRL_PRED_EN = 8;
 
+// tags of the superblocks that evict a line under test, well above every searched tag
+localparam int EVICT_TAGS = 100000;
+
 function automatic int kind_macros(int kind);
   case (kind)
     KIND_2X:   return 2;
@@ -183,7 +186,7 @@ task automatic test_cmp_grow();
   // fills of other superblocks empty the ways, dirty 16 B and 64 B lines leaving together
   for (int bank = 0; bank < BANKS; bank++) begin
     superblock_lines(bank, 1 + 2 * bank, four_4x_superblock(bank, 1 + 2 * bank, 2000), lines);
-    evict_line(bank, lines[2], 4000, 24 * NUM_WAYS, 1, record);
+    evict_line(bank, lines[2], EVICT_TAGS, 24 * NUM_WAYS, 1, record);
     if (record < 0) fail($sformatf("dirty 4x line %010h was never written back", lines[2]));
   end
   final_readback();
@@ -234,7 +237,7 @@ task automatic test_cmp_zero();
 
   // dirty zero lines leave as 64 zero bytes
   foreach (became_zero[i]) begin
-    evict_line(i % PORTS, became_zero[i], 5100, 24 * NUM_WAYS, 1, record);
+    evict_line(i % PORTS, became_zero[i], EVICT_TAGS + 1000, 24 * NUM_WAYS, 1, record);
     if (record < 0) begin
       fail($sformatf("dirty zero line %010h was never written back", became_zero[i]));
     end else begin
@@ -405,7 +408,7 @@ task automatic test_cmp_ecc_4x();
     foreach (lines[i]) if (i != failing) expect_slverr((i + 1) % PORTS, lines[i], "4x sibling");
 
     // the clean lines are dropped and the dirty ones leave with WUSER set
-    evict_line(2, lines[3], 8500 + 100 * round, 24 * NUM_WAYS, 1, record);
+    evict_line(2, lines[3], EVICT_TAGS + 2000 + 100 * round, 24 * NUM_WAYS, 1, record);
     for (int i = 0; i < 2; i++)
     if (count_write_backs(lines[i][39:6]) > 0)
       fail($sformatf("clean poisoned line %010h was written back", lines[i]));
@@ -461,7 +464,7 @@ task automatic test_cmp_poison_extract();
     clear_errors();
 
     // both lines grew to 32 B, so they may sit in different ways
-    evict_line(0, lines[1], 9500 + 1000 * bank, 24 * NUM_WAYS, 1, record);
+    evict_line(0, lines[1], EVICT_TAGS + 3000 + 100 * bank, 24 * NUM_WAYS, 1, record);
     if (record < 0) begin
       fail($sformatf("poisoned dirty line %010h never written back", lines[1]));
     end else begin
@@ -472,7 +475,7 @@ task automatic test_cmp_poison_extract();
         fail($sformatf("bytes written to poisoned line %010h were lost", lines[1]));
     end
     if (count_write_backs(lines[0][39:6]) == 0)
-      evict_line(0, lines[0], 9700 + 1000 * bank, 24 * NUM_WAYS, 1, record);
+      evict_line(0, lines[0], EVICT_TAGS + 4000 + 100 * bank, 24 * NUM_WAYS, 1, record);
     record = count_write_backs(lines[0][39:6]) > 0 ? last_write_back(lines[0][39:6]) : -1;
     if (record < 0) begin
       fail($sformatf("poisoned dirty line %010h never written back", lines[0]));
@@ -513,7 +516,7 @@ task automatic test_cmp_poison_extract();
          lines[1],
          t.had_error ? "SLVERR" : "OKAY"
          ));
-    evict_line(1, lines[0], 9950 + 100 * bank, 24 * NUM_WAYS, 1, record);
+    evict_line(1, lines[0], EVICT_TAGS + 5000 + 100 * bank, 24 * NUM_WAYS, 1, record);
     if (record < 0) fail($sformatf("poisoned dirty line %010h never written back", lines[0]));
     else if (!mem_write_log[record].poison)
       fail($sformatf("line %010h written back with WUSER 0 after a failed extraction", lines[0]));
@@ -549,7 +552,7 @@ task automatic test_cmp_victim_wuser();
     clear_errors();
     expect_slverr(3, lines[1], "2x sibling of a failing line");
 
-    evict_line(0, lines[1], 11500 + 100 * bank, 24 * NUM_WAYS, 1, record);
+    evict_line(0, lines[1], EVICT_TAGS + 6000 + 100 * bank, 24 * NUM_WAYS, 1, record);
     if (record < 0) begin
       fail($sformatf("poisoned 2x line %010h never written back", lines[1]));
     end else begin
@@ -571,7 +574,7 @@ task automatic test_cmp_victim_wuser();
     inject(1, bank, 64'h3);
     write_line_data_sync(0, lines[0], kind_data($urandom, KIND_2X));
     wait_injected();
-    evict_line(1, lines[0], 12500 + 100 * bank, 24 * NUM_WAYS, 1, record);
+    evict_line(1, lines[0], EVICT_TAGS + 7000 + 100 * bank, 24 * NUM_WAYS, 1, record);
     if (record < 0) fail($sformatf("dirty 2x line %010h never written back", lines[0]));
     else if (!mem_write_log[record].poison)
       fail($sformatf("2x line %010h with a double-bit error written back with WUSER 0", lines[0]));
