@@ -7,7 +7,7 @@ TOP_FULL := -GNUM_SETS=1024 -GNUM_WAYS=16 -GNUM_MSHRS=32
 
 # memory contents of the compressed-storage tests, raw, 2x, 4x and zero lines in percent
 TOP_MIX := 30,40,20,10
-TOP_MIX_SIM := +mix=$(TOP_MIX) +kind_writes=50
+TOP_MIX_SIM := +mix=$(TOP_MIX)
 TOP_MIX_MODEL := --mix $(TOP_MIX)
 
 # name, parameters, test, sets, ways, plusargs, model arguments
@@ -155,12 +155,6 @@ test-top_poison_macro_aged:
 test-top_poison_stream:
 	@$(call top_test,top_poison_stream,$(TOP_SMALL),poison-stream,16,4)
 
-# Lines are stored uncompressed in this build, so classes, macro counts and the poison of a
-# shared way differ from the specification.
-KNOWN_FAIL += top_cmp_grow top_cmp_zero top_cmp_modes top_cmp_evict_race top_cmp_ecc_4x \
-	top_cmp_poison_extract top_cmp_victim_wuser top_cmp_exact_class top_cmp_hit_latency \
-	top_hit_macros
-
 test-top_poison_younger:
 	@$(call top_test,top_poison_younger,$(TOP_SMALL),poison-younger,16,4)
 
@@ -199,19 +193,19 @@ test-top_cmp_rate:
 	@$(call top_test,top_cmp_rate,$(TOP_WIDE),cmp-rate,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
 
 test-top_cmp_random_1:
-	@$(call top_test,top_cmp_random_1,$(TOP_SMALL),random,16,4,$(TOP_MIX_SIM) +seed=1 +count=400,$(TOP_MIX_MODEL))
+	@$(call top_test,top_cmp_random_1,$(TOP_SMALL),random,16,4,$(TOP_MIX_SIM) +kind_writes=50 +seed=1 +count=400,$(TOP_MIX_MODEL))
 
 test-top_cmp_random_2:
-	@$(call top_test,top_cmp_random_2,$(TOP_SMALL),random,16,4,$(TOP_MIX_SIM) +seed=2 +count=400,$(TOP_MIX_MODEL))
+	@$(call top_test,top_cmp_random_2,$(TOP_SMALL),random,16,4,$(TOP_MIX_SIM) +kind_writes=50 +seed=2 +count=400,$(TOP_MIX_MODEL))
 
 test-top_cmp_stress:
-	@$(call top_test,top_cmp_stress,$(TOP_STRESS),random,2,4,$(TOP_MIX_SIM) +seed=3 +count=400,$(TOP_MIX_MODEL))
+	@$(call top_test,top_cmp_stress,$(TOP_STRESS),random,2,4,$(TOP_MIX_SIM) +kind_writes=50 +seed=3 +count=400,$(TOP_MIX_MODEL))
 
 test-top_cmp_reset_traffic:
-	@$(call top_test,top_cmp_reset_traffic,$(TOP_SMALL),reset-traffic,16,4,$(TOP_MIX_SIM) +seed=4,$(TOP_MIX_MODEL))
+	@$(call top_test,top_cmp_reset_traffic,$(TOP_SMALL),reset-traffic,16,4,$(TOP_MIX_SIM) +kind_writes=50 +seed=4,$(TOP_MIX_MODEL))
 
 test-top_cmp_mem_error:
-	@$(call top_test,top_cmp_mem_error,$(TOP_SMALL),cmp-mem-error,16,4,$(TOP_MIX_SIM) +seed=5 +count=400,$(TOP_MIX_MODEL))
+	@$(call top_test,top_cmp_mem_error,$(TOP_SMALL),cmp-mem-error,16,4,$(TOP_MIX_SIM) +kind_writes=50 +seed=5 +count=400,$(TOP_MIX_MODEL))
 
 test-top_cmp_hit_latency:
 	@$(call top_test,top_cmp_hit_latency,$(TOP_SMALL),cmp-hit-latency,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))

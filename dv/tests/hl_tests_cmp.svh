@@ -85,6 +85,35 @@ task automatic write_word_sync(int port, addr_t address, bit [31:0] value);
   wait_txn(t);
 endtask
 
+// A write miss or extraction is acknowledged at its merge and a read miss answered before its
+// fill, so the line is placed some cycles later.
+task automatic wait_fills();
+  tick(100);
+endtask
+
+// The flip goes to the next data write of the bank, so earlier fills must have placed their lines.
+task automatic inject_settled(int bank, bit [63:0] mask);
+  wait_fills();
+  inject(1, bank, mask);
+endtask
+
+// Empties every way of the set of line with one fill per way from port 0, its partition mask
+// narrowed to that way. Ordinary fills cannot be relied on, because a way whose lines sit at
+// RRPV 7 and 1 costs more than a fresh line and keeps the set from aging.
+task automatic flush_set(addr_t line, int tag_base);
+  for (int way = 0; way < NUM_WAYS; way++) begin
+    reg_write(REG_PART_MASK, 32'(1) << way);
+    read_line_sync(0, line_at(bank_of(line), set_of(line), tag_base + way, 0));
+    wait_fills();
+  end
+  reg_write(REG_PART_MASK, 32'hffff);
+  wait_memory_quiet();
+endtask
+
+function automatic int written_back(addr_t line);
+  return count_write_backs(line[39:6]) > 0 ? last_write_back(line[39:6]) : -1;
+endfunction
+
 // a read that must hit and enable the given number of data macros
 task automatic expect_hit_macros(int port, addr_t line, int macros, string what,
                                  int expect_resp = EXPECT_OKAY);
@@ -97,6 +126,7 @@ task automatic expect_hit_macros(int port, addr_t line, int macros, string what,
   int bank;
   txn t;
   bank = bank_of(line);
+  wait_fills();
   read_counter(bank, CNT_READ_HIT, hits_before);
   read_counter(bank, CNT_READ_MISS, misses_before);
   read_counter(bank, CNT_HIT_MACROS, macros_before);
@@ -142,6 +172,7 @@ task automatic fill_4x_way(addr_t lines[4], output line_t written[4]);
     written[i] = kind_data($urandom, KIND_4X);
     write_line_data_sync(i, lines[i], written[i]);
   end
+  wait_fills();
 endtask
 
 // a write that grows a 4x line whose way holds three siblings, one of them dirty
@@ -186,7 +217,8 @@ task automatic test_cmp_grow();
   // fills of other superblocks empty the ways, dirty 16 B and 64 B lines leaving together
   for (int bank = 0; bank < BANKS; bank++) begin
     superblock_lines(bank, 1 + 2 * bank, four_4x_superblock(bank, 1 + 2 * bank, 2000), lines);
-    evict_line(bank, lines[2], EVICT_TAGS, 24 * NUM_WAYS, 1, record);
+    flush_set(lines[2], EVICT_TAGS);
+    record = written_back(lines[2]);
     if (record < 0) fail($sformatf("dirty 4x line %010h was never written back", lines[2]));
   end
   final_readback();
@@ -237,7 +269,8 @@ task automatic test_cmp_zero();
 
   // dirty zero lines leave as 64 zero bytes
   foreach (became_zero[i]) begin
-    evict_line(i % PORTS, became_zero[i], EVICT_TAGS + 1000, 24 * NUM_WAYS, 1, record);
+    flush_set(became_zero[i], EVICT_TAGS + 1000 + 10 * i);
+    record = written_back(became_zero[i]);
     if (record < 0) begin
       fail($sformatf("dirty zero line %010h was never written back", became_zero[i]));
     end else begin
@@ -328,6 +361,7 @@ task automatic evict_race_case(int bank, int set, int delay, bit sibling_first);
   other = line_at(bank, set, find_superblock(bank, set, '{KIND_RAW, -1, -1, -1}, tag + 1), 0);
   read_line_sync(1, lines[0]);
   write_line_data_sync(1, lines[2], kind_data($urandom, KIND_4X));
+  wait_fills();
 
   reg_write(REG_PART_MASK, 32'h1);
   mem_cfg[bank/2].latency = 40;
@@ -343,9 +377,11 @@ task automatic evict_race_case(int bank, int set, int delay, bit sibling_first);
   end
   wait_txn(sibling);
   wait_txn(intruder);
+
+  // the fill samples the mask again at its decision, after the read data has returned
+  wait_fills();
   mem_defaults();
   reg_write(REG_PART_MASK, 32'hffff);
-  tick(100);
   if (count_write_backs(lines[2][39:6]) == 0)
     fail($sformatf("dirty line %010h was not written back when its way was emptied", lines[2]));
   foreach (lines[i]) read_line_sync(2, lines[i]);
@@ -373,7 +409,7 @@ task automatic poisoned_4x_way(int bank, int set, int first_tag, int failing,
                                output addr_t lines[4], output line_t written[4]);
   superblock_lines(bank, set, four_4x_superblock(bank, set, first_tag), lines);
   for (int i = 0; i < 4; i++) begin
-    if (i == failing) inject(1, bank, 64'h3);
+    if (i == failing) inject_settled(bank, 64'h3);
     if (i < 2) begin
       read_line_sync(0, lines[i]);
     end else begin
@@ -382,6 +418,7 @@ task automatic poisoned_4x_way(int bank, int set, int first_tag, int failing,
     end
     if (i == failing) wait_injected();
   end
+  wait_fills();
 endtask
 
 task automatic test_cmp_ecc_4x();
@@ -408,12 +445,12 @@ task automatic test_cmp_ecc_4x();
     foreach (lines[i]) if (i != failing) expect_slverr((i + 1) % PORTS, lines[i], "4x sibling");
 
     // the clean lines are dropped and the dirty ones leave with WUSER set
-    evict_line(2, lines[3], EVICT_TAGS + 2000 + 100 * round, 24 * NUM_WAYS, 1, record);
+    flush_set(lines[3], EVICT_TAGS + 2000 + 10 * round);
     for (int i = 0; i < 2; i++)
     if (count_write_backs(lines[i][39:6]) > 0)
       fail($sformatf("clean poisoned line %010h was written back", lines[i]));
     for (int i = 2; i < 4; i++) begin
-      record = count_write_backs(lines[i][39:6]) > 0 ? last_write_back(lines[i][39:6]) : -1;
+      record = written_back(lines[i]);
       if (record < 0) begin
         fail($sformatf("dirty poisoned line %010h never written back", lines[i]));
       end else begin
@@ -463,8 +500,8 @@ task automatic test_cmp_poison_extract();
     tick(100);
     clear_errors();
 
-    // both lines grew to 32 B, so they may sit in different ways
-    evict_line(0, lines[1], EVICT_TAGS + 3000 + 100 * bank, 24 * NUM_WAYS, 1, record);
+    flush_set(lines[1], EVICT_TAGS + 3000 + 10 * bank);
+    record = written_back(lines[1]);
     if (record < 0) begin
       fail($sformatf("poisoned dirty line %010h never written back", lines[1]));
     end else begin
@@ -474,9 +511,7 @@ task automatic test_cmp_poison_extract();
       if (stored[64+:64] != partial.wdata[0][64+:64])
         fail($sformatf("bytes written to poisoned line %010h were lost", lines[1]));
     end
-    if (count_write_backs(lines[0][39:6]) == 0)
-      evict_line(0, lines[0], EVICT_TAGS + 4000 + 100 * bank, 24 * NUM_WAYS, 1, record);
-    record = count_write_backs(lines[0][39:6]) > 0 ? last_write_back(lines[0][39:6]) : -1;
+    record = written_back(lines[0]);
     if (record < 0) begin
       fail($sformatf("poisoned dirty line %010h never written back", lines[0]));
     end else begin
@@ -497,7 +532,7 @@ task automatic test_cmp_poison_extract();
     txn t;
     tag = find_superblock(bank, 6 + bank, '{KIND_2X, KIND_2X, -1, -1}, 9900);
     superblock_lines(bank, 6 + bank, tag, lines);
-    inject(1, bank, 64'h3);
+    inject_settled(bank, 64'h3);
     read_line_sync(0, lines[0]);
     wait_injected();
     read_line_sync(1, lines[1]);
@@ -516,7 +551,8 @@ task automatic test_cmp_poison_extract();
          lines[1],
          t.had_error ? "SLVERR" : "OKAY"
          ));
-    evict_line(1, lines[0], EVICT_TAGS + 5000 + 100 * bank, 24 * NUM_WAYS, 1, record);
+    flush_set(lines[0], EVICT_TAGS + 5000 + 10 * bank);
+    record = written_back(lines[0]);
     if (record < 0) fail($sformatf("poisoned dirty line %010h never written back", lines[0]));
     else if (!mem_write_log[record].poison)
       fail($sformatf("line %010h written back with WUSER 0 after a failed extraction", lines[0]));
@@ -542,17 +578,19 @@ task automatic test_cmp_victim_wuser();
     // poisoned by a read, the dirty sibling with good data too
     tag = find_superblock(bank, 1 + bank, '{KIND_2X, KIND_2X, -1, -1}, 11000);
     superblock_lines(bank, 1 + bank, tag, lines);
-    inject(1, bank, 64'h3);
+    inject_settled(bank, 64'h3);
     write_line_data_sync(0, lines[0], kind_data($urandom, KIND_2X));
     wait_injected();
     written = kind_data($urandom, KIND_2X);
     write_line_data_sync(1, lines[1], written);
+    wait_fills();
     expect_slverr(2, lines[0], "2x line with a double-bit error");
     tick(200);
     clear_errors();
     expect_slverr(3, lines[1], "2x sibling of a failing line");
 
-    evict_line(0, lines[1], EVICT_TAGS + 6000 + 100 * bank, 24 * NUM_WAYS, 1, record);
+    flush_set(lines[1], EVICT_TAGS + 6000 + 10 * bank);
+    record = written_back(lines[1]);
     if (record < 0) begin
       fail($sformatf("poisoned 2x line %010h never written back", lines[1]));
     end else begin
@@ -561,7 +599,6 @@ task automatic test_cmp_victim_wuser();
       if (mem_write_log[record].data != written)
         fail($sformatf("poisoned 2x line %010h written back with other data", lines[1]));
     end
-    tick(200);
     if (count_write_backs(lines[0][39:6], 1) == 0)
       fail($sformatf("poisoned 2x line %010h not written back with WUSER set", lines[0]));
     unsettle_from_memory(lines[0][39:6]);
@@ -571,10 +608,11 @@ task automatic test_cmp_victim_wuser();
     // an error that only the victim read finds
     tag = find_superblock(bank, 6 + bank, '{KIND_2X, -1, -1, -1}, 12000);
     superblock_lines(bank, 6 + bank, tag, lines);
-    inject(1, bank, 64'h3);
+    inject_settled(bank, 64'h3);
     write_line_data_sync(0, lines[0], kind_data($urandom, KIND_2X));
     wait_injected();
-    evict_line(1, lines[0], EVICT_TAGS + 7000 + 100 * bank, 24 * NUM_WAYS, 1, record);
+    flush_set(lines[0], EVICT_TAGS + 7000 + 10 * bank);
+    record = written_back(lines[0]);
     if (record < 0) fail($sformatf("dirty 2x line %010h never written back", lines[0]));
     else if (!mem_write_log[record].poison)
       fail($sformatf("2x line %010h with a double-bit error written back with WUSER 0", lines[0]));
@@ -600,6 +638,7 @@ task automatic test_cmp_exact_class();
     read_line_sync(1, lines[1]);
     write_line_data_sync(2, lines[3], kind_data($urandom, KIND_4X));
     write_line_data_sync(3, lines[0], kind_data($urandom, KIND_2X));
+    wait_fills();
     expect_hit_macros(3, lines[2], 2, "2x line");
     expect_hit_macros(0, lines[1], 1, "4x line beside a 32 B way with a free slot");
     expect_hit_macros(1, lines[3], 1, "second 4x line");
@@ -611,6 +650,7 @@ task automatic test_cmp_exact_class();
     read_line_sync(0, lines[0]);
     read_line_sync(1, lines[1]);
     write_line_data_sync(2, lines[3], '0);
+    wait_fills();
     read_line_sync(3, lines[2]);
     expect_hit_macros(0, lines[0], 0, "zero line after a 4x sibling took its way");
     expect_hit_macros(1, lines[1], 1, "4x line in a way of zero lines");
