@@ -178,10 +178,16 @@ Top-level tests
 
 The tests named ``top_cmp_*`` and ``top_hit_macros`` run on memory contents
 with 30% raw, 40% 2x, 20% 4x and 10% zero lines (plusarg ``+mix``, model
-option ``--mix``), and half of their random writes carry compressible data
-(``+kind_writes``). Under this mix no superblock in memory has more than two
-4x lines, so the directed tests make the other lines of a 4x way by full-line
-writes.
+option ``--mix``). In the random, stress, reset and memory-error runs half of
+the writes carry compressible data (``+kind_writes``). Under this mix no
+superblock in memory has more than two 4x lines, so the directed tests make
+the other lines of a 4x way by full-line writes.
+
+Placement can keep a way indefinitely. When one line of a two-line way sits at
+RRPV 7 and its sibling lower, the way costs more than a freshly placed line,
+and every later fill of another superblock finds a line at RRPV 7 in the set,
+so nothing ages. The directed tests therefore empty a set by one fill per way
+from port 0 with its partition mask narrowed to that way.
 
 Planned tests
 =============
