@@ -178,8 +178,10 @@ Top-level tests
 
 The tests named ``top_cmp_*`` and ``top_hit_macros`` run on memory contents
 with 30% raw, 40% 2x, 20% 4x and 10% zero lines (plusarg ``+mix``, model
-option ``--mix``). In the random, stress, reset and memory-error runs half of
-the writes carry compressible data (``+kind_writes``). Under this mix no
+option ``--mix``). The directed ones set ``CTRL.COMP_MODE`` to 2, and the
+random, stress, reset, memory-error and macro runs keep the reset value. In
+the random, stress, reset and memory-error runs half of the writes carry
+compressible data (``+kind_writes``). Under this mix no
 superblock in memory has more than two 4x lines, so the directed tests make
 the other lines of a 4x way by full-line writes.
 

@@ -47,6 +47,14 @@ function automatic void need_mix();
   if (!mix_on) fail("this test needs the memory mix, +mix=R,H,Q,Z");
 endfunction
 
+// Directed tests compress every line with mode 2, so that their classes do not depend on the
+// compression choice of mode 0.
+task automatic cmp_start();
+  need_mix();
+  start();
+  reg_write(REG_CTRL, CTRL_PRED_EN | CTRL_ZERO_EN | CTRL_COMP_ON);
+endtask
+
 // a full-line write with the given data
 function automatic txn write_line_data(int port, addr_t line, line_t data,
                                        int expect_resp = EXPECT_OKAY);
@@ -206,8 +214,7 @@ endtask
 task automatic test_cmp_grow();
   int record;
   addr_t lines[4];
-  need_mix();
-  start();
+  cmp_start();
   for (int bank = 0; bank < BANKS; bank++) begin
     grow_case(bank, 1 + 2 * bank, 0);
     grow_case(bank, 2 + 2 * bank, 1);
@@ -230,8 +237,7 @@ task automatic test_cmp_zero();
   txn t;
   int record;
   addr_t became_zero[$];
-  need_mix();
-  start();
+  cmp_start();
   for (int bank = 0; bank < BANKS; bank++) begin
     // a zero line takes data
     line = line_at(bank, 1, find_superblock(bank, 1, '{KIND_ZERO, -1, -1, -1}, 5000), 0);
@@ -390,8 +396,7 @@ endtask
 
 task automatic test_cmp_evict_race();
   int cases;
-  need_mix();
-  start();
+  cmp_start();
   cases = 0;
   for (int delay = 0; delay < 12; delay++) begin
     for (int order = 0; order < 2; order++) begin
@@ -427,8 +432,7 @@ task automatic test_cmp_ecc_4x();
   int failing;
   int record;
   poison_allowed = 1;
-  need_mix();
-  start();
+  cmp_start();
   reg_write(REG_IRQ_ENABLE, 32'hf);
   for (int round = 0; round < 2 * BANKS; round++) begin
     int bank;
@@ -476,8 +480,7 @@ task automatic test_cmp_poison_extract();
   int record;
   line_t stored;
   poison_allowed = 1;
-  need_mix();
-  start();
+  cmp_start();
   for (int bank = 0; bank < BANKS; bank++) begin
     poisoned_4x_way(bank, 1 + bank, 9000, 0, lines, written);
     expect_slverr(1, lines[0], "4x line with a double-bit error");
@@ -572,8 +575,7 @@ task automatic test_cmp_victim_wuser();
   int record;
   int tag;
   poison_allowed = 1;
-  need_mix();
-  start();
+  cmp_start();
   for (int bank = 0; bank < BANKS; bank++) begin
     // poisoned by a read, the dirty sibling with good data too
     tag = find_superblock(bank, 1 + bank, '{KIND_2X, KIND_2X, -1, -1}, 11000);
@@ -628,8 +630,7 @@ endtask
 task automatic test_cmp_exact_class();
   addr_t lines[4];
   int tag;
-  need_mix();
-  start();
+  cmp_start();
   for (int bank = 0; bank < BANKS; bank++) begin
     // a 32 B way of S with a free slot, then 4x lines of S
     tag = find_superblock(bank, 1 + bank, '{-1, KIND_4X, KIND_2X, -1}, 13000);
@@ -710,8 +711,7 @@ task automatic test_cmp_rate();
   longint window_start;
   longint window_cycles;
   bit generating;
-  need_mix();
-  start();
+  cmp_start();
   for (int p = 0; p < PORTS; p++) port_cfg[p].max_reads = 32;
   for (int m = 0; m < MASTERS; m++) begin
     mem_cfg[m].latency = 16;
@@ -807,8 +807,7 @@ task automatic test_cmp_hit_latency();
   longint latency;
   int kinds[3];
   int limit;
-  need_mix();
-  start();
+  cmp_start();
   kinds = '{KIND_2X, KIND_4X, KIND_ZERO};
   worst = '{default: 0};
   for (int p = 0; p < PORTS; p++) begin
