@@ -181,9 +181,12 @@ with 30% raw, 40% 2x, 20% 4x and 10% zero lines (plusarg ``+mix``, model
 option ``--mix``). The directed ones set ``CTRL.COMP_MODE`` to 2, and the
 random, stress, reset, memory-error and macro runs keep the reset value. In
 the random, stress, reset and memory-error runs half of the writes carry
-compressible data (``+kind_writes``). Under this mix no
-superblock in memory has more than two 4x lines, so the directed tests make
-the other lines of a 4x way by full-line writes.
+compressible data (``+kind_writes``). The kinds of the four lines of a
+superblock are strongly correlated under this mix. Only 52 of the 256
+combinations occur, and no superblock in memory has more than two 4x lines or
+more than one zero line. The directed tests therefore make the other lines of
+a 4x way by full-line writes, and the random runs reach fuller ways only
+through writes.
 
 Placement can keep a way indefinitely. When one line of a two-line way sits at
 RRPV 7 and its sibling lower, the way costs more than a freshly placed line,

@@ -231,7 +231,10 @@ task automatic expect_irq(int status_bit);
     fail($sformatf("irq low with IRQ_STATUS bit %0d enabled", status_bit));
 endtask
 
+// The flip goes to the next tag or data write of the bank. A read miss is answered before its
+// fill writes the line, so earlier fills are given time to finish before the arm.
 task automatic inject(bit target, int bank, bit [63:0] mask);
+  tick(100);
   reg_write(REG_INJ_MASK_LO, mask[31:0]);
   reg_write(REG_INJ_MASK_HI, mask[63:32]);
   reg_write(REG_INJ_CTRL, 32'h1 | (32'(target) << 1) | (32'(bank) << 4));

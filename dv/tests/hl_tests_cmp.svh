@@ -99,12 +99,6 @@ task automatic wait_fills();
   tick(100);
 endtask
 
-// The flip goes to the next data write of the bank, so earlier fills must have placed their lines.
-task automatic inject_settled(int bank, bit [63:0] mask);
-  wait_fills();
-  inject(1, bank, mask);
-endtask
-
 // Empties every way of the set of line with one fill per way from port 0, its partition mask
 // narrowed to that way. Ordinary fills cannot be relied on, because a way whose lines sit at
 // RRPV 7 and 1 costs more than a fresh line and keeps the set from aging.
@@ -414,7 +408,7 @@ task automatic poisoned_4x_way(int bank, int set, int first_tag, int failing,
                                output addr_t lines[4], output line_t written[4]);
   superblock_lines(bank, set, four_4x_superblock(bank, set, first_tag), lines);
   for (int i = 0; i < 4; i++) begin
-    if (i == failing) inject_settled(bank, 64'h3);
+    if (i == failing) inject(1, bank, 64'h3);
     if (i < 2) begin
       read_line_sync(0, lines[i]);
     end else begin
@@ -535,7 +529,7 @@ task automatic test_cmp_poison_extract();
     txn t;
     tag = find_superblock(bank, 6 + bank, '{KIND_2X, KIND_2X, -1, -1}, 9900);
     superblock_lines(bank, 6 + bank, tag, lines);
-    inject_settled(bank, 64'h3);
+    inject(1, bank, 64'h3);
     read_line_sync(0, lines[0]);
     wait_injected();
     read_line_sync(1, lines[1]);
@@ -580,7 +574,7 @@ task automatic test_cmp_victim_wuser();
     // poisoned by a read, the dirty sibling with good data too
     tag = find_superblock(bank, 1 + bank, '{KIND_2X, KIND_2X, -1, -1}, 11000);
     superblock_lines(bank, 1 + bank, tag, lines);
-    inject_settled(bank, 64'h3);
+    inject(1, bank, 64'h3);
     write_line_data_sync(0, lines[0], kind_data($urandom, KIND_2X));
     wait_injected();
     written = kind_data($urandom, KIND_2X);
@@ -610,7 +604,7 @@ task automatic test_cmp_victim_wuser();
     // an error that only the victim read finds
     tag = find_superblock(bank, 6 + bank, '{KIND_2X, -1, -1, -1}, 12000);
     superblock_lines(bank, 6 + bank, tag, lines);
-    inject_settled(bank, 64'h3);
+    inject(1, bank, 64'h3);
     write_line_data_sync(0, lines[0], kind_data($urandom, KIND_2X));
     wait_injected();
     flush_set(lines[0], EVICT_TAGS + 7000 + 10 * bank);

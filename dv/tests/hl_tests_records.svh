@@ -9,9 +9,6 @@ task automatic younger_fails_case(int bank, addr_t line, int write_delay, int re
   txn t;
   bit failed;
   read_line_sync(3, line);
-
-  // the flip goes to the next data write, so the fill must have written the line first
-  tick(100);
   inject(1, bank, 64'h3);
 
   first = read_line(0, line, EXPECT_ANY);
@@ -78,9 +75,6 @@ task automatic older_fails_case(int bank, addr_t line, int write_delay, int read
   txn second;
   txn t;
   read_line_sync(3, line);
-
-  // the flip goes to the next data write, so the fill must have written the line first
-  tick(100);
   inject(1, bank, 64'h3);
   t = write_burst(3, 8'h1, line + 40'h10, 0, 4, BURST_INCR, 0, EXPECT_OKAY);
   wait_txn(t);
