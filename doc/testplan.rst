@@ -135,6 +135,15 @@ Top-level tests
        allocate only into the way of S empties it, in both orders over twelve
        spacings. The dirty line of the way must be written back and every line
        must read back correctly
+   * - ``top_cmp_extract_race``
+     - a partial write that extracts a 4x line from slot 0 while a fill of a
+       sibling is released from memory, swept so that the fill is decided from
+       ten cycles before to sixteen cycles after the extraction and takes the
+       freed slot from two cycles after it, with a read of the line racing both
+   * - ``top_cmp_victim_hazard``
+     - a fill that empties a way of four dirty 4x lines while memory holds
+       their B responses, followed at once by misses to all four, which the
+       memory model fails if they are read before their B
    * - ``top_cmp_ecc_4x``
      - a double-bit error in a 4x way, in a clean and in a dirty line, which
        poisons all four lines. The clean lines are dropped and the dirty ones

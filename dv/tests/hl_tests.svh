@@ -1851,6 +1851,8 @@ task automatic run_test(string name);
     "cmp-victim-wuser": test_cmp_victim_wuser();
     "cmp-exact-class": test_cmp_exact_class();
     "cmp-rate": test_cmp_rate();
+    "cmp-extract-race": test_cmp_extract_race();
+    "cmp-victim-hazard": test_cmp_victim_hazard();
     "cmp-mem-error": test_cmp_mem_error();
     "cmp-hit-latency": test_cmp_hit_latency();
     "hit-macros": test_hit_macros();

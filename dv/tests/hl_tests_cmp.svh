@@ -767,6 +767,92 @@ task automatic test_cmp_rate();
   final_readback();
 endtask
 
+// A partial write extracts a 4x line from slot 0 while a fill of a sibling, released from
+// memory around the same cycle, can take the freed slot. The extraction must read the old data
+// before the fill writes the slot.
+task automatic extract_race_case(int bank, int set, int offset);
+  addr_t lines[4];
+  txn sibling;
+  txn write;
+  txn racing_read;
+  superblock_lines(bank, set, find_superblock(bank, set, '{KIND_4X, -1, -1, KIND_4X}, 17000),
+                   lines);
+  read_line_sync(0, lines[0]);
+  wait_fills();
+
+  mem_cfg[bank/2].latency = 2;
+  mem_cfg[bank/2].jitter = 0;
+  mem_cfg[bank/2].hold_r = 1;
+  sibling = read_line(1, lines[3]);
+  while (mem_reads_open[bank/2] == 0) tick(1);
+
+  // the sibling's fill reaches the tag pipeline about 14 cycles after its release
+  if (offset < 0) begin
+    mem_cfg[bank/2].hold_r = 0;
+    tick(-offset);
+    write = write_burst(2, 8'h1, lines[0] + 40'h8, 0, 3, BURST_INCR, 0);
+  end else begin
+    write = write_burst(2, 8'h1, lines[0] + 40'h8, 0, 3, BURST_INCR, 0);
+    tick(offset);
+    mem_cfg[bank/2].hold_r = 0;
+  end
+  racing_read = read_line(3, lines[0]);
+  wait_txn(sibling);
+  wait_txn(write);
+  wait_txn(racing_read);
+  mem_defaults();
+
+  read_line_sync(0, lines[0]);
+  read_line_sync(1, lines[3]);
+endtask
+
+task automatic test_cmp_extract_race();
+  cmp_start();
+  for (int offset = -24; offset < 4; offset++)
+    extract_race_case((offset + 24) % BANKS, 1 + (offset + 24) / BANKS, offset);
+  wait_memory_quiet();
+  final_readback();
+endtask
+
+// Four dirty lines leave one way together while memory holds their B responses, and misses to
+// them follow at once. Each miss must wait for the B of its line's write-back.
+task automatic victim_hazard_case(int bank, int set);
+  addr_t lines[4];
+  addr_t other;
+  line_t written[4];
+  txn t;
+  txn reads[$];
+  int tag;
+  tag = four_4x_superblock(bank, set, 18000);
+  superblock_lines(bank, set, tag, lines);
+  other = line_at(bank, set, tag + 1, 0);
+  foreach (lines[i]) begin
+    written[i] = kind_data($urandom, KIND_4X);
+    write_line_data_sync(i % PORTS, lines[i], written[i]);
+  end
+  wait_fills();
+
+  mem_cfg[bank/2].hold_b = 1;
+  reg_write(REG_PART_MASK, 32'h1);
+  t = read_line(0, other);
+  wait_txn(t);
+  wait_fills();
+  reg_write(REG_PART_MASK, 32'hffff);
+  foreach (lines[i]) reads.push_back(read_line(1 + i % 3, lines[i]));
+  tick(200);
+  foreach (lines[i])
+    if (count_write_backs(lines[i][39:6]) == 0)
+      fail($sformatf("dirty line %010h of the emptied way was not written back", lines[i]));
+  mem_cfg[bank/2].hold_b = 0;
+  foreach (reads[i]) wait_txn(reads[i]);
+endtask
+
+task automatic test_cmp_victim_hazard();
+  cmp_start();
+  for (int round = 0; round < 2 * BANKS; round++) victim_hazard_case(round % BANKS, 1 + round);
+  final_readback();
+endtask
+
 // random traffic with memory errors on the mix
 task automatic test_cmp_mem_error();
   int count;
