@@ -843,6 +843,9 @@ task automatic victim_hazard_case(int bank, int set);
   foreach (lines[i])
     if (count_write_backs(lines[i][39:6]) == 0)
       fail($sformatf("dirty line %010h of the emptied way was not written back", lines[i]));
+  foreach (reads[i])
+    if (reads[i].done)
+      fail($sformatf("miss to line %010h completed before the B of its write-back", lines[i]));
   mem_cfg[bank/2].hold_b = 0;
   foreach (reads[i]) wait_txn(reads[i]);
 endtask
