@@ -215,7 +215,7 @@ task automatic test_cmp_grow();
   end
   tick(100);
 
-  // fills of other superblocks empty the ways, dirty 16 B and 64 B lines leaving together
+  // the set emptied way by way, its dirty 16 B and 64 B lines written back
   for (int bank = 0; bank < BANKS; bank++) begin
     superblock_lines(bank, 1 + 2 * bank, four_4x_superblock(bank, 1 + 2 * bank, 2000), lines);
     flush_set(lines[2], EVICT_TAGS);
