@@ -216,11 +216,17 @@ task automatic test_cmp_grow();
   tick(100);
 
   // the set emptied way by way, its dirty 16 B and 64 B lines written back
-  for (int bank = 0; bank < BANKS; bank++) begin
-    superblock_lines(bank, 1 + 2 * bank, four_4x_superblock(bank, 1 + 2 * bank, 2000), lines);
-    flush_set(lines[2], EVICT_TAGS);
-    record = written_back(lines[2]);
-    if (record < 0) fail($sformatf("dirty 4x line %010h was never written back", lines[2]));
+  for (int set = 1; set < 1 + 2 * BANKS; set++) begin
+    int bank;
+    bank = (set - 1) / 2;
+    superblock_lines(bank, set, four_4x_superblock(bank, set, 2000), lines);
+    flush_set(lines[2], EVICT_TAGS + 10 * set);
+    foreach (lines[i]) begin
+      record = written_back(lines[i]);
+      if (i >= 2 && record < 0)
+        fail($sformatf("dirty line %010h was never written back", lines[i]));
+      if (i < 2 && record >= 0) fail($sformatf("clean line %010h was written back", lines[i]));
+    end
   end
   final_readback();
 endtask
