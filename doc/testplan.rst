@@ -169,6 +169,8 @@ Top-level tests
    * - ``top_cmp_random_1``, ``top_cmp_random_2``, ``top_cmp_stress``
      - the random test on the mix with compressible writes, backpressure on
        the ports and the master, at two seeds and at 2 sets
+   * - ``top_cmp_smoke``
+     - the full-size configuration on the mix with compressible writes
    * - ``top_cmp_reset_traffic``
      - reset asserted in mid-traffic on the mix
    * - ``top_cmp_mem_error``
