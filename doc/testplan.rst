@@ -189,10 +189,10 @@ Top-level tests
 
 The tests named ``top_cmp_*`` and ``top_hit_macros`` run on memory contents
 with 30% raw, 40% 2x, 20% 4x and 10% zero lines (plusarg ``+mix``, model
-option ``--mix``). The directed ones other than ``top_cmp_modes`` set
-``CTRL.COMP_MODE`` to 2, and the others keep the reset value. In the runs with
-random traffic half of the writes carry compressible data
-(``+kind_writes``). The kinds of the four lines of a
+option ``--mix``). ``top_cmp_modes``, ``top_hit_macros`` and the runs with
+random traffic keep the reset value of ``CTRL``, and the others set
+``COMP_MODE`` to 2. In the runs with random traffic half of the writes carry
+compressible data (``+kind_writes``). The kinds of the four lines of a
 superblock are strongly correlated under this mix. Only 52 of the 256
 combinations occur, and no superblock in memory has more than two 4x lines or
 more than one zero line. The directed tests therefore make the other lines of
