@@ -155,10 +155,6 @@ test-top_poison_macro_aged:
 test-top_poison_stream:
 	@$(call top_test,top_poison_stream,$(TOP_SMALL),poison-stream,16,4)
 
-# At seed 1 a dirty fill of line 0x014000004 in bank 1 is placed as a 32 B line nine cycles after
-# two writes merged into its extraction, and the reference model codes the merged line to 64 B.
-KNOWN_FAIL += top_cmp_reset_traffic
-
 test-top_poison_younger:
 	@$(call top_test,top_poison_younger,$(TOP_SMALL),poison-younger,16,4)
 

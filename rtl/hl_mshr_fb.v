@@ -176,12 +176,16 @@ module hl_mshr_fb #(
   end
 
   // compressor, started at the move and taken in move order
-  // A merge during the wait changes the line, so the entry goes back into the queue and the
-  // generation bit drops any result still in flight for the old line.
-  localparam CMP_TAG_W = FB_W + 1;
+  // A merge during the wait changes the line, so the entry goes back into the queue. Every take
+  // of an entry starts a new generation, and only the result of the latest take of an entry
+  // that is not queued again is used. Two generation bits are enough because the compressor
+  // holds at most three lines and takes one every two cycles, so a toggle on every merge
+  // could hand back a result of the old line after an even number of merges.
+  localparam GEN_W = 2;
+  localparam CMP_TAG_W = GEN_W + FB_W;
   reg [FILL_ENTRIES-1:0] cmp_queued_reg;
   reg [FILL_ENTRIES-1:0] cmp_done_reg;
-  reg [FILL_ENTRIES-1:0] gen_reg;
+  reg [GEN_W-1:0] gen_reg[0:FILL_ENTRIES-1];
   wire [FB_W-1:0] cmp_head;
   wire cmp_empty;
   wire cmp_ready;
@@ -191,7 +195,10 @@ module hl_mshr_fb #(
   wire [2*`HL_MACRO_DATA_W-1:0] cmp_out_payload;
   wire [CMP_TAG_W-1:0] cmp_out_tag;
   wire [FB_W-1:0] cmp_out_id = cmp_out_tag[FB_W-1:0];
-  wire cmp_out_current = cmp_out_valid && cmp_out_tag[FB_W] == gen_reg[cmp_out_id];
+  wire [GEN_W-1:0] cmp_out_gen = cmp_out_tag[FB_W+:GEN_W];
+  wire cmp_out_current = cmp_out_valid && cmp_out_gen == gen_reg[cmp_out_id]
+      && !cmp_queued_reg[cmp_out_id];
+  wire [GEN_W-1:0] cmp_take_gen = gen_reg[cmp_head] + 1'b1;
   wire cmp_start = move_valid && move_comp && !move_no_alloc;
   wire cmp_again = merge && comp_reg[hit_id] && !no_alloc_reg[hit_id]
       && (!cmp_queued_reg[hit_id] || cmp_take && cmp_head == hit_id);
@@ -223,7 +230,7 @@ module hl_mshr_fb #(
       .in_ready(cmp_ready),
       .in_line(data_reg[cmp_head]),
       .in_zero_en(zdet_reg[cmp_head]),
-      .in_tag({gen_reg[cmp_head], cmp_head}),
+      .in_tag({cmp_take_gen, cmp_head}),
       .out_valid(cmp_out_valid),
       .out_class(cmp_out_class),
       .out_payload(cmp_out_payload),
@@ -233,13 +240,15 @@ module hl_mshr_fb #(
   always @(posedge clk) begin
     if (!rst_n) begin
       cmp_queued_reg <= {FILL_ENTRIES{1'b0}};
-      cmp_done_reg <= {FILL_ENTRIES{1'b0}};
-      gen_reg <= {FILL_ENTRIES{1'b0}};
+      cmp_done_reg   <= {FILL_ENTRIES{1'b0}};
+      for (j = 0; j < FILL_ENTRIES; j = j + 1) gen_reg[j] <= {GEN_W{1'b0}};
     end else begin
-      if (cmp_take) cmp_queued_reg[cmp_head] <= 1'b0;
+      if (cmp_take) begin
+        cmp_queued_reg[cmp_head] <= 1'b0;
+        gen_reg[cmp_head] <= cmp_take_gen;
+      end
       if (cmp_out_current) cmp_done_reg[cmp_out_id] <= 1'b1;
       if (merge) begin
-        gen_reg[hit_id] <= !gen_reg[hit_id];
         cmp_done_reg[hit_id] <= 1'b0;
       end
       if (cmp_again) cmp_queued_reg[hit_id] <= 1'b1;
