@@ -10,9 +10,9 @@ control and status registers through an APB4 port. Everything runs on one
 clock, ``clk``, with one synchronous active-low reset, ``rst_n``.
 
 Lines are stored uncompressed (64 B) or compressed to 32 B or 16 B, and an
-all-zero line is held in its tag alone. The signature predictor, set dueling,
-maintenance commands and way power-down are specified where their fields appear
-and are marked as not built.
+all-zero line is held in its tag alone. The signature predictor, set dueling
+and maintenance commands are specified where their fields appear and are
+marked as not built. Way power-down is not specified yet.
 
 Parameters
 ==========

@@ -5,7 +5,9 @@ It sits between the SoC interconnect and a two-channel LPDDR5X controller, with
 four 256-bit AXI4 slave ports, two 512-bit AXI4 master ports and an APB4
 register port, all on one clock. Four address-hashed banks of 1,024 sets by
 16 ways hold 64 B lines under 256 B superblock tags, with 32 miss status
-holding registers per bank.
+holding registers per bank. A way stores one line, or two or four lines of one
+superblock compressed to 32 B or 16 B, and an all-zero line is kept in its tag
+alone.
 
 ```
   s_axi[0..3]  (256-bit AXI4)                    s_apb
@@ -17,11 +19,11 @@ holding registers per bank.
       | request crossbar (AxQOS per bank)   |
   +---v---+  +---v---+  +---v---+  +---v---+
   |hl_bank|  |hl_bank|  |hl_bank|  |hl_bank|   admission, hl_tag, hl_repl,
-  |   0   |  |   1   |  |   2   |  |   3   |   hl_data, hl_mshr
-  +---+---+  +---+---+  +---+---+  +---+---+
+  |   0   |  |   1   |  |   2   |  |   3   |   hl_data, hl_dcmp, hl_mshr
+  +---+---+  +---+---+  +---+---+  +---+---+   with its fill buffer and hl_cmp
       +----+-----+          +----+-----+
-      | hl_wb 0  |          | hl_wb 1  |        victim buffer, hazards
-      +----+-----+          +----+-----+
+      | hl_wb 0  |          | hl_wb 1  |        victim buffer, hazards,
+      +----+-----+          +----+-----+        hl_dcmp for dirty victims
            v                     v
       m_axi[0] (512-bit)    m_axi[1] (512-bit)
 ```
@@ -70,57 +72,83 @@ synthesis tool and their options are set in `tools/tools.mk`, and
   R and B, AxQOS arbitration with a wait limit, and the signature from AxUSER
   or from port and region.
 - Four banks of `NUM_SETS` by `NUM_WAYS` with SECDED tags and data macros,
-  SRRIP replacement with the summed-RRPV placement scorer, 32 MSHRs per bank
-  with secondary misses and merged writes, an 8-entry fill buffer, and
-  per-port way-partition masks.
+  32 MSHRs per bank with secondary misses and merged writes, an 8-entry fill
+  buffer, and per-port way-partition masks.
+- Compressed storage: the dictionary-and-pattern line code of
+  `doc/interface.rst` (Line compression), one compressor per bank taking one
+  line every two cycles, decompressors for read hits, extractions and dirty
+  victims, 64, 32 and 16 B classes with slot-wise macro enables, zero lines in
+  the tag, placement over every way and slot with the summed keep-value scorer
+  and SRRIP aging, eviction of up to four lines from one way, and extraction
+  and refill of a compressed or zero line on a write. `CTRL.COMP_MODE` 1 turns
+  compression off and `CTRL.ZERO_EN` turns zero detection off.
 - Two AXI4 master ports with a victim buffer, a write-back hazard table and
   the poison flag on `m_axi_wuser`.
 - Error handling as specified: corrected and uncorrectable tag and data errors,
-  poison and scrub operations, memory read and write errors, the error log,
+  poison and scrub operations that find their line through the failing
+  operation's own error record, memory read and write errors, the error log,
   error injection and the interrupt.
 - The APB register map of `doc/interface.rst` and the C header
   `include/hl_regs.h`.
 
-Every line is stored uncompressed. Compression, zero lines, the signature
-predictor, set dueling, way power-down and maintenance commands are not built.
+The signature predictor (`hl_pred`) and set dueling (`hl_pwr`) are built as
+units with their own tests (`make test-pred_unit`, `make test-pwr_unit`) and
+are not yet connected to the banks, so `CTRL.COMP_MODE` 0 compresses like
+mode 2 and `CTRL.PRED_EN` is ignored. Way power-down and maintenance commands
+are specified and not built.
 
 ## Measured results
 
-Figures are printed on `MEASURE` lines by the named make targets, at
-16 sets, 4 ways and 32 MSHRs per bank for the bandwidth runs.
+Figures are printed on `MEASURE` lines by the named make targets, at 16 sets,
+4 ways and 4 MSHRs per bank unless the target says otherwise (the bandwidth
+runs use 32 MSHRs).
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Unloaded uncompressed read hit, AR to first R beat | at most 14 cycles | 14 cycles | `make test-top_hit_latency` |
+| Unloaded compressed read hit, AR to first R beat | at most 23 cycles | 22 cycles (32 B and 16 B), zero line 14 | `make test-top_cmp_hit_latency` |
+| Data macros enabled per read hit on the 30/40/20/10 mix | at most 2.5 | 2.195 | `make test-top_hit_macros` |
+| Compressor rate, lines back to back | one line every two cycles | 0.500 lines per cycle | `make test-cmp_unit` |
+| Decompressor latency | at most 9 cycles | 8 cycles | `make test-cmp_unit` |
 | Four ports reading bank-spread hits, R cycles busy | at least 90% | 100% | `make test-top_hit_bw` |
-| Miss bandwidth, 64-cycle memory | 128 B per cycle | 89.8 B per cycle | `make test-top_miss_bw` |
-| Sequential read misses on four ports, fills per cycle per bank | reported | 0.384 | `make test-top_fill_rate` |
+| Hits per cycle per bank with 28 of 32 MSHRs held by misses | 1.0 | 1.000 | `make test-top_hit_under_miss` |
+| Miss bandwidth, 64-cycle memory | 128 B per cycle | 91.2 B per cycle | `make test-top_miss_bw` |
+| Sequential read misses on four ports, fills per cycle per bank | reported | 0.385 | `make test-top_fill_rate` |
+| Fills through a loaded compressor, per cycle of bank 0 | reported | 0.487, backlog up to 28 lines | `make test-top_cmp_rate` |
 | Reset to `STATUS.INIT_DONE`, 16 sets | at most `NUM_SETS` + 16 cycles | 19 cycles | `make test-top_reset` |
 
 Full-size synthesis (`make synth`) against the ASAP7 slow corner at 1,875 ps
-gives 1.75 million cells with 1,480 SRAM macros. Its netlist timing report,
-taken before any buffering, shows a worst slack of -2,037 ps, on high-fanout
-nets such as the write data into the data macros of a bank. The synthesis
-tool's placement-aware estimate, which sizes and buffers those nets, meets the
-clock with a worst slack of +18.6 ps. Layout has not been run.
+gives 2.15 million cells with 1,512 SRAM macros. The synthesis tool's
+placement-aware estimate misses the clock by 70 ps, on the path from the fill
+buffer's offer selection into the tag pipeline's write-data register. Its
+netlist timing report, taken before any buffering, shows a worst slack of
+-1,998 ps, on high-fanout nets such as the write data into the data macros of
+a bank. Synthesized alone from the same constraints, the compressor meets the
+clock with +373.7 ps (`make synth TOP=hl_cmp`), the decompressor with
++503.0 ps (`make synth TOP=hl_dcmp`), the predictor with +160.7 ps
+(`make synth-hl_pred`) and set dueling with +276 ps (`make synth-hl_pwr`).
+Layout has not been run.
 
-Planted faults (`make mutants`): of 30 drawn rows, 3 name lines of the error-record
-search that the record indices replaced and are marked `line-gone`; of the
-rest, 2 are proven equivalent, 2 are waived with a written reason and the
-others are killed by their tests.
+PLANTED_FAULTS_PARAGRAPH
 
 ## Known issues
 
 | Issue | Reason or state |
 | --- | --- |
-| Miss bandwidth is 89.8 B per cycle against the target of 128 (`make test-top_miss_bw`) | An MSHR lives about 77 cycles with a 64-cycle memory, so 128 MSHRs carry at most about 106 B per cycle, and the banks' request queues run empty about 18% of the time in that test. |
-| Compression, zero lines, the signature predictor, set dueling, way power-down and maintenance commands are not built | The register fields that control them exist and are ignored. Their rules are in `doc/microarchitecture.rst`, Not built, and their tests in `doc/testplan.rst`, Planned tests. |
+| Miss bandwidth is 91.2 B per cycle against the target of 128 (`make test-top_miss_bw`) | An MSHR lives about 77 cycles with a 64-cycle memory, so 128 MSHRs carry at most about 106 B per cycle, and the banks' request queues run empty part of the time in that test. |
+| The signature predictor and set dueling are not connected to the banks | `hl_pred` and `hl_pwr` pass their unit tests, but no bank instantiates them, so the operation log has no `pred` or `duel` records, mode 0 compresses every line, and the hit-rate workloads of `dv/tests/cases/workloads/` run only in the model estimate (`make workloads-estimate`, outside CI), not on the hardware. In that estimate at 64 sets per bank the mean gain of compression is 14.0 points with SRRIP and 5.4 points with the predictor, and six of the sixteen workloads lose hit rate with the predictor. |
+| Way power-down and maintenance commands are not built | The maintenance registers and rules are in `doc/interface.rst` (Maintenance commands) and `doc/microarchitecture.rst` (Not built), and their tests in `doc/testplan.rst`, Planned tests. Way power-down has no registers or rules in the specification yet. |
 | No formal proofs, no coverage target | The SymbiYosys proofs and the line and branch coverage target are not written. |
-| Timing is met only by the synthesis tool's estimate | The netlist report before buffering misses by 2,037 ps. Layout, the equivalence check and the gate-level test (`make pnr`) are not built. |
+| Timing misses the clock by 70 ps in the synthesis tool's estimate | The path runs from the fill buffer's offer selection into the tag pipeline's write-data register. The netlist report before buffering misses by 1,998 ps. Layout, the equivalence check and the gate-level test (`make pnr`) are not built. |
+| Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another. The write-back rate with compressed victims is not measured. |
+| One double-bit error poisons every victim of a fill | A victim read that finds an uncorrectable error in any macro it enables marks all the lines it reads as poisoned in the write-back. |
+| Extraction read errors and siblings | The specification does not say whether the other lines of a way are poisoned when the read of an extracted line finds an uncorrectable error. `top_cmp_ecc_4x` accepts either. |
+| Narrow memory mix | Of the 256 combinations of line kinds in a superblock, the memory contents mix gives 52, with at most two 16 B lines and one zero line, so tests build full 16 B ways with full-line writes. |
+| Aging follows evictions only | A set ages only when a fill evicts, and adds nothing while any of its lines is at RRPV 7, so a way of four recently hit lines stays resident while cheaper candidates exist. This follows from the placement rules, and the model agrees. |
 | The tag write queues never use their sixth entry | The admission hold keeps each queue at five writes or fewer (`doc/verification.rst`, Tag unit test), so one entry per half of the sets in every bank is unused. |
-| Two reads of one way with one failing are not tested at the top level | Every responding data operation carries the index of its own error record, and the data unit test checks that each error event returns the index of its operation, also for two reads of one way with only one failing. No top-level test yet keeps two reads of one way in flight with only the younger, or only the older, failing. |
-| Hits under misses are not measured by a test | A bank that streams hits holds at most three MSHR reservations (`doc/microarchitecture.rst`, Admission), so with four MSHRs free it can still admit one hit per cycle. No test of the suite yet holds most MSHRs with slow memory and counts hits per cycle. A hit that follows an operation on its own set keeps its reservation until its decision. |
-| Three planted-fault rows lost their lines | Rows M005, M025 and M026 of `dv/mutants/table.tsv` named lines of the error-record search in `hl_bank_iq`, which the record indices replaced, and are marked `line-gone`. M025 was the only survivor. Two further rows are proven equivalent and two are waived with a reason in `dv/mutants/waivers.tsv`. |
-| Reference model limits | The model does not check read data, response codes, counters or latency. The scoreboard checks read data and responses. |
+| Hits under misses at the target exactly | `make test-top_hit_under_miss` measures 1.000 hits per cycle per bank against a target of 1.0, so one lost cycle fails it. A hit that follows an operation on its own set keeps its MSHR reservation until its decision. |
+| Planted faults not killed | Seven rows of `dv/mutants/table.tsv` survive and are listed in `dv/mutants/known.tsv` as equivalent by reading, because their equivalence proofs did not finish. Eight rows are `line-gone` and two `no-build`. |
+| Predictor limits | The 16-bit partial tag lets lines that differ only in higher tag bits share a history entry, `CTRL.PRED_EN` must change only while the banks are idle, and traffic concentrated on one sampled set is held at admission while the sample queue is full. The set-dueling unit test takes its expected values from a model in the testbench written from the same reading of the specification as the RTL. |
+| Reference model limits | The model does not check read data, response codes, counters or latency. The scoreboard checks read data and responses. The model takes the compression choice and zero detection of every fill from the log. |
 | Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
 | SRAM macro behaviour | The simulation models hold read data until the next read and return old data on a register-file read of the address being written. The Liberty files do not state either. |
