@@ -129,36 +129,80 @@ module hl_mshr_fb #(
   assign probe_hit = probe;
 
   // fill offer
+  // The offered entry is chosen one cycle ahead and its fields are copied into the offer
+  // register, so admission sees no arbitration or entry mux. An entry in the offer state takes
+  // no merge (its wait is over), so the copy stays equal to the entry until the take.
+  reg offer_valid_reg;
+  reg [FB_W-1:0] offer_id_reg;
+  reg [`HL_LINE_ADDR_W-1:0] offer_line_reg;
+  reg [`HL_LINE_W-1:0] offer_data_reg;
+  reg offer_poison_reg;
+  reg offer_comp_reg;
+  reg [`HL_CLASS_W-1:0] offer_class_reg;
+  reg offer_zdet_reg;
+  reg [`HL_PORT_W-1:0] offer_port_reg;
+  reg [`HL_SIG_W-1:0] offer_signature_reg;
+
+  wire offer_load = !offer_valid_reg || fill_take;
+  wire [FILL_ENTRIES-1:0] offer_held = {{(FILL_ENTRIES - 1) {1'b0}}, offer_valid_reg} << offer_id_reg;
+  wire [FILL_ENTRIES-1:0] offer_request = offer & ~offer_held;
   wire [FILL_ENTRIES-1:0] offer_grant;
-  reg [FB_W-1:0] offer_id;
+  reg [FB_W-1:0] offer_next_id;
 
   hl_arb_rr #(
       .N(FILL_ENTRIES)
   ) u_offer_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(offer),
-      .advance(fill_take),
+      .request(offer_request),
+      .advance(offer_load),
       .grant(offer_grant)
   );
 
   always @* begin
-    offer_id = {FB_W{1'b0}};
-    for (j = 0; j < FILL_ENTRIES; j = j + 1) if (offer_grant[j]) offer_id = j[FB_W-1:0];
+    offer_next_id = {FB_W{1'b0}};
+    for (j = 0; j < FILL_ENTRIES; j = j + 1) if (offer_grant[j]) offer_next_id = j[FB_W-1:0];
   end
 
-  assign fill_valid = |offer;
-  assign fill_id = offer_id;
-  assign fill_line_addr = line_reg[offer_id];
-  assign fill_data = (class_reg[offer_id] == `HL_CLASS_32 || class_reg[offer_id] == `HL_CLASS_16) ?
-      {{(`HL_LINE_W - 2 * `HL_MACRO_DATA_W) {1'b0}}, payload_reg[offer_id]} : data_reg[offer_id];
-  assign fill_dirty = dirty_reg[offer_id];
-  assign fill_poison = poison_reg[offer_id];
-  assign fill_comp = comp_reg[offer_id];
-  assign fill_class = class_reg[offer_id];
-  assign fill_zdet = zdet_reg[offer_id];
-  assign fill_port = port_reg[offer_id];
-  assign fill_signature = signature_reg[offer_id];
+  wire [`HL_CLASS_W-1:0] offer_next_class = class_reg[offer_next_id];
+  wire offer_next_packed = (offer_next_class == `HL_CLASS_32) || (offer_next_class == `HL_CLASS_16);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_valid_reg <= 1'b0;
+      offer_id_reg <= {FB_W{1'b0}};
+    end else if (offer_load) begin
+      offer_valid_reg <= |offer_request;
+      offer_id_reg <= offer_next_id;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (offer_load) begin
+      offer_line_reg <= line_reg[offer_next_id];
+      offer_data_reg <= offer_next_packed ?
+          {{(`HL_LINE_W - 2 * `HL_MACRO_DATA_W) {1'b0}}, payload_reg[offer_next_id]}
+          : data_reg[offer_next_id];
+      offer_poison_reg <= poison_reg[offer_next_id];
+      offer_comp_reg <= comp_reg[offer_next_id];
+      offer_class_reg <= offer_next_class;
+      offer_zdet_reg <= zdet_reg[offer_next_id];
+      offer_port_reg <= port_reg[offer_next_id];
+      offer_signature_reg <= signature_reg[offer_next_id];
+    end
+  end
+
+  assign fill_valid = offer_valid_reg;
+  assign fill_id = offer_id_reg;
+  assign fill_line_addr = offer_line_reg;
+  assign fill_data = offer_data_reg;
+  assign fill_dirty = dirty_reg[offer_id_reg];
+  assign fill_poison = offer_poison_reg;
+  assign fill_comp = offer_comp_reg;
+  assign fill_class = offer_class_reg;
+  assign fill_zdet = offer_zdet_reg;
+  assign fill_port = offer_port_reg;
+  assign fill_signature = offer_signature_reg;
 
   // write-back of lines not placed
   assign wbq_valid = |writeback;
@@ -277,7 +321,7 @@ module hl_mshr_fb #(
                   : (comp_reg[j] && !cmp_done_reg[j]) ? ST_COMPRESS : ST_OFFER;
           end
           ST_COMPRESS: if (cmp_done_reg[j]) state_reg[j] <= ST_OFFER;
-          ST_OFFER: if (fill_take && offer_id == j[FB_W-1:0]) state_reg[j] <= ST_TAKEN;
+          ST_OFFER: if (fill_take && offer_id_reg == j[FB_W-1:0]) state_reg[j] <= ST_TAKEN;
           ST_TAKEN:
           if (fill_done_valid && fill_done_id == j[FB_W-1:0])
             state_reg[j] <= (!fill_done_placed && dirty_reg[j]) ? ST_WRITEBACK : ST_FREE;
