@@ -284,10 +284,14 @@ acknowledged, and a request that finds the fill buffer is served from it or
 merged into it. Otherwise a new MSHR is taken, with the read target or the
 merged write. A partial write miss fetches the line and a full-line write does
 not. When the data is complete the read targets are served, the line moves to
-the fill buffer and the MSHR is freed. A fill-buffer entry is offered to
-admission six cycles after the move, so every request admitted before the move
-has passed the MSHR stage. The fill-buffer entry is freed when the fill makes
-its tag write.
+the fill buffer and the MSHR is freed. A fill-buffer entry waits six cycles
+after the move, so every request admitted before the move has passed the MSHR
+stage. A ready entry is then chosen by round robin into the offer register,
+which holds its line, payload and fields for admission, so a fill is offered
+seven cycles after its move at the earliest. When the offered fill is taken,
+the next ready entry is loaded in the same cycle, so fills can be admitted
+back to back. The fill-buffer entry is freed when the fill makes its tag
+write.
 
 Tag entry
 =========
