@@ -29,6 +29,8 @@ module hl_mshr_chk #(
     input logic mem_rsp_valid,
     input logic [`HL_MSHR_ID_W-1:0] mem_rsp_mshr,
     input logic fill_take,
+    input logic [$clog2(FILL_ENTRIES)-1:0] fill_id,
+    input logic [`HL_LINE_ADDR_W-1:0] fill_line_addr,
     input logic fill_done_valid,
     input logic [$clog2(FILL_ENTRIES)-1:0] fill_done_id,
 
@@ -44,6 +46,7 @@ module hl_mshr_chk #(
 
   localparam logic [2:0] FB_FREE = 3'd0;
   localparam logic [2:0] FB_WAIT = 3'd1;
+  localparam logic [2:0] FB_OFFER = 3'd2;
   localparam logic [2:0] FB_TAKEN = 3'd3;
 
   // ownership
@@ -146,6 +149,11 @@ module hl_mshr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> fill_valid)
   else $error("fill taken while none offered");
 
+  a_fill_offer_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_valid |-> fb_state[fill_id] == FB_OFFER && fb_line[fill_id] == fill_line_addr)
+  else $error("offered fill does not match its entry");
+
   // reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n && $past(
@@ -183,6 +191,8 @@ bind hl_mshr hl_mshr_chk #(
     .mem_rsp_valid(mem_rsp_valid),
     .mem_rsp_mshr(mem_rsp_mshr),
     .fill_take(fill_take),
+    .fill_id(fill_id),
+    .fill_line_addr(fill_line_addr),
     .fill_done_valid(fill_done_valid),
     .fill_done_id(fill_done_id),
     .valid(valid_reg),
