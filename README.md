@@ -112,18 +112,17 @@ runs use 32 MSHRs).
 | Decompressor latency | at most 9 cycles | 8 cycles | `make test-cmp_unit` |
 | Four ports reading bank-spread hits, R cycles busy | at least 90% | 100% | `make test-top_hit_bw` |
 | Hits per cycle per bank with 28 of 32 MSHRs held by misses | 1.0 | 1.000 | `make test-top_hit_under_miss` |
-| Miss bandwidth, 64-cycle memory | 128 B per cycle | 91.2 B per cycle | `make test-top_miss_bw` |
+| Miss bandwidth, 64-cycle memory | 128 B per cycle | 90.6 B per cycle | `make test-top_miss_bw` |
 | Sequential read misses on four ports, fills per cycle per bank | reported | 0.385 | `make test-top_fill_rate` |
-| Fills through a loaded compressor, per cycle of bank 0 | reported | 0.487, backlog up to 28 lines | `make test-top_cmp_rate` |
+| Fills through a loaded compressor, per cycle of bank 0 | reported | 0.486, backlog up to 29 lines | `make test-top_cmp_rate` |
 | Reset to `STATUS.INIT_DONE`, 16 sets | at most `NUM_SETS` + 16 cycles | 19 cycles | `make test-top_reset` |
 
 Full-size synthesis (`make synth`) against the ASAP7 slow corner at 1,875 ps
 gives 2.15 million cells with 1,512 SRAM macros. The synthesis tool's
-placement-aware estimate misses the clock by 70 ps, on the path from the fill
-buffer's offer selection into the tag pipeline's write-data register. Its
-netlist timing report, taken before any buffering, shows a worst slack of
--1,998 ps, on high-fanout nets such as the write data into the data macros of
-a bank. Synthesized alone from the same constraints, the compressor meets the
+placement-aware estimate misses the clock by 156 ps, on the path from the APB
+address into the error counters of `hl_csr`. Its netlist timing report, taken
+before any buffering, shows a worst slack of -2,134 ps, on high-fanout nets
+such as the write data into the data macros of a bank. Synthesized alone from the same constraints, the compressor meets the
 clock with +373.7 ps (`make synth TOP=hl_cmp`), the decompressor with
 +503.0 ps (`make synth TOP=hl_dcmp`), the predictor with +160.7 ps
 (`make synth-hl_pred`) and set dueling with +276 ps (`make synth-hl_pwr`).
@@ -135,11 +134,11 @@ PLANTED_FAULTS_PARAGRAPH
 
 | Issue | Reason or state |
 | --- | --- |
-| Miss bandwidth is 91.2 B per cycle against the target of 128 (`make test-top_miss_bw`) | An MSHR lives about 77 cycles with a 64-cycle memory, so 128 MSHRs carry at most about 106 B per cycle, and the banks' request queues run empty part of the time in that test. |
+| Miss bandwidth is 90.6 B per cycle against the target of 128 (`make test-top_miss_bw`) | An MSHR lives about 77 cycles with a 64-cycle memory, so 128 MSHRs carry at most about 106 B per cycle, and the banks' request queues run empty part of the time in that test. |
 | The signature predictor and set dueling are not connected to the banks | `hl_pred` and `hl_pwr` pass their unit tests, but no bank instantiates them, so the operation log has no `pred` or `duel` records, mode 0 compresses every line, and the hit-rate workloads of `dv/tests/cases/workloads/` run only in the model estimate (`make workloads-estimate`, outside CI), not on the hardware. In that estimate at 64 sets per bank the mean gain of compression is 14.0 points with SRRIP and 5.4 points with the predictor, and six of the sixteen workloads lose hit rate with the predictor. |
 | Way power-down and maintenance commands are not built | The maintenance registers and rules are in `doc/interface.rst` (Maintenance commands) and `doc/microarchitecture.rst` (Not built), and their tests in `doc/testplan.rst`, Planned tests. Way power-down has no registers or rules in the specification yet. |
 | No formal proofs, no coverage target | The SymbiYosys proofs and the line and branch coverage target are not written. |
-| Timing misses the clock by 70 ps in the synthesis tool's estimate | The path runs from the fill buffer's offer selection into the tag pipeline's write-data register. The netlist report before buffering misses by 1,998 ps. Layout, the equivalence check and the gate-level test (`make pnr`) are not built. |
+| Timing misses the clock by 156 ps in the synthesis tool's estimate | The path runs from the APB address into the error counters of `hl_csr`. An earlier miss of 70 ps on the fill buffer's offer was removed by registering the offer. The netlist report before buffering misses by 2,134 ps. Layout, the equivalence check and the gate-level test (`make pnr`) are not built. |
 | Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another. The write-back rate with compressed victims is not measured. |
 | One double-bit error poisons every victim of a fill | A victim read that finds an uncorrectable error in any macro it enables marks all the lines it reads as poisoned in the write-back. |
 | Extraction read errors and siblings | The specification does not say whether the other lines of a way are poisoned when the read of an extracted line finds an uncorrectable error. `top_cmp_ecc_4x` accepts either. |
