@@ -92,7 +92,8 @@ targets (``make test-NAME``).
      - No sample is dropped, counter writes are logged in operation order,
        dueling runs per bank and a line's compression choice is taken at its
        miss.
-     - not written, the predictor and dueling are not built
+     - not written, because the predictor and dueling are not connected to
+       the banks. ``pred_unit`` and ``pwr_unit`` test the two units alone
    * - R11
      - The compressor serves fills and write refills at one line per two
        cycles, so full-rate misses plus refills exceed it.
