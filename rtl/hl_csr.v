@@ -114,7 +114,8 @@ module hl_csr #(
 
   wire [9:0] word = s_apb_paddr[`HL_APB_ADDR_W-1:2];
   wire apb_setup = s_apb_psel & ~s_apb_penable;
-  wire apb_write = s_apb_psel & s_apb_penable & s_apb_pwrite & ready_reg;
+  wire apb_access = s_apb_psel & s_apb_penable & ready_reg;
+  wire strobes_any = s_apb_pstrb != 4'b0;
   wire [31:0] write_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
   };
@@ -125,17 +126,78 @@ module hl_csr #(
   wire [2:0] counter_index = word[2:0];
   wire [`HL_BANK_W+2:0] counter_slot = {counter_bank, counter_index};
 
-  wire write_ctrl = apb_write && (word == WORD_CTRL);
-  wire write_sig_src = apb_write && (word == WORD_SIG_SRC);
-  wire write_irq_status = apb_write && (word == WORD_IRQ_STATUS);
-  wire write_irq_enable = apb_write && (word == WORD_IRQ_ENABLE);
-  wire write_err_status = apb_write && (word == WORD_ERR_STATUS);
-  wire write_err_corrected = apb_write && (word == WORD_ERR_CORRECTED) && (s_apb_pstrb != 4'b0);
-  wire write_err_uncorrectable = apb_write && (word == WORD_ERR_UNCORRECTABLE) && (s_apb_pstrb != 4'b0);
-  wire write_inj_ctrl = apb_write && (word == WORD_INJ_CTRL);
-  wire write_inj_mask_lo = apb_write && (word == WORD_INJ_MASK_LO);
-  wire write_inj_mask_hi = apb_write && (word == WORD_INJ_MASK_HI);
-  wire write_counter = apb_write && counter_hit;
+  // write decode, registered in the setup phase
+  localparam SELECT_CTRL = 0;
+  localparam SELECT_SIG_SRC = 1;
+  localparam SELECT_IRQ_STATUS = 2;
+  localparam SELECT_IRQ_ENABLE = 3;
+  localparam SELECT_ERR_STATUS = 4;
+  localparam SELECT_ERR_CORRECTED = 5;
+  localparam SELECT_ERR_UNCORRECTABLE = 6;
+  localparam SELECT_INJ_CTRL = 7;
+  localparam SELECT_INJ_MASK_LO = 8;
+  localparam SELECT_INJ_MASK_HI = 9;
+  localparam SELECT_W = 10;
+
+  reg  [                   SELECT_W-1:0] select_reg;
+  reg  [              `HL_NUM_PORTS-1:0] part_select_reg;
+  reg  [`HL_NUM_BANKS*COUNTER_SLOTS-1:0] counter_select_reg;
+  wire [                   SELECT_W-1:0] select_next;
+  wire [              `HL_NUM_PORTS-1:0] part_select_next;
+  wire [`HL_NUM_BANKS*COUNTER_SLOTS-1:0] counter_select_next;
+
+  assign select_next[SELECT_CTRL] = (word == WORD_CTRL) & s_apb_pstrb[0];
+  assign select_next[SELECT_SIG_SRC] = (word == WORD_SIG_SRC) & s_apb_pstrb[0];
+  assign select_next[SELECT_IRQ_STATUS] = word == WORD_IRQ_STATUS;
+  assign select_next[SELECT_IRQ_ENABLE] = (word == WORD_IRQ_ENABLE) & s_apb_pstrb[0];
+  assign select_next[SELECT_ERR_STATUS] = word == WORD_ERR_STATUS;
+  assign select_next[SELECT_ERR_CORRECTED] = (word == WORD_ERR_CORRECTED) & strobes_any;
+  assign select_next[SELECT_ERR_UNCORRECTABLE] = (word == WORD_ERR_UNCORRECTABLE) & strobes_any;
+  assign select_next[SELECT_INJ_CTRL] = (word == WORD_INJ_CTRL) & s_apb_pstrb[0];
+  assign select_next[SELECT_INJ_MASK_LO] = word == WORD_INJ_MASK_LO;
+  assign select_next[SELECT_INJ_MASK_HI] = word == WORD_INJ_MASK_HI;
+
+  genvar p;
+  generate
+    for (p = 0; p < `HL_NUM_PORTS; p = p + 1) begin : g_part_select
+      assign part_select_next[p] = word == WORD_PART_MASK + p;
+    end
+  endgenerate
+
+  genvar s;
+  generate
+    for (s = 0; s < `HL_NUM_BANKS * COUNTER_SLOTS; s = s + 1) begin : g_counter_select
+      assign counter_select_next[s] = counter_hit && (counter_slot == s);
+    end
+  endgenerate
+
+  // PADDR, PWRITE and PSTRB are stable from the setup phase to the end of the
+  // access phase, so the selects taken in the setup phase hold for the access.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      select_reg <= {SELECT_W{1'b0}};
+      part_select_reg <= {`HL_NUM_PORTS{1'b0}};
+      counter_select_reg <= {`HL_NUM_BANKS * COUNTER_SLOTS{1'b0}};
+    end else if (apb_setup) begin
+      select_reg <= select_next & {SELECT_W{s_apb_pwrite}};
+      part_select_reg <= part_select_next & {`HL_NUM_PORTS{s_apb_pwrite}};
+      counter_select_reg <= counter_select_next & {`HL_NUM_BANKS * COUNTER_SLOTS{s_apb_pwrite}};
+    end
+  end
+
+  wire write_ctrl = apb_access & select_reg[SELECT_CTRL];
+  wire write_sig_src = apb_access & select_reg[SELECT_SIG_SRC];
+  wire write_irq_status = apb_access & select_reg[SELECT_IRQ_STATUS];
+  wire write_irq_enable = apb_access & select_reg[SELECT_IRQ_ENABLE];
+  wire write_err_status = apb_access & select_reg[SELECT_ERR_STATUS];
+  wire write_err_corrected = apb_access & select_reg[SELECT_ERR_CORRECTED];
+  wire write_err_uncorrectable = apb_access & select_reg[SELECT_ERR_UNCORRECTABLE];
+  wire write_inj_ctrl = apb_access & select_reg[SELECT_INJ_CTRL];
+  wire write_inj_mask_lo = apb_access & select_reg[SELECT_INJ_MASK_LO];
+  wire write_inj_mask_hi = apb_access & select_reg[SELECT_INJ_MASK_HI];
+  wire [`HL_NUM_PORTS-1:0] write_part = {`HL_NUM_PORTS{apb_access}} & part_select_reg;
+  wire [`HL_NUM_BANKS*COUNTER_SLOTS-1:0] write_counter =
+      {`HL_NUM_BANKS * COUNTER_SLOTS{apb_access}} & counter_select_reg;
 
   // control registers
   reg [3:0] ctrl_reg;
@@ -146,8 +208,8 @@ module hl_csr #(
       ctrl_reg <= CTRL_RESET;
       sig_src_reg <= {`HL_NUM_PORTS{1'b0}};
     end else begin
-      if (write_ctrl && s_apb_pstrb[0]) ctrl_reg <= s_apb_pwdata[3:0];
-      if (write_sig_src && s_apb_pstrb[0]) sig_src_reg <= s_apb_pwdata[`HL_NUM_PORTS-1:0];
+      if (write_ctrl) ctrl_reg <= s_apb_pwdata[3:0];
+      if (write_sig_src) sig_src_reg <= s_apb_pwdata[`HL_NUM_PORTS-1:0];
     end
   end
 
@@ -157,15 +219,12 @@ module hl_csr #(
   assign sig_src   = sig_src_reg;
 
   // partition masks
-  genvar p;
   generate
     for (p = 0; p < `HL_NUM_PORTS; p = p + 1) begin : g_part
       reg [`HL_WAY_MASK_W-1:0] mask_reg;
-      wire write_mask_reg = apb_write && (word == WORD_PART_MASK + p);
-
       always @(posedge clk) begin
         if (!rst_n) mask_reg <= WAY_MASK_VALID;
-        else if (write_mask_reg) begin
+        else if (write_part[p]) begin
           if (s_apb_pstrb[0]) mask_reg[7:0] <= s_apb_pwdata[7:0] & WAY_MASK_VALID[7:0];
           if (s_apb_pstrb[1]) mask_reg[15:8] <= s_apb_pwdata[15:8] & WAY_MASK_VALID[15:8];
         end
@@ -323,15 +382,16 @@ module hl_csr #(
   end
 
   // error counts, one cycle behind the log
-  reg  [ 2:0] corrected_inc_reg;
-  reg  [ 2:0] uncorrectable_inc_reg;
-  reg  [31:0] err_corrected_reg;
-  reg  [31:0] err_uncorrectable_reg;
+  reg [2:0] corrected_inc_reg;
+  reg [2:0] uncorrectable_inc_reg;
+  reg [31:0] err_corrected_reg;
+  reg [31:0] err_uncorrectable_reg;
 
-  wire [31:0] corrected_base = write_err_corrected ? 32'd0 : err_corrected_reg;
-  wire [31:0] uncorrectable_base = write_err_uncorrectable ? 32'd0 : err_uncorrectable_reg;
-  wire [32:0] corrected_sum = {1'b0, corrected_base} + {30'd0, corrected_inc_reg};
-  wire [32:0] uncorrectable_sum = {1'b0, uncorrectable_base} + {30'd0, uncorrectable_inc_reg};
+  wire [32:0] corrected_sum = {1'b0, err_corrected_reg} + {30'd0, corrected_inc_reg};
+  wire [32:0] uncorrectable_sum = {1'b0, err_uncorrectable_reg} + {30'd0, uncorrectable_inc_reg};
+  wire [31:0] corrected_saturated = corrected_sum[32] ? 32'hFFFF_FFFF : corrected_sum[31:0];
+  wire [31:0] uncorrectable_saturated =
+      uncorrectable_sum[32] ? 32'hFFFF_FFFF : uncorrectable_sum[31:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -342,8 +402,9 @@ module hl_csr #(
     end else begin
       corrected_inc_reg <= corrected_count;
       uncorrectable_inc_reg <= uncorrectable_count;
-      err_corrected_reg <= corrected_sum[32] ? 32'hFFFF_FFFF : corrected_sum[31:0];
-      err_uncorrectable_reg <= uncorrectable_sum[32] ? 32'hFFFF_FFFF : uncorrectable_sum[31:0];
+      err_corrected_reg <= write_err_corrected ? {29'd0, corrected_inc_reg} : corrected_saturated;
+      err_uncorrectable_reg <=
+          write_err_uncorrectable ? {29'd0, uncorrectable_inc_reg} : uncorrectable_saturated;
     end
   end
 
@@ -361,7 +422,7 @@ module hl_csr #(
       irq_reg <= 1'b0;
     end else begin
       irq_status_reg <= irq_set | (irq_status_reg & ~irq_clear);
-      if (write_irq_enable && s_apb_pstrb[0]) irq_enable_reg <= s_apb_pwdata[IRQ_W-1:0];
+      if (write_irq_enable) irq_enable_reg <= s_apb_pwdata[IRQ_W-1:0];
       irq_reg <= |(irq_status_reg & irq_enable_reg);
     end
   end
@@ -388,7 +449,7 @@ module hl_csr #(
       inj_bank_reg   <= {`HL_BANK_W{1'b0}};
       inj_mask_reg   <= {`HL_INJ_MASK_W{1'b0}};
     end else begin
-      if (write_inj_ctrl && s_apb_pstrb[0]) begin
+      if (write_inj_ctrl) begin
         inj_armed_reg  <= s_apb_pwdata[0];
         inj_target_reg <= s_apb_pwdata[1];
         inj_bank_reg   <= s_apb_pwdata[5:4];
@@ -425,7 +486,6 @@ module hl_csr #(
       for (k = 0; k < NUM_COUNTERS; k = k + 1) begin : g_count
         reg [31:0] count_reg;
         wire [`HL_HIT_MACROS_W-1:0] increment;
-        wire write_count = write_counter && (counter_bank == b) && (counter_index == k);
 
         if (k < `HL_EV_W) begin : g_pulse
           assign increment = {{(`HL_HIT_MACROS_W - 1) {1'b0}}, ev_pulse_reg[b*`HL_EV_W+k]};
@@ -435,7 +495,8 @@ module hl_csr #(
 
         always @(posedge clk) begin
           if (!rst_n) count_reg <= 32'd0;
-          else if (write_count) count_reg <= apply_strobes(count_reg, s_apb_pwdata, write_mask);
+          else if (write_counter[b*COUNTER_SLOTS+k])
+            count_reg <= apply_strobes(count_reg, s_apb_pwdata, write_mask);
           else count_reg <= count_reg + {{(32 - `HL_HIT_MACROS_W) {1'b0}}, increment};
         end
 
