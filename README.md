@@ -119,10 +119,10 @@ runs use 32 MSHRs).
 
 Full-size synthesis (`make synth`) against the ASAP7 slow corner at 1,875 ps
 gives 2.15 million cells with 1,512 SRAM macros. The synthesis tool's
-placement-aware estimate misses the clock by 156 ps, on the path from the APB
-address into the error counters of `hl_csr`. Its netlist timing report, taken
-before any buffering, shows a worst slack of -2,134 ps, on high-fanout nets
-such as the write data into the data macros of a bank. Synthesized alone from the same constraints, the compressor meets the
+placement-aware estimate misses the clock by 108 ps, on the path from a port's
+bank request queue into the tag pipeline's write-mask register. Its netlist
+timing report, taken before any buffering, shows a worst slack of -2,041 ps,
+on high-fanout nets such as the write data into the data macros of a bank. Synthesized alone from the same constraints, the compressor meets the
 clock with +373.7 ps (`make synth TOP=hl_cmp`), the decompressor with
 +503.0 ps (`make synth TOP=hl_dcmp`), the predictor with +160.7 ps
 (`make synth-hl_pred`) and set dueling with +276 ps (`make synth-hl_pwr`).
@@ -138,7 +138,7 @@ PLANTED_FAULTS_PARAGRAPH
 | The signature predictor and set dueling are not connected to the banks | `hl_pred` and `hl_pwr` pass their unit tests, but no bank instantiates them, so the operation log has no `pred` or `duel` records, mode 0 compresses every line, and the hit-rate workloads of `dv/tests/cases/workloads/` run only in the model estimate (`make workloads-estimate`, outside CI), not on the hardware. In that estimate at 64 sets per bank the mean gain of compression is 14.0 points with SRRIP and 5.4 points with the predictor, and six of the sixteen workloads lose hit rate with the predictor. |
 | Way power-down and maintenance commands are not built | The maintenance registers and rules are in `doc/interface.rst` (Maintenance commands) and `doc/microarchitecture.rst` (Not built), and their tests in `doc/testplan.rst`, Planned tests. Way power-down has no registers or rules in the specification yet. |
 | No formal proofs, no coverage target | The SymbiYosys proofs and the line and branch coverage target are not written. |
-| Timing misses the clock by 156 ps in the synthesis tool's estimate | The path runs from the APB address into the error counters of `hl_csr`. An earlier miss of 70 ps on the fill buffer's offer was removed by registering the offer. The netlist report before buffering misses by 2,134 ps. Layout, the equivalence check and the gate-level test (`make pnr`) are not built. |
+| Timing misses the clock by 108 ps in the synthesis tool's estimate (`make synth`) | The path runs from a port's bank request queue into the tag pipeline's write-mask register. Two earlier worst paths were removed in the RTL: the fill buffer's offer (70 ps), now registered, and the APB address into the error counters (156 ps), now decoded in the APB setup phase. The netlist report before buffering misses by 2,041 ps. Layout, the equivalence check and the gate-level test (`make pnr`) are not built. |
 | Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another. The write-back rate with compressed victims is not measured. |
 | One double-bit error poisons every victim of a fill | A victim read that finds an uncorrectable error in any macro it enables marks all the lines it reads as poisoned in the write-back. |
 | Extraction read errors and siblings | The specification does not say whether the other lines of a way are poisoned when the read of an extracted line finds an uncorrectable error. `top_cmp_ecc_4x` accepts either. |
