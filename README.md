@@ -128,7 +128,12 @@ clock with +373.7 ps (`make synth TOP=hl_cmp`), the decompressor with
 (`make synth-hl_pred`) and set dueling with +276 ps (`make synth-hl_pwr`).
 Layout has not been run.
 
-PLANTED_FAULTS_PARAGRAPH
+Planted faults (`make mutants`): the table holds 51 drawn rows. Of the 40 that
+still apply, 30 are killed by their tests, 1 is proven equivalent, 2 are
+waived with a written reason and 7 survive as known issues, each equivalent by
+reading. Nine rows are `line-gone` because their lines left the design, and
+two are `no-build` because their faults did not build when drawn. The run
+takes about four minutes on 8 cores.
 
 ## Known issues
 
@@ -146,7 +151,7 @@ PLANTED_FAULTS_PARAGRAPH
 | Aging follows evictions only | A set ages only when a fill evicts, and adds nothing while any of its lines is at RRPV 7, so a way of four recently hit lines stays resident while cheaper candidates exist. This follows from the placement rules, and the model agrees. |
 | The tag write queues never use their sixth entry | The admission hold keeps each queue at five writes or fewer (`doc/verification.rst`, Tag unit test), so one entry per half of the sets in every bank is unused. |
 | Hits under misses at the target exactly | `make test-top_hit_under_miss` measures 1.000 hits per cycle per bank against a target of 1.0, so one lost cycle fails it. A hit that follows an operation on its own set keeps its MSHR reservation until its decision. |
-| Planted faults not killed | Seven rows of `dv/mutants/table.tsv` survive and are listed in `dv/mutants/known.tsv` as equivalent by reading, because their equivalence proofs did not finish. Eight rows are `line-gone` and two `no-build`. |
+| Planted faults not killed | Seven rows of `dv/mutants/table.tsv` survive and are listed in `dv/mutants/known.tsv` as equivalent by reading, because their equivalence proofs did not finish. Nine rows are `line-gone` and two `no-build`. |
 | Predictor limits | The 16-bit partial tag lets lines that differ only in higher tag bits share a history entry, `CTRL.PRED_EN` must change only while the banks are idle, and traffic concentrated on one sampled set is held at admission while the sample queue is full. The set-dueling unit test takes its expected values from a model in the testbench written from the same reading of the specification as the RTL. |
 | Reference model limits | The model does not check read data, response codes, counters or latency. The scoreboard checks read data and responses. The model takes the compression choice and zero detection of every fill from the log. |
 | Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
