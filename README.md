@@ -52,7 +52,7 @@ make lint test elab mutants
 ```
 
 `.ci/run` installs what is missing, checks that every tool is on the path and
-runs that command. `make help` lists the other targets. The simulator, the
+runs that command, in about 15 minutes on 8 cores. `make help` lists the other targets. The simulator, the
 synthesis tool and their options are set in `tools/tools.mk`, and
 `tools/README.rst` lists the tool versions and which tool runs each step.
 
@@ -64,6 +64,8 @@ synthesis tool and their options are set in `tools/tools.mk`, and
 | `make mutants` | planted faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its test |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
 | `make synth` | full-size synthesis against the ASAP7 slow corner at 1,875 ps, outside CI |
+| `make synth-UNIT`, `make elab-UNIT` | synthesis or synthesis read of one unit alone from `rtl/UNIT.f` (`hl_pred`, `hl_pwr`), outside CI |
+| `make workloads-estimate` | model estimate of the hit rate of the sixteen synthetic workloads with and without compression, outside CI |
 
 ## Features that work
 
