@@ -66,8 +66,8 @@ module hl_bank #(
 
     // register block
     input wire [`HL_NUM_PORTS*`HL_WAY_MASK_W-1:0] part_mask,
-    input wire [`HL_COMP_MODE_W-1:0] comp_mode,
     input wire zero_en,
+    input wire pred_en,
     input wire inj_arm,
     input wire inj_target_data,
     input wire [`HL_INJ_MASK_W-1:0] inj_mask,
@@ -82,7 +82,15 @@ module hl_bank #(
     output wire [1:0] err_macro,
     output wire [`HL_SYNDROME_W-1:0] err_syndrome,
     output wire [`HL_ADDR_W-1:0] err_addr,
-    output wire err_addr_valid
+    output wire err_addr_valid,
+
+    // set dueling, cycle 5
+    output wire duel_valid,
+    output wire [SET_W-1:0] duel_set,
+    output wire duel_hit,
+    output wire duel_write,
+    output wire [`HL_HIT_MACROS_W-1:0] duel_macros,
+    input wire duel_compress
 );
   localparam FB_W = $clog2(FILL_ENTRIES);
   localparam MSHR_CNT_W = $clog2(NUM_MSHRS + 1);
@@ -114,7 +122,9 @@ module hl_bank #(
   // unit wiring
 
   wire tag_init_done;
+  wire pred_init_done;
   wire plain_hit4;
+  wire sq_full;
 
   wire adm_valid;
   reg [`HL_OP_W-1:0] adm_kind;
@@ -279,6 +289,32 @@ module hl_bank #(
   wire dopq_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // predictor wiring
+
+  function sampled_set;
+    input [SET_W-1:0] set;
+    reg [7:0] low;
+    integer i;
+    begin
+      low = 8'd0;
+      for (i = 0; i < 8; i = i + 1) begin
+        if (i < SET_W) low[i] = set[i];
+      end
+      sampled_set = low[3:0] == low[7:4];
+    end
+  endfunction
+
+  wire lk_valid;
+  wire [`HL_SIG_W-1:0] lk_sig;
+  wire [`HL_RRPV_W-1:0] lk_insert_rrpv;
+  wire [`HL_RRPV_W-1:0] lk_promote_rrpv;
+  wire pred_op_valid;
+  wire pred_op_rsv;
+  wire pred_op_access;
+  wire pred_op_fill;
+  wire pred_op_hit;
+  wire [`HL_SIZE_W-1:0] pred_op_size;
+
   // reservations
 
   reg [4:0] port_op_sr;
@@ -329,15 +365,16 @@ module hl_bank #(
   // admission: internal operations, fills, then ports by qos
 
   wire [SET_W-1:0] fill_set = fill_line_addr[`HL_LINE_IDX_W+2+:SET_W];
+  wire fill_sampled = sampled_set(fill_set);
   wire [1:0] wq_hold;
-  wire open_slot = tag_init_done;
+  wire open_slot = tag_init_done && pred_init_done;
   wire iq_go = open_slot && iq_valid && !wq_hold[iq_set[0]]
       && (iq_kind != `HL_OP_SCRUB_DATA || dq_one);
 
   // a fill never follows an operation on its set in the next cycle, because placement costs are
   // formed in cycle 3, before the older decision can be forwarded
   wire fill_go = open_slot && !iq_go && fill_valid && !wq_hold[fill_set[0]] && fill_credit && dq_two
-      && !(last_valid_reg && last_set_reg == fill_set);
+      && !(last_valid_reg && last_set_reg == fill_set) && !(sq_full && fill_sampled);
 
   // maintenance operations are not built, so their source never requests
   wire maint_valid = 1'b0;
@@ -353,7 +390,8 @@ module hl_bank #(
   integer e;
   always @* begin
     for (e = 0; e < `HL_NUM_PORTS; e = e + 1) begin
-      port_held[e] = wq_hold[req_line_addr[e*`HL_LINE_ADDR_W+`HL_LINE_IDX_W+2]];
+      port_held[e] = wq_hold[req_line_addr[e*`HL_LINE_ADDR_W+`HL_LINE_IDX_W+2]]
+          || sq_full && sampled_set(req_line_addr[e*`HL_LINE_ADDR_W+`HL_LINE_IDX_W+2+:SET_W]);
     end
   end
 
@@ -514,7 +552,6 @@ module hl_bank #(
       .adm_macro(adm_macro),
       .adm_lines(adm_lines),
       .part_mask(part_mask),
-      .comp_mode(comp_mode),
       .zero_en(zero_en),
       .dop_valid(tag_dop_valid),
       .dop_kind(tag_dop_kind),
@@ -572,12 +609,70 @@ module hl_bank #(
       .inj_arm(inj_arm && !inj_target_data),
       .inj_mask(inj_mask),
       .inj_done(tag_inj_done),
+      .lk_valid(lk_valid),
+      .lk_sig(lk_sig),
+      .lk_insert_rrpv(lk_insert_rrpv),
+      .lk_promote_rrpv(lk_promote_rrpv),
+      .pred_op_valid(pred_op_valid),
+      .pred_op_rsv(pred_op_rsv),
+      .pred_op_access(pred_op_access),
+      .pred_op_fill(pred_op_fill),
+      .pred_op_hit(pred_op_hit),
+      .pred_op_size(pred_op_size),
+      .duel_valid(duel_valid),
+      .duel_hit(duel_hit),
+      .duel_write(duel_write),
+      .duel_compress(duel_compress),
       .wq_hold(wq_hold),
       .plain_hit4(plain_hit4)
   );
 
-  assign init_done = tag_init_done;
+  assign init_done = tag_init_done && pred_init_done;
   assign inj_done  = tag_inj_done || data_inj_done;
+
+  // signature predictor
+
+  wire adm_sampled = sampled_set(adm_set);
+  wire pred_rsv_valid = adm_valid && adm_sampled
+      && (adm_kind == `HL_OP_READ || adm_kind == `HL_OP_WRITE || adm_kind == `HL_OP_FILL);
+
+  // counter writes are read by the bound operation log only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pred_cw_valid;
+  wire [`HL_PRED_ENTRY_W-1:0] pred_cw_entry;
+  wire [`HL_RRPV_W-1:0] pred_cw_value;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hl_pred #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS)
+  ) u_pred (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pred_en(pred_en),
+      .init_done(pred_init_done),
+      .rsv_valid(pred_rsv_valid),
+      .sq_full(sq_full),
+      .lk_valid(lk_valid),
+      .lk_sig(lk_sig),
+      .lk_insert_rrpv(lk_insert_rrpv),
+      .lk_promote_rrpv(lk_promote_rrpv),
+      .op_valid(pred_op_valid),
+      .op_rsv(pred_op_rsv),
+      .op_access(pred_op_access),
+      .op_fill(pred_op_fill),
+      .op_hit(pred_op_hit),
+      .op_set(res_set),
+      .op_line_addr(mq_line_addr),
+      .op_sig(mq_signature),
+      .op_size(pred_op_size),
+      .cw_valid(pred_cw_valid),
+      .cw_entry(pred_cw_entry),
+      .cw_value(pred_cw_value)
+  );
+
+  assign duel_set = res_set;
+  assign duel_macros = ev_hit_macros;
 
   // data operations wait here while the data array has no room
 

@@ -81,6 +81,10 @@
 `define HL_RRPV_INSERT 3'd6
 `define HL_RRPV_HIT 3'd0
 
+// signature predictor: line size in 16 B units, counter table entry
+`define HL_SIZE_W 3
+`define HL_PRED_ENTRY_W 11
+
 // placement candidate taken by a fill
 `define HL_PLACE_W 2
 `define HL_PLACE_SLOT 2'd0

@@ -34,7 +34,6 @@ module hl_tag #(
     input wire [`HL_LINES_PER_SB-1:0] adm_lines,
 
     input wire [`HL_NUM_PORTS*`HL_WAY_MASK_W-1:0] part_mask,
-    input wire [`HL_COMP_MODE_W-1:0] comp_mode,
     input wire zero_en,
 
     // data operations
@@ -64,7 +63,7 @@ module hl_tag #(
     output wire [`HL_LINE_W-1:0] mq_wdata,
     output wire [`HL_MASK_W-1:0] mq_wmask,
     output reg mq_no_alloc,
-    output reg mq_comp,
+    output wire mq_comp,
     output reg mq_zdet,
     output reg mq_extract,
     output reg mq_extract_read,
@@ -109,6 +108,24 @@ module hl_tag #(
     input wire [`HL_INJ_MASK_W-1:0] inj_mask,
     /* verilator lint_on UNUSEDSIGNAL */
     output reg inj_done,
+
+    // signature predictor, lookup in cycles 3 and 4, samples in cycle 5
+    output wire lk_valid,
+    output wire [`HL_SIG_W-1:0] lk_sig,
+    input wire [`HL_RRPV_W-1:0] lk_insert_rrpv,
+    input wire [`HL_RRPV_W-1:0] lk_promote_rrpv,
+    output reg pred_op_valid,
+    output reg pred_op_rsv,
+    output reg pred_op_access,
+    output reg pred_op_fill,
+    output reg pred_op_hit,
+    output reg [`HL_SIZE_W-1:0] pred_op_size,
+
+    // set dueling, cycle 5
+    output reg  duel_valid,
+    output reg  duel_hit,
+    output reg  duel_write,
+    input  wire duel_compress,
 
     // admission hold per half of the sets, bit 0 even
     output reg [1:0] wq_hold,
@@ -162,6 +179,7 @@ module hl_tag #(
   reg [EN_W-1:0] wr_entry_reg;
   reg wr_row_en_reg;
   reg [ROW_W-1:0] wr_row_reg;
+  reg [ROW_W-1:0] row5;
 
   // rrpv write of the cycle before, for the read that overlapped it
   reg old_row_en_reg;
@@ -451,7 +469,7 @@ module hl_tag #(
       .rd_row(rd_row),
       .wr_en(!init_done_reg || wr_row_en_reg),
       .wr_set(!init_done_reg ? init_set_reg : set_reg[5]),
-      .wr_row(!init_done_reg ? {ROW_W{1'b0}} : wr_row_reg),
+      .wr_row(!init_done_reg ? {ROW_W{1'b0}} : row5),
       .score_entry(entry3),
       .score_row(row3),
       .score_tag(tag3),
@@ -475,7 +493,7 @@ module hl_tag #(
       old_row_en_reg <= wr_row_en_reg;
     end
     old_row_set_reg <= set_reg[5];
-    old_row_reg <= wr_row_reg;
+    old_row_reg <= row5;
   end
 
   // cycle 2: forward, keep codewords and syndromes
@@ -524,7 +542,7 @@ module hl_tag #(
       end
     end
     if (fwd2 && wr_row_en_reg) begin
-      row3_reg <= wr_row_reg;
+      row3_reg <= row5;
     end else if (old_row_en_reg && old_row_set_reg == set_reg[2]) begin
       row3_reg <= old_row_reg;
     end else begin
@@ -568,7 +586,7 @@ module hl_tag #(
       end
       match3[c] = entry3[c*ENTRY_W+:TAG_W] == tag3;
     end
-    row3 = (fwd3 && wr_row_en_reg) ? wr_row_reg : row3_reg;
+    row3 = (fwd3 && wr_row_en_reg) ? row5 : row3_reg;
   end
 
   // A hit in cycle 3 is decided as the same hit in cycle 4 unless the operation ahead of it, of
@@ -637,7 +655,7 @@ module hl_tag #(
         unc4[d] = 1'b0;
       end
     end
-    row4 = (fwd4 && wr_row_en_reg) ? wr_row_reg : row4_reg;
+    row4 = (fwd4 && wr_row_en_reg) ? row5 : row4_reg;
   end
 
   wire [`HL_OP_W-1:0] kind4 = kind_reg[4];
@@ -767,6 +785,83 @@ module hl_tag #(
       .dec_syndrome(n_syndrome),
       .dec_terr_addr(n_terr_addr)
   );
+
+  // predictor lookup and samples
+
+  function sampled_set;
+    input [SET_W-1:0] set;
+    reg [7:0] low;
+    integer i;
+    begin
+      low = 8'd0;
+      for (i = 0; i < 8; i = i + 1) begin
+        if (i < SET_W) low[i] = set[i];
+      end
+      sampled_set = low[3:0] == low[7:4];
+    end
+  endfunction
+
+  function [`HL_SIZE_W-1:0] line_size;
+    input [`HL_CLASS_W-1:0] line_class;
+    begin
+      case (line_class)
+        `HL_CLASS_64: line_size = 3'd4;
+        `HL_CLASS_32: line_size = 3'd2;
+        `HL_CLASS_16: line_size = 3'd1;
+        default: line_size = 3'd0;
+      endcase
+    end
+  endfunction
+
+  wire [`HL_OP_W-1:0] kind3 = kind_reg[3];
+  assign lk_valid = valid_reg[3]
+      && (kind3 == `HL_OP_READ || kind3 == `HL_OP_WRITE || kind3 == `HL_OP_FILL);
+  assign lk_sig = sig_reg[3];
+
+  // The predicted RRPV replaces the SRRIP value of the decision only in cycle 5, behind a
+  // registered select, so the lookup result stays off the cycle-4 placement minimum.
+  wire sample_kind4 = port_op4 || kind4 == `HL_OP_FILL;
+  wire access4 = port_op4 && (n_result == `HL_RESULT_HIT || n_result == `HL_RESULT_MISS);
+  wire [LINES-1:0] line_onehot4 = {{(LINES - 1) {1'b0}}, 1'b1} << line_reg[4][1:0];
+  wire [NUM_WAYS-1:0] way_onehot4 = {{(NUM_WAYS - 1) {1'b0}}, 1'b1} << n_way;
+
+  reg [NUM_WAYS*LINES-1:0] rrpv_field_reg;
+  reg [`HL_RRPV_W-1:0] rrpv_value_reg;
+  integer r;
+  integer o;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rrpv_field_reg <= {NUM_WAYS * LINES{1'b0}};
+      pred_op_valid <= 1'b0;
+      duel_valid <= 1'b0;
+    end else begin
+      for (r = 0; r < NUM_WAYS * LINES; r = r + 1) begin
+        rrpv_field_reg[r] <= valid_reg[4] && n_row_en && sample_kind4 && way_onehot4[r/LINES]
+            && line_onehot4[r%LINES];
+      end
+      pred_op_valid <= valid_reg[4];
+      duel_valid <= valid_reg[4] && access4;
+    end
+    rrpv_value_reg <= kind4 == `HL_OP_FILL ? lk_insert_rrpv : lk_promote_rrpv;
+    pred_op_rsv <= sample_kind4 && sampled_set(set_reg[4]);
+    pred_op_access <= sample_kind4 && sampled_set(set_reg[4]) && access4;
+    pred_op_fill <= kind4 == `HL_OP_FILL && sampled_set(set_reg[4]) && n_placed;
+    pred_op_hit <= n_result == `HL_RESULT_HIT;
+    pred_op_size <= line_size(n_class);
+    duel_hit <= n_result == `HL_RESULT_HIT;
+    duel_write <= kind4 == `HL_OP_WRITE;
+  end
+
+  always @* begin
+    row5 = wr_row_reg;
+    for (o = 0; o < NUM_WAYS * LINES; o = o + 1) begin
+      if (rrpv_field_reg[o]) row5[o*`HL_RRPV_W+:`HL_RRPV_W] = rrpv_value_reg;
+    end
+  end
+
+  assign mq_comp = duel_compress;
+
   // cycle 5
 
   reg dop_a_reg;
@@ -859,7 +954,6 @@ module hl_tag #(
     dop_a_data_reg <= n_dop_a_data;
     dop_b_data_reg <= n_dop_b_data;
     mq_no_alloc <= port_mask4 == {NUM_WAYS{1'b0}};
-    mq_comp <= comp_mode != `HL_COMP_MODE_OFF && comp_mode != `HL_COMP_MODE_OFF_ALSO;
     mq_zdet <= zero_en;
     mq_extract <= n_extract;
     mq_extract_read <= n_extract_read;

@@ -319,6 +319,56 @@ module hl_top #(
   wire [NUM_BANKS-1:0] vb_release;
   wire [NUM_BANKS-1:0] ev_writeback;
 
+  // set dueling, one engine per bank
+  localparam SET_W = $clog2(NUM_SETS);
+  localparam DUEL_COUNT_W = 13;
+  localparam DUEL_MACRO_COUNT_W = 15;
+  wire [NUM_BANKS-1:0] duel_valid;
+  wire [NUM_BANKS*SET_W-1:0] duel_set;
+  wire [NUM_BANKS-1:0] duel_hit;
+  wire [NUM_BANKS-1:0] duel_write;
+  wire [NUM_BANKS*`HL_HIT_MACROS_W-1:0] duel_macros;
+  wire [NUM_BANKS-1:0] duel_compress;
+
+  // the state and the decisions are read by the bound operation log only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_BANKS-1:0] duel_comp;
+  wire [NUM_BANKS-1:0] duel_log_valid;
+  wire [NUM_BANKS-1:0] duel_log_comp;
+  wire [NUM_BANKS*DUEL_COUNT_W-1:0] duel_log_miss_c;
+  wire [NUM_BANKS*DUEL_COUNT_W-1:0] duel_log_miss_n;
+  wire [NUM_BANKS*DUEL_COUNT_W-1:0] duel_log_hit_c;
+  wire [NUM_BANKS*DUEL_COUNT_W-1:0] duel_log_hit_n;
+  wire [NUM_BANKS*DUEL_MACRO_COUNT_W-1:0] duel_log_macro_c;
+  wire [NUM_BANKS*DUEL_MACRO_COUNT_W-1:0] duel_log_macro_n;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hl_pwr #(
+      .NUM_SETS(NUM_SETS),
+      .SET_W(SET_W),
+      .COUNT_W(DUEL_COUNT_W),
+      .MACRO_COUNT_W(DUEL_MACRO_COUNT_W)
+  ) u_pwr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .comp_mode(comp_mode),
+      .duel_valid(duel_valid),
+      .duel_set(duel_set),
+      .duel_hit(duel_hit),
+      .duel_write(duel_write),
+      .duel_macros(duel_macros),
+      .duel_compress(duel_compress),
+      .duel_comp(duel_comp),
+      .duel_log_valid(duel_log_valid),
+      .duel_log_comp(duel_log_comp),
+      .duel_log_miss_c(duel_log_miss_c),
+      .duel_log_miss_n(duel_log_miss_n),
+      .duel_log_hit_c(duel_log_hit_c),
+      .duel_log_hit_n(duel_log_hit_n),
+      .duel_log_macro_c(duel_log_macro_c),
+      .duel_log_macro_n(duel_log_macro_n)
+  );
+
   // banks
   generate
     for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
@@ -374,8 +424,8 @@ module hl_top #(
           .wbq_poison(wbq_poison[b]),
           .vb_release(vb_release[b]),
           .part_mask(part_mask),
-          .comp_mode(comp_mode),
           .zero_en(zero_en),
+          .pred_en(pred_en),
           .inj_arm(inj_arm[b]),
           .inj_target_data(inj_target_data),
           .inj_mask(inj_mask),
@@ -390,7 +440,13 @@ module hl_top #(
           .err_macro(bank_err_macro[b*2+:2]),
           .err_syndrome(bank_err_syndrome[b*`HL_SYNDROME_W+:`HL_SYNDROME_W]),
           .err_addr(bank_err_addr[b*`HL_ADDR_W+:`HL_ADDR_W]),
-          .err_addr_valid(bank_err_addr_valid[b])
+          .err_addr_valid(bank_err_addr_valid[b]),
+          .duel_valid(duel_valid[b]),
+          .duel_set(duel_set[b*SET_W+:SET_W]),
+          .duel_hit(duel_hit[b]),
+          .duel_write(duel_write[b]),
+          .duel_macros(duel_macros[b*`HL_HIT_MACROS_W+:`HL_HIT_MACROS_W]),
+          .duel_compress(duel_compress[b])
       );
 
       // dirty write-backs counted by the pair's write-back unit
@@ -515,9 +571,5 @@ module hl_top #(
       .wb_err_type(wb_err_type),
       .wb_err_addr(wb_err_addr)
   );
-
-  // Compression, zero detection and the predictor are not built, so the
-  // control fields have no load yet.
-  wire unused_ctrl = pred_en;
 
 endmodule

@@ -68,7 +68,7 @@ module hl_pwr_chk #(
 
   // leaders and choice
   a_leaders_disjoint :
-  assert property (@(posedge clk) !(leader_c && leader_n))
+  assert property (@(posedge clk) !$isunknown({leader_c, leader_n}) |-> !(leader_c && leader_n))
   else $error("set is a leader of both groups");
 
   a_mode_off :

@@ -19,3 +19,5 @@ dv/checkers/hl_tag_chk.sv
 dv/checkers/hl_data_chk.sv
 dv/checkers/hl_mshr_chk.sv
 dv/checkers/hl_wb_chk.sv
+dv/checkers/hl_pred_chk.sv
+dv/checkers/hl_pwr_chk.sv
