@@ -367,7 +367,7 @@ module hl_bank #(
   wire [SET_W-1:0] fill_set = fill_line_addr[`HL_LINE_IDX_W+2+:SET_W];
   wire fill_sampled = sampled_set(fill_set);
   wire [1:0] wq_hold;
-  wire open_slot = tag_init_done && pred_init_done;
+  wire open_slot = tag_init_done;
   wire iq_go = open_slot && iq_valid && !wq_hold[iq_set[0]]
       && (iq_kind != `HL_OP_SCRUB_DATA || dq_one);
 
@@ -627,11 +627,14 @@ module hl_bank #(
       .plain_hit4(plain_hit4)
   );
 
-  assign init_done = tag_init_done && pred_init_done;
+  assign init_done = tag_init_done;
   assign inj_done  = tag_inj_done || data_inj_done;
 
   // signature predictor
 
+  // lookups and samples are served during the predictor sweep, so admission does not
+  // wait for it
+  wire unused_pred_init = pred_init_done;
   wire adm_sampled = sampled_set(adm_set);
   wire pred_rsv_valid = adm_valid && adm_sampled
       && (adm_kind == `HL_OP_READ || adm_kind == `HL_OP_WRITE || adm_kind == `HL_OP_FILL);

@@ -472,6 +472,7 @@ module hl_pred #(
   reg lk_bypass_reg;
   reg [CTR_ROW_W-1:0] lk_bypass_row_reg;
   reg lk_pred_en_reg;
+  reg lk_init_reg;
 
   always @(posedge clk) begin
     if (lk_valid) begin
@@ -479,11 +480,14 @@ module hl_pred #(
       lk_bypass_reg <= ctr_wr_en && ctr_wr_addr == lk_addr;
       lk_bypass_row_reg <= ctr_wr_data;
       lk_pred_en_reg <= pred_en;
+      lk_init_reg <= init_busy_reg;
     end
   end
 
+  // Training waits for the sweep, so every counter still holds its reset value while rows are
+  // cleared, and a lookup then returns that value without reading the table.
   wire [CTR_ROW_W-1:0] lk_row = lk_bypass_reg ? lk_bypass_row_reg : lookup_rdata;
-  wire [CTR_W-1:0] lk_ctr = lk_row[lk_field_reg*CTR_W+:CTR_W];
+  wire [CTR_W-1:0] lk_ctr = lk_init_reg ? CTR_RESET : lk_row[lk_field_reg*CTR_W+:CTR_W];
 
   always @* begin
     if (!lk_pred_en_reg) begin

@@ -81,10 +81,9 @@ module hl_pred_chk #(
     op_valid && op_rsv |-> (op_set % 16) == ((op_set / 16) % 16))
   else $error("sample place taken by an operation to a set that is not sampled");
 
-  a_quiet_during_init :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !init_done |-> !rsv_valid && !op_valid && !lk_valid)
-  else $error("operation or lookup before the predictor rows are cleared");
+  a_no_training_during_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !cw_valid)
+  else $error("counter written before the predictor rows are cleared");
 
   // sampler pipeline
   a_ram_port :
