@@ -10,9 +10,11 @@ control and status registers through an APB4 port. Everything runs on one
 clock, ``clk``, with one synchronous active-low reset, ``rst_n``.
 
 Lines are stored uncompressed (64 B) or compressed to 32 B or 16 B, and an
-all-zero line is held in its tag alone. The signature predictor, set dueling
-and maintenance commands are specified where their fields appear and are
-marked as not built. Way power-down is not specified yet.
+all-zero line is held in its tag alone. A signature predictor chooses the
+replacement priority of every placed line and hit, and set dueling decides per
+bank whether lines are compressed. Maintenance commands are specified where
+their fields appear and are marked as not built. Way power-down is not
+specified yet.
 
 Parameters
 ==========
@@ -321,7 +323,7 @@ Signature
 Each line request carries a 16-bit signature. When bit p of ``SIG_SRC`` is set
 the signature of port p is AxUSER. When it is clear, the signature is
 ``{p[1:0], AxREGION[3:0], A[39:30]}``. The signature is used only by the
-replacement predictor, which is not built, and never changes a result.
+replacement predictor and never changes a result.
 
 Quality of service
 ------------------
@@ -541,9 +543,13 @@ line (32 zero bits, a 16 B line when compression is on).
 
 Whether a line is compressed and whether zero detection applies are decided
 when its miss or extraction is decided in the tag pipeline, from
-``CTRL.COMP_MODE`` and ``CTRL.ZERO_EN`` as they are then, and travel with the
-line to its placement. Mode 1 stores every data line as 64 B, and modes 0 and
-2 compress every line. The two fields are independent, so with mode 1 and
+``CTRL.COMP_MODE``, ``CTRL.ZERO_EN`` and the bank's dueling state as they are
+then, and travel with the line to its placement. Mode 1 stores every data line
+as 64 B and mode 2 compresses every line. In mode 0 the leader sets of each
+bank compress or not by their group, and the other sets follow the bank's
+dueling state, which is decided from the leaders' misses and data-macro use at
+the end of every epoch of 4,096 requests of the bank. The two fields are
+independent, so with mode 1 and
 ``ZERO_EN`` set an all-zero line is still a zero line. A write performed in
 place in a 64 B line leaves it a 64 B line, even when its data becomes
 compressible or zero.
@@ -629,9 +635,9 @@ start, reads the busy state) and RC (write any value to clear).
      - RW
      - 0x0000000C
      - [1:0] ``COMP_MODE`` (0 dueling, 1 off, 2 on, 3 acts as 1),
-       [2] ``ZERO_EN``, [3] ``PRED_EN``. Set dueling and the predictor are not
-       built, so mode 0 compresses like mode 2 and ``PRED_EN`` is ignored. Line
-       compression says when the fields take effect.
+       [2] ``ZERO_EN``, [3] ``PRED_EN`` (0 gives fixed SRRIP values). Line
+       compression says when the fields take effect. ``PRED_EN`` should be
+       changed only while no request is in flight.
    * - 0x00C
      - ``STATUS``
      - RO

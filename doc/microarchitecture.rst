@@ -372,9 +372,7 @@ compressed Belady over a few sampled sets of the bank, in the bank's operation
 order, and trains a table of 2,048 3-bit signature counters with the outcome.
 The counter of an operation's signature gives the RRPV of every fill (the
 insertion value) and of every hit (the promotion value). Set dueling, in
-``hl_pwr``, decides per bank whether followers compress their fills. The
-predictor and set dueling are built as units and are not yet connected to the
-tag pipeline.
+``hl_pwr``, decides per bank whether followers compress their fills.
 
 Sampled sets
 ------------
@@ -386,9 +384,10 @@ them, or set 0 alone at 16 sets or fewer. The sampler row of set ``s`` is
 both sampled and a leader.
 
 An access to a sampled set is a read or a write from a port whose result is a
-hit or a miss. A fill to a sampled set is passed to the sampler too, to record
-the size of the filled line. Scrub, poison and maintenance operations and
-requests that end with a tag error are not sampled.
+hit or a miss. A fill that places its line in a sampled set is passed to the
+sampler too, to record the size of the filled line. A fill that is not placed,
+scrub, poison and maintenance operations and requests that end with a tag
+error are not sampled.
 
 History
 -------
@@ -557,7 +556,101 @@ write in P3, so reads and writes fall in cycles of opposite parity. The counter
 table is kept twice in 1R1W RAMs of 128 rows of 16 counters. Both copies take
 every write, one copy serves lookups and the other serves training. Rows and
 counters are cleared to their reset values one row per cycle after reset, in
-128 cycles, and ``init_done`` is then asserted.
+128 cycles, and ``init_done`` is then asserted. Samples are queued during the
+sweep and leave the queue only after it, so no counter is trained before
+``init_done`` and every counter holds its reset value until then. A lookup
+during the sweep therefore returns the RRPVs of counter value 3 without using
+the table. This lets the banks open after the tag sweep alone, which at set
+counts below 128 is the shorter one.
+
+Pipeline hooks
+--------------
+
+The predictor and set dueling meet the tag pipeline at the cycles below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Hook
+   * - 0
+     - admission
+     - ``rsv_valid`` for a read, write or fill admitted to a sampled set, and
+       the hold of such operations while ``sq_full`` is set
+   * - 3
+     - check
+     - ``lk_valid`` for every read, write and fill, with ``lk_sig`` the
+       signature of the request, or for a fill the signature of the request
+       that allocated its MSHR
+   * - 4
+     - decide
+     - both RRPVs arrive and are registered with the decision, together with
+       the field of the RRPV row that the decision sets
+   * - 5
+     - write
+     - the field takes the predicted value, samples go to ``hl_pred``,
+       requests go to ``hl_pwr``, and a miss or extraction takes
+       ``duel_compress`` as its compression choice
+
+The decision of cycle 4 writes the SRRIP constants into the RRPV row as
+before. For a fill that places its line, and for a read hit or a write hit
+performed in place, it also registers a one-hot select of the line's field.
+In cycle 5 that field of the row is replaced by the insertion RRPV for a fill
+or the promotion RRPV for a hit, through one 2:1 multiplexer per field whose
+select comes from a flop. The replaced row is the one written to the RRPV
+array and the one forwarded to the operations in cycles 2 to 4. An extraction,
+a miss and every other operation set no field.
+
+The placement costs of cycle 3 and the minimum of cycle 4 use the keep values
+of resident lines only, and the new line is not resident before its tag write,
+so the lookup result is used at the cycle-5 write alone. The counter RAM output
+of cycle 4 therefore never enters the placement path, and the cycle-5 path adds
+one multiplexer in front of the RRPV write and the forwarding.
+
+The cycle-5 signals to ``hl_pred`` are set as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Value
+   * - ``op_valid``
+     - any operation in cycle 5
+   * - ``op_rsv``
+     - a read, write or fill of a sampled set, the operations that took a
+       place at admission
+   * - ``op_access``
+     - ``op_rsv``, a read or a write, result hit or miss
+   * - ``op_fill``
+     - ``op_rsv``, a fill that placed its line
+   * - ``op_hit``
+     - result hit
+   * - ``op_set``, ``op_line_addr``, ``op_sig``
+     - set, line address and signature of the operation
+   * - ``op_size``
+     - 4, 2, 1 or 0 from the class of the hit or placed line
+
+A request with a tag error and a fill that is not placed (empty allocation
+mask or tag error) therefore give their place back. ``hl_pwr`` receives
+``duel_valid`` for every read or write with a hit or miss result, with its set,
+``duel_hit``, ``duel_write`` and, for a read hit, the number of data macros the
+hit enables (``duel_macros``, the same count as the hit-macro counter).
+
+Operations to sampled sets are held at admission while ``sq_full`` is set.
+Each port offers only its oldest request to a bank, so holding it also holds
+every younger request of that port, and the hold keeps age order as the fill
+buffer hold does. The offered fill is not taken either, and the fill buffer
+offers no other entry until it is. This cannot deadlock, because the sample
+queue drains without admission: the sampler takes a queued sample every two
+to four cycles, and every place reserved by an operation in the pipeline comes
+back or enters the queue by its cycle 5. Nothing in the sampler waits for the
+fill buffer, an MSHR or a port, so ``sq_full`` falls within about 40 cycles,
+and the fill, which is served ahead of port requests, takes the next place.
+
+``CTRL.PRED_EN`` reaches every bank unchanged. Admission and
+``STATUS.INIT_DONE`` wait for the tag sweep only (see "Lookup and sampler
+timing" for the predictor sweep).
 
 Counter-write record
 --------------------
@@ -588,8 +681,11 @@ other set is a follower.
 A miss in a compressing leader compresses its fill and a miss in a
 non-compressing leader does not. A miss in a follower compresses when the
 bank's dueling state ``comp`` is set. The choice is taken when the miss
-reaches the MSHR stage in cycle 5, and travels with the MSHR to the fill.
-``CTRL.ZERO_EN`` applies to every set alike.
+reaches the MSHR stage in cycle 5, and travels with the MSHR to the fill. An
+extraction takes its choice in the same way, from the set it leaves.
+``CTRL.ZERO_EN`` applies to every set alike. ``duel_compress`` is combinational
+from the bank's cycle-5 set, so it is valid in the cycle it is used, at the
+cost of a route from each bank to ``hl_pwr`` and back.
 
 The epoch is 4,096 requests of the bank, counting every read and write with a
 hit or a miss result. It is the same at reduced set counts, where the leaders
@@ -676,7 +772,7 @@ Cycles are those of the tag pipeline.
      - out
      - 1
      - level
-     - rows cleared after reset
+     - rows cleared after reset, lookups and samples are accepted before
    * - ``rsv_valid``
      - in
      - 1

@@ -80,7 +80,8 @@ fields written as ``key=value`` and separated by single spaces. A number is
 decimal, or hexadecimal with a ``0x`` prefix and as many digits as its signal
 needs. Records appear in cycle order, and the records of one cycle in bank
 order. The cycle count starts at 0 at the first clock edge of the simulation
-and is not reset.
+and is not reset. ``pred`` and ``duel`` records are replayed in log order,
+each applying to the later ``op`` records of its bank.
 
 .. list-table::
    :header-rows: 1
@@ -94,6 +95,16 @@ and is not reset.
    * - ``op``
      - for every cycle with ``log_valid`` set outside reset
      - see below
+   * - ``pred``
+     - for every predictor counter write, ahead of the ``op`` record of the
+       same bank and cycle
+     - ``cycle``, ``bank``, ``entry`` (three hexadecimal digits) and ``value``
+       (decimal)
+   * - ``duel``
+     - for every dueling decision, after the ``op`` record of the same bank
+       and cycle
+     - ``cycle``, ``bank``, ``comp``, ``miss_c``, ``miss_n``, ``hit_c``,
+       ``hit_n``, ``macro_c`` and ``macro_n``, all decimal
 
 .. list-table:: Fields of an ``op`` record
    :header-rows: 1
@@ -129,9 +140,9 @@ and is not reset.
        ``log_fill_poison``, ``log_victim_valid``
    * - ``comp``, ``zdet``
      - fills
-     - 1 when the line is compressed (``CTRL.COMP_MODE`` other than 1) and
-       when zero detection applies (``CTRL.ZERO_EN``), as sampled at the
-       decision of its miss or extraction
+     - 1 when the line is compressed (``CTRL.COMP_MODE`` 2, or mode 0 with
+       the set's dueling choice) and when zero detection applies
+       (``CTRL.ZERO_EN``), as taken at the decision of its miss or extraction
    * - ``class``, ``slot``
      - fills with ``placed=1``, reads and writes with ``result=hit``
      - class of the placed or hit line (0 64 B, 1 32 B, 2 16 B, 3 zero line)
@@ -190,10 +201,6 @@ features that are not built add these fields:
 
    * - Feature
      - Fields
-   * - signature predictor
-     - ``rrpv`` (insertion or promotion value) on fills and hits, and a record
-       ``pred`` with ``cycle``, ``bank``, ``entry`` and ``value`` for every
-       counter write, placed after the operation that caused it
    * - maintenance
      - ``op=maint`` with ``cmd`` (``clean``, ``invalidate`` or
        ``clean_invalidate``), ``scope`` (``way`` or ``range``) and the victim
