@@ -7,9 +7,15 @@ package hl_oplog_pkg;
   int log_fd = 0;
   bit log_checked = 1'b0;
 
+  // within a bank and cycle, counter writes come before the op record and decisions after it
+  localparam int ORDERS = 3;
+  localparam int ORDER_PRED = 0;
+  localparam int ORDER_OP = 1;
+  localparam int ORDER_DUEL = 2;
+
   // records of one cycle are held and written in bank order, so both simulators give the same file
   longint unsigned held_cycle = 0;
-  string held[`HL_NUM_BANKS][$];
+  string held[`HL_NUM_BANKS][ORDERS][$];
 
   function automatic int open_log();
     string path;
@@ -25,15 +31,20 @@ package hl_oplog_pkg;
 
   function automatic void flush();
     for (int bank = 0; bank < `HL_NUM_BANKS; bank++) begin
-      while (held[bank].size() != 0) $fwrite(log_fd, "%s\n", held[bank].pop_front());
+      for (int order = 0; order < ORDERS; order++) begin
+        while (held[bank][order].size() != 0) begin
+          $fwrite(log_fd, "%s\n", held[bank][order].pop_front());
+        end
+      end
     end
   endfunction
 
-  function automatic void write(longint unsigned cycle, bit [`HL_BANK_W-1:0] bank, string text);
+  function automatic void write(longint unsigned cycle, bit [`HL_BANK_W-1:0] bank, string text,
+                                int order = ORDER_OP);
     if (log_fd == 0) return;
     if (cycle != held_cycle) flush();
     held_cycle = cycle;
-    held[bank].push_back(text);
+    held[bank][order].push_back(text);
   endfunction
 
 endpackage
@@ -197,5 +208,83 @@ module hl_oplog #(
   end
 
   final hl_oplog_pkg::flush();
+
+endmodule
+
+module hl_oplog_pred #(
+    parameter BANK_ID = 0,
+    parameter ENTRY_W = 11
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cw_valid,
+    input logic [ENTRY_W-1:0] cw_entry,
+    input logic [`HL_RRPV_W-1:0] cw_value
+);
+
+  longint unsigned cycle;
+
+  initial begin
+    cycle = 0;
+    void'(hl_oplog_pkg::open_log());
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n === 1'b1 && cw_valid !== 1'b0)
+      hl_oplog_pkg::write(cycle, BANK_ID[`HL_BANK_W-1:0], $sformatf(
+                          "pred cycle=%0d bank=%0d entry=0x%03h value=%0d",
+                          cycle,
+                          BANK_ID,
+                          {
+                            1'b0, cw_entry
+                          },
+                          cw_value
+                          ), hl_oplog_pkg::ORDER_PRED);
+  end
+
+endmodule
+
+module hl_oplog_duel #(
+    parameter COUNT_W = 13,
+    parameter MACRO_COUNT_W = 15
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [`HL_NUM_BANKS-1:0] duel_log_valid,
+    input logic [`HL_NUM_BANKS-1:0] duel_log_comp,
+    input logic [`HL_NUM_BANKS*COUNT_W-1:0] duel_log_miss_c,
+    input logic [`HL_NUM_BANKS*COUNT_W-1:0] duel_log_miss_n,
+    input logic [`HL_NUM_BANKS*COUNT_W-1:0] duel_log_hit_c,
+    input logic [`HL_NUM_BANKS*COUNT_W-1:0] duel_log_hit_n,
+    input logic [`HL_NUM_BANKS*MACRO_COUNT_W-1:0] duel_log_macro_c,
+    input logic [`HL_NUM_BANKS*MACRO_COUNT_W-1:0] duel_log_macro_n
+);
+
+  longint unsigned cycle;
+
+  initial begin
+    cycle = 0;
+    void'(hl_oplog_pkg::open_log());
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    for (int bank = 0; bank < `HL_NUM_BANKS; bank++) begin
+      if (rst_n === 1'b1 && duel_log_valid[bank] !== 1'b0)
+        hl_oplog_pkg::write(cycle, bank[`HL_BANK_W-1:0], $sformatf(
+                            "duel cycle=%0d bank=%0d comp=%0d miss_c=%0d miss_n=%0d hit_c=%0d hit_n=%0d macro_c=%0d macro_n=%0d",
+                            cycle,
+                            bank,
+                            duel_log_comp[bank],
+                            duel_log_miss_c[bank*COUNT_W+:COUNT_W],
+                            duel_log_miss_n[bank*COUNT_W+:COUNT_W],
+                            duel_log_hit_c[bank*COUNT_W+:COUNT_W],
+                            duel_log_hit_n[bank*COUNT_W+:COUNT_W],
+                            duel_log_macro_c[bank*MACRO_COUNT_W+:MACRO_COUNT_W],
+                            duel_log_macro_n[bank*MACRO_COUNT_W+:MACRO_COUNT_W]
+                            ), hl_oplog_pkg::ORDER_DUEL);
+    end
+  end
 
 endmodule

@@ -32,3 +32,30 @@ bind hl_tag hl_oplog #(
     .log_wmask(log_wmask),
     .log_wdata(log_wdata)
 );
+
+bind hl_bank hl_oplog_pred #(
+    .BANK_ID(BANK_ID),
+    .ENTRY_W(`HL_PRED_ENTRY_W)
+) u_oplog_pred (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cw_valid(pred_cw_valid),
+    .cw_entry(pred_cw_entry),
+    .cw_value(pred_cw_value)
+);
+
+bind hl_pwr hl_oplog_duel #(
+    .COUNT_W(COUNT_W),
+    .MACRO_COUNT_W(MACRO_COUNT_W)
+) u_oplog_duel (
+    .clk(clk),
+    .rst_n(rst_n),
+    .duel_log_valid(duel_log_valid),
+    .duel_log_comp(duel_log_comp),
+    .duel_log_miss_c(duel_log_miss_c),
+    .duel_log_miss_n(duel_log_miss_n),
+    .duel_log_hit_c(duel_log_hit_c),
+    .duel_log_hit_n(duel_log_hit_n),
+    .duel_log_macro_c(duel_log_macro_c),
+    .duel_log_macro_n(duel_log_macro_n)
+);
