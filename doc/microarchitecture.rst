@@ -977,6 +977,47 @@ a write port. A double-bit error on that read marks the MSHR as a memory read
 error does, and no poison operation is queued for it, because the line has
 already left the way.
 
+Clock gating
+============
+
+The compressor, every decompressor and the signature predictor run on a
+clock that ``hl_clock_gate`` stops while the unit is idle. The enable of each
+gate is the unit's work in flight or arriving in the current cycle, so the
+edge at the end of a cycle reaches the unit exactly when one of its registers
+may change at that edge. Reset opens every gate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Enable
+   * - ``hl_cmp``
+     - one per bank, in the fill buffer
+     - ``in_valid``, ``in_ready`` low, or any stage valid
+   * - ``hl_dcmp``
+     - one per bank and one per write-back unit
+     - ``in_valid`` or any stage valid
+   * - ``hl_pred``
+     - one per bank
+     - the sweep, ``rsv_valid``, ``lk_valid``, ``op_valid`` with ``op_rsv``,
+       a queued or pushed sample, an issue decision, a sampler stage or a
+       counter-write event in flight
+
+A gated unit holds the same state across a stopped period as it would with a
+free clock. Every data register of these units loads only with the valid bit
+of its stage, and every valid bit is low and stays low while the enable is
+low. The predictor's issue phase toggles in every cycle, so it stays on the
+free clock and keeps the parity of later issues unchanged. The lookup result
+of ``hl_pred`` is combinational from registers that load only with
+``lk_valid`` and from the counter RAM output, which changes only on a read,
+so it stays valid while the clock is stopped.
+
+The enable of ``hl_pred`` includes ``rsv_valid``, which comes from the
+admission choice late in the cycle, and so meets the gate latch with the same
+path as the place counter it updates. The other enables are flops and port
+valids.
+
 Errors
 ======
 

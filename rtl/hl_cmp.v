@@ -146,8 +146,20 @@ module hl_cmp #(
   reg [PAYLOAD_W-1:0] out_payload_reg;
   reg [TAG_W-1:0] out_tag_reg;
 
+  // clock held while no stage is valid, the input is ready and nothing arrives
+  wire active = !rst_n || in_valid || !ready_reg || flag_valid_reg || code_valid_reg
+      || pair_valid_reg || quad_valid_reg || octet_valid_reg || out_valid_reg;
+  wire gated_clk;
+
+  hl_clock_gate u_clock_gate (
+      .clk(clk),
+      .enable(active),
+      .test_enable(1'b0),
+      .gated_clk(gated_clk)
+  );
+
   // control
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (!rst_n) begin
       ready_reg <= 1'b0;
       flag_valid_reg <= 1'b0;
@@ -168,7 +180,7 @@ module hl_cmp #(
   end
 
   // word compares
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (accept) begin
       flag_zero_en_reg <= in_zero_en;
       flag_tag_reg <= in_tag;
@@ -188,7 +200,7 @@ module hl_cmp #(
           reg mid_reg;
           reg low_reg;
 
-          always @(posedge clk) begin
+          always @(posedge gated_clk) begin
             if (accept) begin
               high_reg <= value[WORD_W-1:HALF_W] == other[WORD_W-1:HALF_W];
               mid_reg  <= value[HALF_W-1:BYTE_W] == other[HALF_W-1:BYTE_W];
@@ -258,7 +270,7 @@ module hl_cmp #(
 
   assign code_zero_line = flag_zero_en_reg && &word_zero;
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (flag_valid_reg) begin
       code_zero_line_reg <= code_zero_line;
       code_tag_reg <= flag_tag_reg;
@@ -276,7 +288,7 @@ module hl_cmp #(
       wire [CODE_W-1:0] code_even = code_reg[2*pair*CODE_W+:CODE_W];
       wire [CODE_W-1:0] code_odd = code_reg[(2*pair+1)*CODE_W+:CODE_W];
 
-      always @(posedge clk) begin
+      always @(posedge gated_clk) begin
         if (code_valid_reg) begin
           pair_code_reg[pair*PAIR_W+:PAIR_W] <= {{(PAIR_W - CODE_W) {1'b0}}, code_even}
               | place_after(
@@ -292,7 +304,7 @@ module hl_cmp #(
     end
   endgenerate
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (code_valid_reg) begin
       pair_zero_line_reg <= code_zero_line_reg;
       pair_tag_reg <= code_tag_reg;
@@ -308,7 +320,7 @@ module hl_cmp #(
       wire [PAIR_LEN_W-1:0] len_even = pair_len_reg[2*quad*PAIR_LEN_W+:PAIR_LEN_W];
       wire [PAIR_LEN_W-1:0] len_odd = pair_len_reg[(2*quad+1)*PAIR_LEN_W+:PAIR_LEN_W];
 
-      always @(posedge clk) begin
+      always @(posedge gated_clk) begin
         if (pair_valid_reg) begin
           quad_code_reg[quad*QUAD_W+:QUAD_W] <= {{(QUAD_W - PAIR_W) {1'b0}}, code_even}
               | ({{(QUAD_W - PAIR_W) {1'b0}}, code_odd} << len_even);
@@ -318,7 +330,7 @@ module hl_cmp #(
     end
   endgenerate
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (pair_valid_reg) begin
       quad_zero_line_reg <= pair_zero_line_reg;
       quad_tag_reg <= pair_tag_reg;
@@ -334,7 +346,7 @@ module hl_cmp #(
       wire [QUAD_LEN_W-1:0] len_even = quad_len_reg[2*octet*QUAD_LEN_W+:QUAD_LEN_W];
       wire [QUAD_LEN_W-1:0] len_odd = quad_len_reg[(2*octet+1)*QUAD_LEN_W+:QUAD_LEN_W];
 
-      always @(posedge clk) begin
+      always @(posedge gated_clk) begin
         if (quad_valid_reg) begin
           octet_code_reg[octet*PAYLOAD_W+:PAYLOAD_W] <= {{(PAYLOAD_W - QUAD_W) {1'b0}}, code_even}
               | ({{(PAYLOAD_W - QUAD_W) {1'b0}}, code_odd} << len_even);
@@ -344,7 +356,7 @@ module hl_cmp #(
     end
   endgenerate
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (quad_valid_reg) begin
       octet_zero_line_reg <= quad_zero_line_reg;
       octet_tag_reg <= quad_tag_reg;
@@ -366,7 +378,7 @@ module hl_cmp #(
     else line_class = `HL_CLASS_64;
   end
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (octet_valid_reg) begin
       out_class_reg <= line_class;
       out_payload_reg <= payload;

@@ -43,6 +43,17 @@ module hl_dcmp #(
   assign line[LINE_W-1:0] = {LINE_W{1'b0}};
   assign kind[KIND_W-1:0] = {KIND_W{1'b0}};
 
+  // clock held while no stage is valid and nothing arrives
+  wire active = !rst_n || in_valid || |valid[STEPS:1];
+  wire gated_clk;
+
+  hl_clock_gate u_clock_gate (
+      .clk(clk),
+      .enable(active),
+      .test_enable(1'b0),
+      .gated_clk(gated_clk)
+  );
+
   // two codes per stage
   genvar step;
   generate
@@ -67,12 +78,12 @@ module hl_dcmp #(
           .out_words(words)
       );
 
-      always @(posedge clk) begin
+      always @(posedge gated_clk) begin
         if (!rst_n) valid_reg <= 1'b0;
         else valid_reg <= valid[step];
       end
 
-      always @(posedge clk) begin
+      always @(posedge gated_clk) begin
         if (valid[step]) begin
           tag_reg  <= tag[step*TAG_W+:TAG_W];
           line_reg <= line_next;
@@ -92,7 +103,7 @@ module hl_dcmp #(
         reg [PAYLOAD_W-1:0] rest_reg;
         reg [KIND_W-1:0] kind_reg;
 
-        always @(posedge clk) begin
+        always @(posedge gated_clk) begin
           if (valid[step]) begin
             rest_reg <= rest_next;
             kind_reg <= kind_next;

@@ -98,11 +98,14 @@ module hl_pred #(
     sig_hash = sig[ENTRY_W-1:0] ^ {sig[`HL_SIG_W-1:ENTRY_W], {(2 * ENTRY_W - `HL_SIG_W) {1'b0}}};
   endfunction
 
+  // every register except the issue phase is clocked by the gated clock
+  wire gated_clk;
+
   // reset sweep
   reg init_busy_reg;
   reg [INIT_W-1:0] init_row_reg;
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (!rst_n) begin
       init_busy_reg <= 1'b1;
       init_row_reg  <= {INIT_W{1'b0}};
@@ -135,13 +138,13 @@ module hl_pred #(
   reg push_valid_reg;
   reg [SAMPLE_W-1:0] push_data_reg;
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (!rst_n) begin
       push_valid_reg <= 1'b0;
     end else begin
       push_valid_reg <= op_take;
     end
-    push_data_reg <= {op_row, op_tag, sig_hash(op_sig), op_fill, op_hit, op_size};
+    if (op_take) push_data_reg <= {op_row, op_tag, sig_hash(op_sig), op_fill, op_hit, op_size};
   end
 
   // sample queue
@@ -156,7 +159,7 @@ module hl_pred #(
       .WIDTH(SAMPLE_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
-      .clk(clk),
+      .clk(gated_clk),
       .rst_n(rst_n),
       .push(push_valid_reg),
       .push_data(push_data_reg),
@@ -170,7 +173,7 @@ module hl_pred #(
   // places taken at admission, in flight and queued
   reg [PLACE_W-1:0] places_reg;
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (!rst_n) begin
       places_reg <= {PLACE_W{1'b0}};
     end else begin
@@ -205,14 +208,14 @@ module hl_pred #(
   reg issue_ready_reg;
   reg [ROW_W-1:0] issue_row_reg;
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (!rst_n) begin
       issue_ready_reg <= 1'b0;
     end else begin
       issue_ready_reg <= !phase_reg && !init_busy_reg && !queue_empty
           && !(p1_valid_reg && p1_row_reg == head_row);
     end
-    issue_row_reg <= head_row;
+    if (!queue_empty) issue_row_reg <= head_row;
   end
 
   assign issue = phase_reg && issue_ready_reg;
@@ -231,7 +234,7 @@ module hl_pred #(
       .DEPTH(ROWS),
       .WIDTH(HIST_W)
   ) u_hist_ram (
-      .clk(clk),
+      .clk(gated_clk),
       .en(init_busy_reg || issue || p3_valid_reg),
       .we(init_busy_reg || p3_valid_reg),
       .addr(ram_addr),
@@ -244,7 +247,7 @@ module hl_pred #(
       .DEPTH(ROWS),
       .WIDTH(OCC_W)
   ) u_occ_ram (
-      .clk(clk),
+      .clk(gated_clk),
       .en(init_busy_reg || issue || (p3_valid_reg && !p2_fill_reg)),
       .we(init_busy_reg || p3_valid_reg),
       .addr(ram_addr),
@@ -260,7 +263,7 @@ module hl_pred #(
   reg p1_hit_reg;
   reg [SIZE_W-1:0] p1_size_reg;
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (!rst_n) begin
       p1_valid_reg <= 1'b0;
       p2_valid_reg <= 1'b0;
@@ -320,7 +323,7 @@ module hl_pred #(
   reg p2_hit_reg;
   reg [SIZE_W-1:0] p2_size_reg;
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (p1_valid_reg) begin
       p2_hist_reg <= hist_rdata;
       p2_occ_reg <= occ_rdata;
@@ -364,7 +367,7 @@ module hl_pred #(
   reg [ SLOTS-1:0] p3_window_reg;
   reg [GROUPS-1:0] p3_group_ok_reg;
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (p2_valid_reg) begin
       p3_window_reg   <= window;
       p3_group_ok_reg <= group_ok;
@@ -439,7 +442,7 @@ module hl_pred #(
       .DEPTH(CTR_ROWS),
       .WIDTH(CTR_ROW_W)
   ) u_train_ctr_ram (
-      .clk(clk),
+      .clk(gated_clk),
       .rd_en(p2_valid_reg && p2_train_reg),
       .rd_addr(train_addr),
       .rd_data(train_rdata),
@@ -457,7 +460,7 @@ module hl_pred #(
       .DEPTH(CTR_ROWS),
       .WIDTH(CTR_ROW_W)
   ) u_lookup_ctr_ram (
-      .clk(clk),
+      .clk(gated_clk),
       .rd_en(lk_valid),
       .rd_addr(lk_addr),
       .rd_data(lookup_rdata),
@@ -474,7 +477,7 @@ module hl_pred #(
   reg lk_pred_en_reg;
   reg lk_init_reg;
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (lk_valid) begin
       lk_field_reg <= lk_entry[FIELD_W-1:0];
       lk_bypass_reg <= ctr_wr_en && ctr_wr_addr == lk_addr;
@@ -512,7 +515,7 @@ module hl_pred #(
   reg [CTR_W-1:0] cw1_value_reg;
   reg [CTR_W-1:0] cw2_value_reg;
 
-  always @(posedge clk) begin
+  always @(posedge gated_clk) begin
     if (!rst_n) begin
       cw1_valid_reg <= 1'b0;
       cw2_valid_reg <= 1'b0;
@@ -520,11 +523,28 @@ module hl_pred #(
       cw1_valid_reg <= train_write;
       cw2_valid_reg <= cw1_valid_reg;
     end
-    cw1_entry_reg <= p2_train_entry_reg;
-    cw1_value_reg <= new_ctr;
-    cw2_entry_reg <= cw1_entry_reg;
-    cw2_value_reg <= cw1_value_reg;
+    if (train_write) begin
+      cw1_entry_reg <= p2_train_entry_reg;
+      cw1_value_reg <= new_ctr;
+    end
+    if (cw1_valid_reg) begin
+      cw2_entry_reg <= cw1_entry_reg;
+      cw2_value_reg <= cw1_value_reg;
+    end
   end
+
+  // Registers change only on a sample, a lookup, a place or the sweep, so the clock is held
+  // otherwise. The issue phase alone runs free, because it toggles in every cycle.
+  wire active = !rst_n || init_busy_reg || rsv_valid || lk_valid || op_valid && op_rsv
+      || push_valid_reg || !queue_empty || issue_ready_reg || p1_valid_reg || p2_valid_reg
+      || p3_valid_reg || cw1_valid_reg || cw2_valid_reg;
+
+  hl_clock_gate u_clock_gate (
+      .clk(clk),
+      .enable(active),
+      .test_enable(1'b0),
+      .gated_clk(gated_clk)
+  );
 
   assign cw_valid = cw2_valid_reg;
   assign cw_entry = cw2_entry_reg;

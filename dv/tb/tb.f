@@ -21,3 +21,4 @@ dv/checkers/hl_mshr_chk.sv
 dv/checkers/hl_wb_chk.sv
 dv/checkers/hl_pred_chk.sv
 dv/checkers/hl_pwr_chk.sv
+dv/checkers/hl_gate_chk.sv

@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/hl_clock_gate.v
 rtl/hl_cmp.v
 rtl/hl_dcmp_step.v
 rtl/hl_dcmp.v

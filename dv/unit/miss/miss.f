@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/hl_clock_gate.v
 rtl/hl_arb_rr.v
 rtl/hl_fifo.v
 rtl/hl_ram_1r1w.v
