@@ -70,7 +70,17 @@ The checker ``hl_oplog`` is bound into every ``hl_tag`` instance by
 ``dv/checkers/hl_oplog_bind.sv``. It writes the log of all banks into the file
 given by the plusarg ``+oplog=PATH``, and writes nothing when the plusarg is
 absent. The logger runs in the simulator and in Verilator, and both give the
-same file for the same run.
+same file for the same run. Two more loggers in the same file add the
+``pred`` records, bound into every ``hl_bank`` on the counter-write events of
+its ``hl_pred``, and the ``duel`` records, bound into ``hl_pwr`` on its
+decision outputs.
+
+The checker ``hl_gate_chk`` is bound into every ``hl_cmp``, ``hl_dcmp`` and
+``hl_pred``. At the end of a run it fails when the number of gated clock
+edges differs from the number of cycles with the gate enabled, and prints the
+fraction of unit cycles with a stopped clock per unit kind::
+
+   MEASURE clock_gated_fraction cmp F (N of M unit cycles) dcmp F (...) pred F (...)
 
 Records
 -------
