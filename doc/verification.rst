@@ -76,7 +76,7 @@ its ``hl_pred``, and the ``duel`` records, bound into ``hl_pwr`` on its
 decision outputs.
 
 The checker ``hl_gate_chk`` is bound into every ``hl_cmp``, ``hl_dcmp`` and
-``hl_pred``. At the end of a run it fails when the number of gated clock
+``hl_pred``. At the end of a run it reports an error when the number of gated clock
 edges differs from the number of cycles with the gate enabled, and prints the
 fraction of unit cycles with a stopped clock per unit kind::
 
