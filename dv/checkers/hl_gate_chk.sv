@@ -10,21 +10,32 @@ package hl_gate_pkg;
 
   longint unsigned unit_cycles[KINDS];
   longint unsigned stopped_cycles[KINDS];
-  int unit_count[KINDS];
   bit reported = 1'b0;
+
+  function automatic string kind_name(int kind);
+    case (kind)
+      KIND_CMP:  return "cmp";
+      KIND_DCMP: return "dcmp";
+      default:   return "pred";
+    endcase
+  endfunction
 
   function automatic void report();
     string text;
+    real   fraction;
     if (reported) return;
     reported = 1'b1;
     text = "MEASURE clock_gated_fraction";
-    foreach (unit_count[kind]) begin
+    for (int kind = 0; kind < KINDS; kind++) begin
+      fraction = unit_cycles[kind] == 0 ? 0.0 : real'(stopped_cycles[kind]) / real'(unit_cycles[kind]);
       text = {
         text,
         $sformatf(
             " %s %0.3f (%0d of %0d unit cycles)",
-            kind == KIND_CMP ? "cmp" : kind == KIND_DCMP ? "dcmp" : "pred",
-            unit_cycles[kind] == 0 ? 0.0 : real'(stopped_cycles[kind]) / real'(unit_cycles[kind]),
+            kind_name(
+                kind
+            ),
+            fraction,
             stopped_cycles[kind],
             unit_cycles[kind]
         )
@@ -47,8 +58,6 @@ module hl_gate_chk #(
 
   longint unsigned active_edges = 0;
   longint unsigned gated_edges = 0;
-
-  initial hl_gate_pkg::unit_count[KIND]++;
 
   always @(posedge clk) begin
     if (active !== 1'b0) active_edges++;
