@@ -293,6 +293,143 @@ the next ready entry is loaded in the same cycle, so fills can be admitted
 back to back. The fill-buffer entry is freed when the fill makes its tag
 write.
 
+Maintenance operations
+======================
+
+A maintenance operation passes the tag pipeline like every other operation. Its
+set is read in cycle 1, checked in cycles 2 and 3, decided in cycle 4 and
+written in cycle 5. The bank gives it a command, a scope and a clear flag with
+``adm_kind`` set to ``HL_OP_MAINT``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``adm_mnt_op``
+     - in, cycle 0
+     - 1 clean, 2 invalidate, 3 clean-and-invalidate
+   * - ``adm_mnt_range``
+     - in, cycle 0
+     - 1 for a range operation on the superblock of ``adm_line_addr``, whose
+       line index is 0, and 0 for a set-and-way operation on way ``adm_way``
+       of set ``adm_set``
+   * - ``adm_mnt_clear``
+     - in, cycle 0
+     - clear of way ``adm_way`` of set ``adm_set`` for power-up, where
+       ``adm_mnt_op`` is ignored
+   * - ``mnt_done``
+     - out, cycle 5
+     - the operation made its decision and its tag write
+   * - ``mnt_tag_error``
+     - out, cycle 5
+     - with ``mnt_done``, the operation met an uncorrectable tag error
+   * - ``mnt_repeat``
+     - out, cycle 5
+     - with ``mnt_done``, the bank must admit the same operation again
+   * - ``way_off``
+     - in, level
+     - ways that lookups ignore
+   * - ``way_sleep``
+     - in, level
+     - sleep pins of the ways' tag RAMs
+
+A set-and-way operation acts on way ``adm_way`` whatever superblock it holds. A
+range operation acts on the ways that hold its superblock S, found by the tag
+compare of a request, where one resident line of any index is enough. Because a
+way holds one 64 B line, or several lines of one class, the lines of S can be
+spread over up to four ways of the set.
+
+Clean writes back every dirty resident line of the way and clears its dirty
+bit, and the line stays resident with its poison bit and its RRPV. Invalidate
+drops every resident line without a write-back. Clean-and-invalidate writes
+back the dirty lines and drops every resident line. A way that is left without
+a resident line is written as the empty entry.
+
+Write-backs leave as the victims of an evicting fill do. One victim operation
+(``HL_DOP_VICTIM``) reads the way with the macros of its dirty data lines
+enabled and carries the victim list in ``dop_victims``, the data lines in slot
+order and then the dirty zero lines. A dirty zero line leaves as 64 zero bytes
+without a macro read, and a poisoned line carries its poison flag, which sets
+``m_axi_wuser``. The victim addresses are given on ``vic_alloc_*`` in cycle 5
+in list order. The operation reserves four victim-buffer entries and one data
+operation at admission, and ``res_vb_return`` gives back the entries it did
+not use. It takes no MSHR, read target, response place or error record.
+
+Since one victim operation reads one way, a pass of a range operation writes
+back the dirty lines of one way only. That way, W, is the lowest way holding S
+that has a dirty resident line.
+
+.. list-table:: Effect of one pass of a range operation
+   :header-rows: 1
+
+   * - Command
+     - Written back
+     - Dropped
+   * - clean
+     - dirty resident lines of W
+     - none
+   * - invalidate
+     - none
+     - every resident line of every way holding S
+   * - clean-and-invalidate
+     - dirty resident lines of W
+     - every resident line of W and of each way holding S without a dirty
+       line
+
+When a clean or clean-and-invalidate finds dirty lines of S in two or more
+ways, ``mnt_repeat`` is asserted with ``mnt_done``. The bank then admits the
+same operation again, and it has passed the pipeline only with a pass that
+ends without ``mnt_repeat``. Every pass cleans one more way, so a superblock
+takes at most four passes. A set-and-way operation and a clear never repeat.
+
+A maintenance operation writes no RRPV. A dropped line keeps its RRPV, which
+has no effect, because placement and aging count resident lines only and a
+fill sets the RRPV of the line it places.
+
+The maintenance decision is formed in cycle 4 beside the request decision, from
+the same forwarded entries and compare results, and the two meet in the final
+selection by operation kind. The victim list of W uses the ranking that
+``hl_repl`` applies to an emptied way. The tag write is forwarded to younger
+operations of the set as every tag write is (Tag pipeline).
+
+Tag errors
+----------
+
+A correctable error is corrected, and the corrected entry is used and reported
+as for a request. An uncorrectable error in any way of the set is reported as
+for a request, the record gets ``result=tag_error``, and ``mnt_tag_error`` is
+asserted with ``mnt_done``. The operation writes the empty entry to every
+faulty way, whose lines are lost, dirty ones included, and acts on the other
+ways as above. A faulty way takes no part in the tag compare, so when it held
+lines of S a range operation cannot tell, and acts on the readable ways of S
+alone. A set-and-way operation on a faulty way only empties it.
+
+Clear
+-----
+
+A clear writes the empty entry to way ``adm_way`` of ``adm_set`` without using
+what the RAM returned. It reports no tag error of any way of the set, changes
+no other way, writes nothing back and returns all four victim-buffer entries.
+The RRPVs of the cleared way keep their values, which count again only once a
+fill places a line there and sets its RRPV.
+
+Way power
+---------
+
+A way set in ``way_off`` is read as empty. Its codeword and syndrome are
+replaced by zeros when they are registered in cycle 2, so it gives no hit, no
+superblock match and no tag error. It is also removed from the allocation mask
+of every fill in cycle 3, even when ``part_mask`` still holds it. The tag
+unit never decides a write to an off way, apart from a clear, which writes the
+empty entry that the masked read already shows.
+
+``way_sleep`` drives the sleep pin of both tag RAMs of the way. A sleeping RAM
+neither reads nor writes and loses its content, so a way leaves ``way_off``
+only after it has been cleared in every set. The RRPV row holds every way of a
+set in one word and stays awake.
+
 Tag entry
 =========
 

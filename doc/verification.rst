@@ -31,7 +31,7 @@ shown exactly once, in tag-pipeline order.
    * - ``log_line_addr``
      - 34
      - line of the request or fill, for scrub and poison a line whose set is
-       the set concerned
+       the set concerned, for maintenance as the ``line`` field below
    * - ``log_port``, ``log_index``
      - 2, 7
      - port request, or for a fill the port whose partition mask applies
@@ -65,6 +65,20 @@ shown exactly once, in tag-pipeline order.
    * - ``log_wmask``, ``log_wdata``
      - 64, 512
      - byte mask and data of a write, 0 otherwise
+   * - ``log_mnt``
+     - 3
+     - maintenance command, 1 clean, 2 invalidate, 3 clean-and-invalidate, 4
+       clear
+   * - ``log_set``
+     - 10
+     - set of a maintenance operation
+   * - ``log_wb``, ``log_drop``
+     - 4, 4
+     - lines of the superblock written back and lines removed from the tags by
+       a maintenance operation
+   * - ``log_repeat``
+     - 1
+     - ``mnt_repeat`` of a maintenance operation
 
 The checker ``hl_oplog`` is bound into every ``hl_tag`` instance by
 ``dv/checkers/hl_oplog_bind.sv``. It writes the log of all banks into the file
@@ -159,6 +173,16 @@ and is not reset.
      - writes
      - hexadecimal, byte 0 in the least significant bits, bytes outside the
        mask written as 0
+   * - ``mnt``, ``set``
+     - maintenance
+     - ``clean``, ``inv``, ``cinv`` or ``clear``, and the set, decimal
+   * - ``wb``, ``drop``
+     - maintenance
+     - one hexadecimal digit each, the lines of the superblock in ``line``
+       written back and the lines removed from the tags
+   * - ``repeat``
+     - maintenance
+     - 1 when the bank must admit the operation again
 
 For example::
 
@@ -167,6 +191,24 @@ For example::
    op cycle=8 bank=0 op=read line=0x000000028 port=1 index=0x00 result=hit way=0 alloc=0xffff class=1 slot=0
    op cycle=9 bank=0 op=read line=0x000000046 port=0 index=0x00 result=tag_error way=0 alloc=0xffff inval=0x0002
    op cycle=40 bank=0 op=fill line=0x00000002a port=0 index=0x01 result=none way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=1 zdet=1 class=1 slot=1 zero=0
+   op cycle=52 bank=0 op=maint line=0x000000028 port=0 index=0x00 result=hit way=0 mnt=cinv set=0 wb=0x0 drop=0x5 repeat=0
+
+A maintenance record has ``port=0`` and ``index=0x00``. For a range operation
+``line`` is line 0 of its superblock, and ``result`` is ``hit`` when a readable
+way holds the superblock and ``miss`` otherwise. For a set-and-way operation
+``line`` is line 0 of the superblock its way held, or 0 when the way held no
+line or was faulty, and ``result`` is ``none``. ``way`` is the way of a
+set-and-way operation or clear, and for a range operation the way whose lines
+are written back, else the lowest way holding the superblock, else 0. An
+uncorrectable tag error gives ``result=tag_error`` with ``inval``. A clear has
+``line=0x000000000``, ``result=none``, ``wb=0x0`` and ``drop=0x0`` whatever the
+RAM held. The rules that give ``wb``, ``drop`` and ``repeat`` are those of
+"Maintenance operations" in the microarchitecture specification, and the model
+computes them from its own tag state.
+
+Way power has no record of its own. A way is emptied by a clean-and-invalidate
+of every set before it is switched off, and by a clear of every set before it
+is switched on, and both appear as ``maint`` records.
 
 ``victim`` is 1 when the fill evicts at least one line, either the line in
 the slot it takes or every resident line of the way it empties. A write hit
@@ -194,13 +236,6 @@ features that are not built add these fields:
      - ``rrpv`` (insertion or promotion value) on fills and hits, and a record
        ``pred`` with ``cycle``, ``bank``, ``entry`` and ``value`` for every
        counter write, placed after the operation that caused it
-   * - maintenance
-     - ``op=maint`` with ``cmd`` (``clean``, ``invalidate`` or
-       ``clean_invalidate``), ``scope`` (``way`` or ``range``) and the victim
-       fields
-   * - way power-down
-     - a record ``sleep`` with ``cycle``, ``bank`` and ``ways`` whenever the
-       sleeping ways change
 
 Reference model
 ===============
