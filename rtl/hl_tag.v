@@ -32,10 +32,17 @@ module hl_tag #(
     input wire [WAY_W-1:0] adm_way,
     input wire [1:0] adm_macro,
     input wire [`HL_LINES_PER_SB-1:0] adm_lines,
+    input wire [1:0] adm_mnt_op,
+    input wire adm_mnt_range,
+    input wire adm_mnt_clear,
 
     input wire [`HL_NUM_PORTS*`HL_WAY_MASK_W-1:0] part_mask,
     input wire [`HL_COMP_MODE_W-1:0] comp_mode,
     input wire zero_en,
+
+    // way power
+    input wire [NUM_WAYS-1:0] way_off,
+    input wire [NUM_WAYS-1:0] way_sleep,
 
     // data operations
     output wire dop_valid,
@@ -89,6 +96,11 @@ module hl_tag #(
     output reg dw_valid,
     output reg [WAY_W-1:0] dw_way,
     output reg [`HL_LINES_PER_SB-1:0] dw_lines,
+
+    // maintenance outcome, cycle 5
+    output reg mnt_done,
+    output reg mnt_tag_error,
+    output reg mnt_repeat,
 
     // tag errors, cycle 5
     output reg terr_valid,
@@ -156,6 +168,7 @@ module hl_tag #(
   reg [WAY_W-1:0] way_reg[1:5];
   reg [1:0] macro_reg[1:5];
   reg [LINES-1:0] lines_reg[1:5];
+  reg [3:0] mnt_reg[1:4];
 
   // decision registered into cycle 5, also the forwarding source
   reg [NUM_WAYS-1:0] wr_ways_reg;
@@ -215,6 +228,10 @@ module hl_tag #(
     way_reg[1] <= adm_way;
     macro_reg[1] <= adm_macro;
     lines_reg[1] <= kept_lines[0];
+    mnt_reg[1] <= {adm_mnt_clear, adm_mnt_range, adm_mnt_op};
+    mnt_reg[2] <= mnt_reg[1];
+    mnt_reg[3] <= mnt_reg[2];
+    mnt_reg[4] <= mnt_reg[3];
     for (s = 2; s <= 5; s = s + 1) begin
       kind_reg[s] <= kind_reg[s-1];
       set_reg[s] <= set_reg[s-1];
@@ -405,7 +422,7 @@ module hl_tag #(
             )),
             .wdata(ram_wdata),
             .rdata(half_rdata[half]),
-            .sleep(1'b0)
+            .sleep(way_sleep[g])
         );
       end
 
@@ -438,7 +455,7 @@ module hl_tag #(
   wire [ROW_W-1:0] place_row;
   wire [NUM_WAYS-1:0] port_mask3 = part_mask[port_reg[3]*`HL_WAY_MASK_W+:NUM_WAYS];
   wire [NUM_WAYS-1:0] alloc_mask3 =
-      (valid_reg[3] && kind_reg[3] == `HL_OP_FILL) ? port_mask3 : {NUM_WAYS{1'b0}};
+      (valid_reg[3] && kind_reg[3] == `HL_OP_FILL) ? port_mask3 & ~way_off : {NUM_WAYS{1'b0}};
 
   hl_repl #(
       .NUM_SETS(NUM_SETS),
@@ -512,7 +529,10 @@ module hl_tag #(
   integer a;
   always @(posedge clk) begin
     for (a = 0; a < NUM_WAYS; a = a + 1) begin
-      if (fwd2 && wr_ways_reg[a]) begin
+      if (way_off[a]) begin
+        code3_reg[a*CODE_W+:CODE_W]  <= {CODE_W{1'b0}};
+        syn3_reg[a*CHECK_W+:CHECK_W] <= {CHECK_W{1'b0}};
+      end else if (fwd2 && wr_ways_reg[a]) begin
         code3_reg[a*CODE_W+:CODE_W]  <= {{CHECK_W{1'b0}}, wr_entry_reg[a*ENTRY_W+:ENTRY_W]};
         syn3_reg[a*CHECK_W+:CHECK_W] <= {CHECK_W{1'b0}};
       end else if (queue_fwd[a]) begin
@@ -687,6 +707,11 @@ module hl_tag #(
   wire n_terr;
   wire [`HL_SYNDROME_W-1:0] n_syndrome;
   wire [`HL_ADDR_W-1:0] n_terr_addr;
+  wire [`HL_LINE_ADDR_W-1:0] n_mnt_line;
+  wire [LINES-1:0] n_mnt_wb;
+  wire [LINES-1:0] n_mnt_drop;
+  wire n_mnt_repeat;
+  wire n_mnt_error;
 
   wire [LINES-1:0] lines4 = kept_lines[4];
 
@@ -709,6 +734,9 @@ module hl_tag #(
       .way(way_reg[4]),
       .macro(macro_reg[4]),
       .lines(lines4),
+      .mnt_op(mnt_reg[4][1:0]),
+      .mnt_range(mnt_reg[4][2]),
+      .mnt_clear(mnt_reg[4][3]),
       .entry(entry4),
       .match(match4),
       .corr(corr4),
@@ -765,7 +793,12 @@ module hl_tag #(
       .dec_hit_macros(n_hit_macros),
       .dec_terr(n_terr),
       .dec_syndrome(n_syndrome),
-      .dec_terr_addr(n_terr_addr)
+      .dec_terr_addr(n_terr_addr),
+      .dec_mnt_line(n_mnt_line),
+      .dec_mnt_wb(n_mnt_wb),
+      .dec_mnt_drop(n_mnt_drop),
+      .dec_mnt_repeat(n_mnt_repeat),
+      .dec_mnt_error(n_mnt_error)
   );
   // cycle 5
 
@@ -802,14 +835,23 @@ module hl_tag #(
   reg log_fill_zdet;
   reg [63:0] log_wmask;
   reg [511:0] log_wdata;
+  reg [2:0] log_mnt;
+  reg [`HL_SET_LOG_W-1:0] log_set;
+  reg [3:0] log_wb;
+  reg [3:0] log_drop;
+  reg log_repeat;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire decide = valid_reg[4];
+  wire maint4 = kind4 == `HL_OP_MAINT;
 
   reg [3:0] wide_way;
   reg [15:0] wide_alloc;
   reg [15:0] wide_invalidate;
+  reg [`HL_SET_LOG_W-1:0] wide_set;
   always @* begin
+    wide_set = {`HL_SET_LOG_W{1'b0}};
+    wide_set[SET_W-1:0] = set_reg[4];
     wide_way = 4'd0;
     wide_way[WAY_W-1:0] = n_way;
     wide_alloc = 16'd0;
@@ -836,6 +878,9 @@ module hl_tag #(
       ev_pulse <= {`HL_EV_W{1'b0}};
       ev_hit_macros <= {`HL_HIT_MACROS_W{1'b0}};
       log_valid <= 1'b0;
+      mnt_done <= 1'b0;
+      mnt_tag_error <= 1'b0;
+      mnt_repeat <= 1'b0;
     end else begin
       wr_ways_reg <= decide ? n_wr_ways : {NUM_WAYS{1'b0}};
       wr_row_en_reg <= decide && n_row_en;
@@ -853,6 +898,9 @@ module hl_tag #(
       ev_pulse <= decide ? n_ev : {`HL_EV_W{1'b0}};
       ev_hit_macros <= decide ? n_hit_macros : {`HL_HIT_MACROS_W{1'b0}};
       log_valid <= decide;
+      mnt_done <= decide && maint4;
+      mnt_tag_error <= decide && maint4 && n_mnt_error;
+      mnt_repeat <= decide && maint4 && n_mnt_repeat;
     end
     wr_entry_reg <= n_wr_entry;
     wr_row_reg <= n_row;
@@ -877,7 +925,7 @@ module hl_tag #(
     terr_addr_valid <= !n_uncorrectable;
 
     log_op <= kind4;
-    log_line_addr <= line_reg[4];
+    log_line_addr <= maint4 ? n_mnt_line : line_reg[4];
     log_port <= (port_op4 || kind4 == `HL_OP_FILL) ? port_reg[4] : {`HL_PORT_W{1'b0}};
     log_index <= port_op4 ? index_reg[4] : {`HL_IDX_W{1'b0}};
     log_result <= n_result;
@@ -901,6 +949,11 @@ module hl_tag #(
     log_fill_zdet <= kind4 == `HL_OP_FILL && fill_zdet_reg[4];
     log_wmask <= kind4 == `HL_OP_WRITE ? wmask_reg[4] : {`HL_MASK_W{1'b0}};
     log_wdata <= kind4 == `HL_OP_WRITE ? wdata_reg[4] : {`HL_LINE_W{1'b0}};
+    log_mnt <= mnt_reg[4][3] ? 3'd4 : {1'b0, mnt_reg[4][1:0]};
+    log_set <= wide_set;
+    log_wb <= n_mnt_wb;
+    log_drop <= n_mnt_drop;
+    log_repeat <= n_mnt_repeat;
   end
 
   assign res_set = set_reg[5];

@@ -30,6 +30,9 @@ module hl_tag_decide #(
     input wire [WAY_W-1:0] way,
     input wire [1:0] macro,
     input wire [`HL_LINES_PER_SB-1:0] lines,
+    input wire [1:0] mnt_op,
+    input wire mnt_range,
+    input wire mnt_clear,
 
     // set state after forwarding
     input wire [NUM_WAYS*ENTRY_W-1:0] entry,
@@ -92,7 +95,12 @@ module hl_tag_decide #(
     output reg [`HL_HIT_MACROS_W-1:0] dec_hit_macros,
     output reg dec_terr,
     output reg [`HL_SYNDROME_W-1:0] dec_syndrome,
-    output reg [`HL_ADDR_W-1:0] dec_terr_addr
+    output reg [`HL_ADDR_W-1:0] dec_terr_addr,
+    output reg [`HL_LINE_ADDR_W-1:0] dec_mnt_line,
+    output wire [`HL_LINES_PER_SB-1:0] dec_mnt_wb,
+    output wire [`HL_LINES_PER_SB-1:0] dec_mnt_drop,
+    output wire dec_mnt_repeat,
+    output wire dec_mnt_error
 );
 
   localparam LS_LO = TAG_W + `HL_CLASS_W;
@@ -215,6 +223,49 @@ module hl_tag_decide #(
     end
   end
 
+  // maintenance, formed beside the request decision
+  wire [NUM_WAYS-1:0] mnt_wr_ways;
+  wire [NUM_WAYS*ENTRY_W-1:0] mnt_wr_entry;
+  wire mnt_found;
+  wire [WAY_W-1:0] mnt_act_way;
+  wire [WAY_W-1:0] mnt_wb_way;
+  wire [`HL_CLASS_W-1:0] mnt_wb_class;
+  wire [`HL_VICS_W-1:0] mnt_victims;
+  wire [2:0] mnt_vic_count;
+
+  hl_tag_mnt #(
+      .NUM_WAYS(NUM_WAYS),
+      .TAG_W(TAG_W),
+      .ENTRY_W(ENTRY_W)
+  ) u_mnt (
+      .op(mnt_op),
+      .range(mnt_range),
+      .clear(mnt_clear),
+      .way(way),
+      .entry(entry),
+      .match(match),
+      .unc(unc),
+      .wr_ways(mnt_wr_ways),
+      .wr_entry(mnt_wr_entry),
+      .found(mnt_found),
+      .act_way(mnt_act_way),
+      .wb_way(mnt_wb_way),
+      .wb_class(mnt_wb_class),
+      .victims(mnt_victims),
+      .vic_count(mnt_vic_count),
+      .wb_lines(dec_mnt_wb),
+      .drop_lines(dec_mnt_drop),
+      .repeat_op(dec_mnt_repeat)
+  );
+
+  // a clear ignores what the RAM returned, errors included
+  wire maint = kind == `HL_OP_MAINT;
+  wire errors_seen = !(maint && mnt_clear);
+  wire [`HL_SB_ADDR_W-1:0] held_sb = rebuild_sb(op_way_entry[TAG_W-1:0], set);
+  wire [`HL_SB_ADDR_W-1:0] mnt_sb = mnt_range ? line_addr[`HL_LINE_ADDR_W-1:`HL_LINE_IDX_W] : held_sb;
+
+  assign dec_mnt_error = any_unc4 && errors_seen;
+
   // decision by operation kind
   reg [ENTRY_W-1:0] new_entry;
   reg [`HL_LSTATE_W-1:0] new_state;
@@ -264,6 +315,7 @@ module hl_tag_decide #(
     dec_terr = 1'b0;
     dec_syndrome = {`HL_SYNDROME_W{1'b0}};
     dec_terr_addr = {`HL_ADDR_W{1'b0}};
+    dec_mnt_line = {`HL_LINE_ADDR_W{1'b0}};
     new_entry = {ENTRY_W{1'b0}};
     new_state = {`HL_LSTATE_W{1'b0}};
     poison_lines = {LINES{1'b0}};
@@ -271,7 +323,7 @@ module hl_tag_decide #(
 
     if (valid) begin
       // tag error report, scrubs excluded
-      if (kind != `HL_OP_SCRUB_TAG && (any_unc4 || any_corr4)) begin
+      if (kind != `HL_OP_SCRUB_TAG && errors_seen && (any_unc4 || any_corr4)) begin
         dec_terr = 1'b1;
         if (any_unc4) begin
           dec_syndrome[CHECK_W-1:0] = syndrome[unc_way*CHECK_W+:CHECK_W];
@@ -285,7 +337,7 @@ module hl_tag_decide #(
       end
 
       // every record that sees an uncorrectable entry names the ways the tag scrub invalidates
-      if (any_unc4) begin
+      if (any_unc4 && errors_seen) begin
         dec_result = `HL_RESULT_TAG_ERROR;
         dec_invalidate = unc;
       end
@@ -568,6 +620,50 @@ module hl_tag_decide #(
             dec_wr_entry[way*ENTRY_W+:ENTRY_W] = new_entry;
             dec_wr_ways[way] = new_entry != op_way_entry;
           end
+        end
+
+        `HL_OP_MAINT: begin
+          dec_way = mnt_act_way;
+          if (!any_unc4 && mnt_range && !mnt_clear) begin
+            dec_result = mnt_found ? `HL_RESULT_HIT : `HL_RESULT_MISS;
+          end
+          if (!mnt_clear && (mnt_range || mnt_found)) begin
+            dec_mnt_line = {mnt_sb, {`HL_LINE_IDX_W{1'b0}}};
+          end
+          dec_wr_ways  = mnt_wr_ways;
+          dec_wr_entry = mnt_wr_entry;
+
+          // write-backs leave as the victims of an evicting fill
+          for (l = 0; l < LINES; l = l + 1) begin
+            if (mnt_victims[l*`HL_VIC_W+`HL_VIC_VALID]) begin
+              dec_vic = 1'b1;
+              dec_vic_lines[l*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W] = {
+                mnt_sb, mnt_victims[l*`HL_VIC_W+`HL_VIC_LINE+:2]
+              };
+              if (!mnt_victims[l*`HL_VIC_W+`HL_VIC_ZERO]) begin
+                victim_macros = victim_macros |
+                    slot_macros(mnt_wb_class, mnt_victims[l*`HL_VIC_W+`HL_VIC_SLOT+:2]);
+              end
+            end
+          end
+          dec_vic_count = mnt_vic_count;
+          dec_vb_return = 3'd4 - mnt_vic_count;
+          dec_dop_a = dec_vic;
+          dec_dop_a_data = {
+            mnt_wb_class,
+            mnt_victims,
+            1'b0,
+            {`HL_IDX_W{1'b0}},
+            {`HL_PORT_W{1'b0}},
+            1'b0,
+            dec_vic_lines[0+:`HL_LINE_ADDR_W],
+            {`HL_MASK_W{1'b0}},
+            {`HL_LINE_W{1'b0}},
+            victim_macros,
+            mnt_wb_way,
+            set,
+            `HL_DOP_VICTIM
+          };
         end
 
         default: begin

@@ -51,6 +51,14 @@ module tb;
   reg [WAY_W-1:0] adm_way = '0;
   reg [1:0] adm_macro = '0;
   reg [`HL_LINES_PER_SB-1:0] adm_lines = '0;
+  reg [1:0] adm_mnt_op = '0;
+  reg adm_mnt_range = 1'b0;
+  reg adm_mnt_clear = 1'b0;
+  reg [NUM_WAYS-1:0] way_off = '0;
+  reg [NUM_WAYS-1:0] way_sleep = '0;
+  wire mnt_done;
+  wire mnt_tag_error;
+  wire mnt_repeat;
   reg [`HL_NUM_PORTS*`HL_WAY_MASK_W-1:0] part_mask = '1;
   wire dop_valid;
   wire [`HL_DOP_W-1:0] dop_kind;
@@ -129,9 +137,14 @@ module tb;
       .adm_way(adm_way),
       .adm_macro(adm_macro),
       .adm_lines(adm_lines),
+      .adm_mnt_op(adm_mnt_op),
+      .adm_mnt_range(adm_mnt_range),
+      .adm_mnt_clear(adm_mnt_clear),
       .part_mask(part_mask),
       .comp_mode(`HL_COMP_MODE_OFF),
       .zero_en(1'b0),
+      .way_off(way_off),
+      .way_sleep(way_sleep),
       .dop_valid(dop_valid),
       .dop_kind(dop_kind),
       .dop_set(dop_set),
@@ -174,6 +187,9 @@ module tb;
       .dw_valid(dw_valid),
       .dw_way(dw_way),
       .dw_lines(dw_lines),
+      .mnt_done(mnt_done),
+      .mnt_tag_error(mnt_tag_error),
+      .mnt_repeat(mnt_repeat),
       .terr_valid(terr_valid),
       .terr_uncorrectable(terr_uncorrectable),
       .terr_way(terr_way),
