@@ -63,10 +63,11 @@ module hl_tag_mnt #(
   reg [NUM_WAYS*LINES-1:0] resident;
   reg [ENTRY_W-1:0] way_entry;
   reg [ENTRY_W-1:0] cleaned;
+  reg [NUM_WAYS*ENTRY_W-1:0] written;
   integer w;
   integer l;
   always @* begin
-    wr_entry = {NUM_WAYS * ENTRY_W{1'b0}};
+    written = {NUM_WAYS * ENTRY_W{1'b0}};
     for (w = 0; w < NUM_WAYS; w = w + 1) begin
       way_entry = entry[w*ENTRY_W+:ENTRY_W];
       resident[w*LINES+:LINES] = state_bits(way_entry, `HL_LSTATE_VALID) |
@@ -81,7 +82,7 @@ module hl_tag_mnt #(
         cleaned[LS_LO+l*`HL_LSTATE_W+`HL_LSTATE_DIRTY] = 1'b0;
       end
       if (clean_cmd && !drop_cmd && !unc[w]) begin
-        wr_entry[w*ENTRY_W+:ENTRY_W] = cleaned;
+        written[w*ENTRY_W+:ENTRY_W] = cleaned;
       end
     end
   end
@@ -109,6 +110,8 @@ module hl_tag_mnt #(
     wb_entry   = {ENTRY_W{1'b0}};
     drop_lines = {LINES{1'b0}};
     for (w = 0; w < NUM_WAYS; w = w + 1) begin
+      wr_entry[w*ENTRY_W+:ENTRY_W] =
+          wr_ways[w] ? written[w*ENTRY_W+:ENTRY_W] : entry[w*ENTRY_W+:ENTRY_W];
       if (wb_onehot[w]) wb_entry = wb_entry | entry[w*ENTRY_W+:ENTRY_W];
       if (drop_ways[w]) drop_lines = drop_lines | resident[w*LINES+:LINES];
     end

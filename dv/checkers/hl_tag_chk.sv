@@ -30,7 +30,19 @@ module hl_tag_chk #(
     input logic [`HL_LINES_PER_SB-1:0] log_victim_dirty,
     input logic vic_alloc_valid,
     input logic [2:0] vic_alloc_count,
-    input logic [`HL_OP_W-1:0] log_op
+    input logic [`HL_OP_W-1:0] log_op,
+    input logic [NUM_WAYS-1:0] way_off,
+    input logic [NUM_WAYS-1:0] wr_ways5,
+    input logic [`HL_OP_W-1:0] kind4,
+    input logic [3:0] mnt4,
+    input logic [$clog2(NUM_WAYS)-1:0] way4,
+    input logic [`HL_LINE_ADDR_W-1:0] line4,
+    input logic repeat4,
+    input logic mnt_done,
+    input logic [2:0] log_mnt,
+    input logic [`HL_LINES_PER_SB-1:0] log_wb,
+    input logic [`HL_RESULT_W-1:0] log_result,
+    input logic [3:0] log_way
 );
 
   localparam LINES = `HL_LINES_PER_SB;
@@ -144,10 +156,70 @@ module hl_tag_chk #(
   ));
 
   a_victim_with_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) dop_a_reg |-> fill_done_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) dop_a_reg |-> fill_done_valid || mnt_done);
 
   a_victims_read_with_fill :
   assert property (@(posedge clk) disable iff (!rst_n) vic_alloc_valid |-> dop_a_reg);
+
+  // maintenance and way power
+
+  logic [NUM_WAYS-1:0] off_history[1:3];
+  always_ff @(posedge clk) begin
+    off_history[1] <= way_off;
+    off_history[2] <= off_history[1];
+    off_history[3] <= off_history[2];
+  end
+
+  // ways off since the decision in cycle 5 read its set
+  wire [NUM_WAYS-1:0] off_steady = way_off & off_history[3];
+  wire clear5 = log_valid && log_op == `HL_OP_MAINT && log_mnt == 3'd4;
+  wire maint4 = valid4 && kind4 == `HL_OP_MAINT && !mnt4[3];
+
+  function automatic logic left_in_scope(input logic dirty_only);
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      logic in_scope;
+      in_scope = mnt4[2] ? state_after[w*ENTRY_W+:TAG_W] == line4[`HL_LINE_ADDR_W-1-:TAG_W]
+          : w == int'(way4);
+      for (int l = 0; l < LINES; l++) begin
+        if (in_scope && resident(w, l) && (!dirty_only || field(w, l, `HL_LSTATE_DIRTY)))
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  logic dirty_left;
+  logic resident_left;
+  always_comb begin
+    dirty_left = left_in_scope(1'b1);
+    resident_left = left_in_scope(1'b0);
+  end
+
+  a_off_way_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear5 |-> (wr_ways5 & off_steady) == '0);
+
+  a_off_way_no_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_valid && log_result == `HL_RESULT_HIT |-> !off_steady[log_way]);
+
+  a_clean_leaves_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint4 && mnt4[0] && !repeat4 |-> !dirty_left);
+
+  a_invalidate_leaves_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint4 && mnt4[1] && !repeat4 |-> !resident_left);
+
+  a_maint_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mnt_done == (log_valid && log_op == `HL_OP_MAINT));
+
+  a_maint_victims :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_valid && log_op == `HL_OP_MAINT |->
+      (vic_alloc_valid ? int'(vic_alloc_count) : 0) == $countones(
+      log_wb
+  ));
 
 endmodule
 
@@ -177,5 +249,17 @@ bind hl_tag hl_tag_chk #(
     .log_victim_dirty(log_victim_dirty),
     .vic_alloc_valid(vic_alloc_valid),
     .vic_alloc_count(vic_alloc_count),
-    .log_op(log_op)
+    .log_op(log_op),
+    .way_off(way_off),
+    .wr_ways5(wr_ways_reg),
+    .kind4(kind_reg[4]),
+    .mnt4(mnt_reg[4]),
+    .way4(way_reg[4]),
+    .line4(line_reg[4]),
+    .repeat4(n_mnt_repeat),
+    .mnt_done(mnt_done),
+    .log_mnt(log_mnt),
+    .log_wb(log_wb),
+    .log_result(log_result),
+    .log_way(log_way)
 );
