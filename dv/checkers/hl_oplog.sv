@@ -72,7 +72,12 @@ module hl_oplog #(
     input logic [`HL_LINES_PER_SB-1:0] log_victim_zero,
     input logic [`HL_LINES_PER_SB*`HL_SLOT_W-1:0] log_victim_slots,
     input logic [`HL_MASK_W-1:0] log_wmask,
-    input logic [`HL_LINE_W-1:0] log_wdata
+    input logic [`HL_LINE_W-1:0] log_wdata,
+    input logic [2:0] log_mnt,
+    input logic [`HL_SET_LOG_W-1:0] log_set,
+    input logic [`HL_LINES_PER_SB-1:0] log_wb,
+    input logic [`HL_LINES_PER_SB-1:0] log_drop,
+    input logic log_repeat
 );
 
   longint unsigned cycle;
@@ -107,14 +112,26 @@ module hl_oplog #(
     endcase
   endfunction
 
+  function automatic string mnt_name(logic [2:0] mnt);
+    case (mnt)
+      3'd1: return "clean";
+      3'd2: return "inv";
+      3'd3: return "cinv";
+      3'd4: return "clear";
+      default: return $sformatf("unknown_%0h", mnt);
+    endcase
+  endfunction
+
   function automatic string record_text();
     string text;
     string op;
     string result;
+    string command;
     logic [`HL_LINE_W-1:0] data;
 
     op = op_name(log_op);
     result = result_name(log_result);
+    command = mnt_name(log_mnt);
     text = $sformatf(
         "op cycle=%0d bank=%0d op=%s line=0x%h port=%0d index=0x%h result=%s way=%0d",
         cycle,
@@ -164,6 +181,19 @@ module hl_oplog #(
 
     if (log_op == `HL_OP_READ || log_op == `HL_OP_WRITE)
       text = {text, $sformatf(" alloc=0x%h", log_alloc_mask)};
+
+    if (log_op == `HL_OP_MAINT)
+      text = {
+        text,
+        $sformatf(
+            " mnt=%s set=%0d wb=0x%h drop=0x%h repeat=%0d",
+            command,
+            log_set,
+            log_wb,
+            log_drop,
+            log_repeat
+        )
+      };
 
     if (log_result == `HL_RESULT_TAG_ERROR)
       text = {text, $sformatf(" inval=0x%h", log_invalidate_ways)};

@@ -30,5 +30,10 @@ bind hl_tag hl_oplog #(
     .log_victim_zero(log_victim_zero),
     .log_victim_slots(log_victim_slots),
     .log_wmask(log_wmask),
-    .log_wdata(log_wdata)
+    .log_wdata(log_wdata),
+    .log_mnt(log_mnt),
+    .log_set(log_set),
+    .log_wb(log_wb),
+    .log_drop(log_drop),
+    .log_repeat(log_repeat)
 );
