@@ -54,6 +54,7 @@ module hl_tag_mnt #(
     end
   endfunction
 
+  wire by_range = range && !clear;
   wire clean_cmd = op[0] && !clear;
   wire drop_cmd = op[1] && !clear;
 
@@ -72,7 +73,7 @@ module hl_tag_mnt #(
       way_entry = entry[w*ENTRY_W+:ENTRY_W];
       resident[w*LINES+:LINES] = state_bits(way_entry, `HL_LSTATE_VALID) |
           state_bits(way_entry, `HL_LSTATE_ZERO);
-      scope[w] = (range ? match[w] : way == w[WAY_W-1:0]) && |resident[w*LINES+:LINES] && !unc[w];
+      scope[w] = (by_range ? match[w] : way == w[WAY_W-1:0]) && |resident[w*LINES+:LINES] && !unc[w];
       dirty_ways[w] = scope[w] &&
           |(resident[w*LINES+:LINES] & state_bits(way_entry, `HL_LSTATE_DIRTY));
 
@@ -101,7 +102,7 @@ module hl_tag_mnt #(
     found = |scope;
     repeat_op = |(dirty_ways & ~wb_onehot) && clean_cmd;
     wb_way = encode(wb_onehot);
-    act_way = !range ? way : |wb_onehot ? wb_way : encode(scope_lowest);
+    act_way = !by_range ? way : |wb_onehot ? wb_way : encode(scope_lowest);
     if (clear) begin
       wr_ways = way_onehot;
     end else begin
