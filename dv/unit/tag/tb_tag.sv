@@ -24,6 +24,7 @@ module tb;
   localparam [2:0] OP_WRITE = `HL_OP_WRITE;
   localparam [2:0] OP_FILL = `HL_OP_FILL;
   localparam [2:0] OP_POISON = `HL_OP_POISON;
+  localparam [2:0] OP_MAINT = `HL_OP_MAINT;
   localparam [2:0] RRPV_INSERT = 3'd6;
   localparam [2:0] RRPV_HIT = 3'd0;
   localparam [2:0] DOP_READ = `HL_DOP_READ;
@@ -72,6 +73,7 @@ module tb;
   wire [`HL_PORT_W-1:0] dop_port;
   wire [`HL_IDX_W-1:0] dop_index;
   wire dop_poison;
+  wire [`HL_VICS_W-1:0] dop_victims;
   wire [3:0] dop_backlog;
   wire mq_valid;
   wire mq_write;
@@ -157,6 +159,7 @@ module tb;
       .dop_port(dop_port),
       .dop_index(dop_index),
       .dop_poison(dop_poison),
+      .dop_victims(dop_victims),
       .dop_backlog(dop_backlog),
       .mq_valid(mq_valid),
       .mq_write(mq_write),
@@ -216,8 +219,11 @@ module tb;
     bit [2:0] fill_id;
     bit fill_dirty;
     bit fill_poison;
-    int poison_way;
+    int target_way;
     bit [3:0] poison_lines;
+    bit [1:0] mnt_op;
+    bit mnt_range;
+    bit mnt_clear;
     int after;
     int expect_way;
     int expect_victim;
@@ -241,6 +247,11 @@ module tb;
     int terr_way;
     bit [15:0] invalidate;
     bit tag_write;
+    bit [33:0] mnt_line;
+    bit [3:0] mnt_wb;
+    bit [3:0] mnt_drop;
+    bit mnt_repeat;
+    bit [33:0] mnt_victim_line;
   } expect_t;
 
   typedef struct {
@@ -301,6 +312,7 @@ module tb;
   // random pool
   int pool_sets[$];
   int pool_tags = 6;
+  int maint_share = 4;
 
   // statistics
   int n_ops = 0;
@@ -317,6 +329,15 @@ module tb;
   int n_dops = 0;
   int n_error_requests = 0;
   int n_poisons = 0;
+  int n_maint = 0;
+  int n_maint_hits = 0;
+  int n_maint_misses = 0;
+  int n_maint_repeats = 0;
+  int n_maint_writebacks = 0;
+  int n_maint_drops = 0;
+  int n_maint_errors = 0;
+  int n_clears = 0;
+  int n_off_lookups = 0;
   int n_placed = 0;
   int n_unplaced_dirty = 0;
   int n_unplaced_vic_alloc = 0;
@@ -368,7 +389,7 @@ module tb;
   function automatic int find_way(bit [33:0] line);
     int set = set_of(line);
     for (int w = 0; w < NUM_WAYS; w++) begin
-      if (m_valid[set][w][line[1:0]] && m_sb[set][w] == line[33:2]) return w;
+      if (m_valid[set][w][line[1:0]] && m_sb[set][w] == line[33:2] && !way_off[w]) return w;
     end
     return -1;
   endfunction
@@ -389,6 +410,7 @@ module tb;
       OP_READ:  return "read";
       OP_WRITE: return "write";
       OP_FILL:  return "fill";
+      OP_MAINT: return "maint";
       default:  return "other";
     endcase
   endfunction
@@ -432,6 +454,93 @@ module tb;
     return bits;
   endfunction
 
+  // one pass of a maintenance operation, after the error check of decide
+  task automatic decide_maint(op_t op, inout expect_t e);
+    int set = set_of(op.line);
+    bit clean_cmd = op.mnt_op[0] && !op.mnt_clear;
+    bit drop_cmd = op.mnt_op[1] && !op.mnt_clear;
+    bit [15:0] scope = '0;
+    bit [15:0] dirty_ways = '0;
+    bit [15:0] dropped = '0;
+    bit [15:0] written = '0;
+    int wb_way = -1;
+    int lowest = -1;
+    int bits;
+    n_maint++;
+    e.result = `HL_RESULT_NONE;
+    e.way = op.target_way;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      bit in_scope = op.mnt_range ? m_sb[set][w] == op.line[33:2] : w == op.target_way;
+      if (in_scope && m_valid[set][w] != '0 && m_flips[set][w] < 2 && !way_off[w]) begin
+        scope[w] = 1'b1;
+        if (lowest < 0) lowest = w;
+        if ((m_valid[set][w] & m_dirty[set][w]) != '0) begin
+          dirty_ways[w] = 1'b1;
+          if (clean_cmd && wb_way < 0) wb_way = w;
+        end
+      end
+    end
+    e.mnt_repeat = clean_cmd && $countones(dirty_ways) > 1;
+    if (drop_cmd) dropped = clean_cmd ? scope & ~dirty_ways : scope;
+    if (drop_cmd && wb_way >= 0) dropped[wb_way] = 1'b1;
+    written = dropped | e.invalidate;
+    if (clean_cmd && !drop_cmd && wb_way >= 0) written[wb_way] = 1'b1;
+    if (op.mnt_clear) written = 16'd1 << op.target_way;
+
+    if (op.mnt_clear) begin
+      e.way = op.target_way;
+    end else if (op.mnt_range) begin
+      e.mnt_line = {op.line[33:2], 2'b00};
+      e.result = scope != '0 ? `HL_RESULT_HIT : `HL_RESULT_MISS;
+      e.way = wb_way >= 0 ? wb_way : lowest >= 0 ? lowest : 0;
+      if (scope != '0) n_maint_hits++;
+      else n_maint_misses++;
+    end else if (scope != '0) begin
+      e.mnt_line = {m_sb[set][op.target_way], 2'b00};
+    end
+    if (e.terr == 2) begin
+      e.result = `HL_RESULT_TAG_ERROR;
+      n_maint_errors++;
+    end
+    if (op.mnt_clear) n_clears++;
+    if (e.mnt_repeat) n_maint_repeats++;
+
+    if (wb_way >= 0) begin
+      dop_t v = '{default: 0};
+      e.mnt_wb = m_valid[set][wb_way] & m_dirty[set][wb_way];
+      for (int l = LINES - 1; l >= 0; l--) begin
+        if (e.mnt_wb[l]) e.mnt_victim_line = {m_sb[set][wb_way], 2'(l)};
+      end
+      n_maint_writebacks++;
+      v.kind = DOP_VICTIM;
+      v.set = set;
+      v.way = wb_way;
+      v.line = e.mnt_victim_line;
+      v.check_poison = 1'b1;
+      v.poison = m_poison[set][wb_way][e.mnt_victim_line[1:0]];
+      push_dop(v);
+    end
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (dropped[w]) e.mnt_drop |= m_valid[set][w];
+    end
+    if (e.mnt_drop != '0) n_maint_drops++;
+
+    e.tag_write = written != '0;
+    bits = e.tag_write ? take_injection() : 0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (written[w]) begin
+        if (clean_cmd && !drop_cmd && w == wb_way) begin
+          m_dirty[set][w] = '0;
+        end else begin
+          m_valid[set][w]  = '0;
+          m_dirty[set][w]  = '0;
+          m_poison[set][w] = '0;
+        end
+        m_flips[set][w] = bits;
+      end
+    end
+  endtask
+
   // decide one operation on the model in admission order, which is decision order
   task automatic decide(op_t op, output expect_t e);
     int set = set_of(op.line);
@@ -451,9 +560,10 @@ module tb;
     d.port = op.port;
     d.index = op.index;
 
-    // every way of the set is checked, and a double-bit error stops the operation
+    // every way of the set is checked, and a double-bit error stops the operation, while a clear
+    // ignores what it read and an off way reads as empty
     for (int w = 0; w < NUM_WAYS; w++) begin
-      if (m_flips[set][w] != 0) begin
+      if (m_flips[set][w] != 0 && !way_off[w] && !(op.kind == OP_MAINT && op.mnt_clear)) begin
         e.terr = m_flips[set][w] >= 2 ? 2 : 1;
         e.terr_way = w;
         if (m_flips[set][w] >= 2) e.invalidate[w] = 1'b1;
@@ -462,7 +572,9 @@ module tb;
     if (e.terr == 1) n_corrected++;
     if (e.terr == 2) n_uncorrectable++;
 
-    if (e.terr == 2) begin
+    if (op.kind == OP_MAINT) begin
+      decide_maint(op, e);
+    end else if (e.terr == 2) begin
       e.result = `HL_RESULT_TAG_ERROR;
       if (op.kind == OP_FILL) n_fills++;
       else n_error_requests++;
@@ -502,16 +614,16 @@ module tb;
       end
     end else if (op.kind == OP_POISON) begin
       e.result = `HL_RESULT_NONE;
-      e.way = op.poison_way;
+      e.way = op.target_way;
       n_poisons++;
-      if (m_valid[set][op.poison_way] != '0 && m_sb[set][op.poison_way] == op.line[33:2]) begin
-        bit [3:0] marked = op.poison_lines & m_valid[set][op.poison_way];
-        e.tag_write = (marked & ~m_poison[set][op.poison_way]) != '0;
-        m_poison[set][op.poison_way] |= marked;
-        if (e.tag_write) m_flips[set][op.poison_way] = take_injection();
+      if (m_valid[set][op.target_way] != '0 && m_sb[set][op.target_way] == op.line[33:2]) begin
+        bit [3:0] marked = op.poison_lines & m_valid[set][op.target_way];
+        e.tag_write = (marked & ~m_poison[set][op.target_way]) != '0;
+        m_poison[set][op.target_way] |= marked;
+        if (e.tag_write) m_flips[set][op.target_way] = take_injection();
       end
     end else begin
-      bit [15:0] mask = port_mask(op.port) & WAY_MASK;
+      bit [15:0] mask = port_mask(op.port) & WAY_MASK & ~16'(way_off);
       e.result = `HL_RESULT_NONE;
       e.alloc  = mask;
       n_fills++;
@@ -710,11 +822,26 @@ module tb;
     op.fill_id = '0;
     op.fill_dirty = 1'b0;
     op.fill_poison = 1'b0;
-    op.poison_way = 0;
+    op.target_way = 0;
     op.poison_lines = '0;
+    op.mnt_op = '0;
+    op.mnt_range = 1'b0;
+    op.mnt_clear = 1'b0;
     op.after = 1;
     op.expect_way = -1;
     op.expect_victim = -1;
+    return op;
+  endfunction
+
+  function automatic op_t maint_op(bit [1:0] command, bit range, bit clear, bit [33:0] line,
+                                   int way);
+    op_t op = make_op(OP_MAINT, line, 2'd0);
+    op.index = '0;
+    op.mnt_op = command;
+    op.mnt_range = range;
+    op.mnt_clear = clear;
+    op.target_way = way;
+    if (range) op.line[1:0] = 2'b00;
     return op;
   endfunction
 
@@ -728,11 +855,16 @@ module tb;
     bit [1:0] port = 2'($urandom());
     if (pick < 40) op = make_op(OP_READ, random_line(), port);
     else if (pick < 65) op = make_op(OP_WRITE, random_line(), port);
-    else if (pick < 70) begin
+    else if (pick >= 70 && pick < 70 + maint_share) begin
+      bit [1:0] command = 2'($urandom_range(1, 3));
+      bit clear = $urandom_range(9) == 0;
+      int way = $urandom_range(NUM_WAYS - 1);
+      op = maint_op(command, 1'($urandom()), clear, random_line(), way);
+    end else if (pick < 70) begin
       op = make_op(OP_POISON, random_line(), 2'd0);
       op.index = '0;
-      op.poison_way = find_way(op.line);
-      if (op.poison_way < 0) op.poison_way = $urandom_range(NUM_WAYS - 1);
+      op.target_way = find_way(op.line);
+      if (op.target_way < 0) op.target_way = $urandom_range(NUM_WAYS - 1);
       op.poison_lines = 4'($urandom_range(1, 15));
     end else begin
       bit found = 1'b0;
@@ -780,8 +912,11 @@ module tb;
     adm_fill_id <= op.fill_id;
     adm_fill_dirty <= op.fill_dirty;
     adm_fill_poison <= op.fill_poison;
-    adm_way <= WAY_W'(op.poison_way);
+    adm_way <= WAY_W'(op.target_way);
     adm_lines <= op.poison_lines;
+    adm_mnt_op <= op.mnt_op;
+    adm_mnt_range <= op.mnt_range;
+    adm_mnt_clear <= op.mnt_clear;
   endtask
 
   task automatic drive();
@@ -813,18 +948,70 @@ module tb;
     end
   endtask
 
+  task automatic check_maint(expect_t e);
+    string where = describe(e);
+    int set = set_of(e.op.line);
+    int count = $countones(e.mnt_wb);
+    bit [2:0] command = e.op.mnt_clear ? 3'd4 : {1'b0, e.op.mnt_op};
+    if (dut.log_mnt != command || int'(dut.log_set) != set ||
+        dut.log_wb != e.mnt_wb || dut.log_drop != e.mnt_drop || dut.log_repeat != e.mnt_repeat) begin
+      fail($sformatf(
+           "log mnt %0d/%0d set %0d/%0d wb %b/%b drop %b/%b repeat %0d/%0d: %s",
+           dut.log_mnt,
+           command,
+           dut.log_set,
+           set,
+           dut.log_wb,
+           e.mnt_wb,
+           dut.log_drop,
+           e.mnt_drop,
+           dut.log_repeat,
+           e.mnt_repeat,
+           where
+           ));
+    end
+    if (!mnt_done || mnt_tag_error != (e.terr == 2) || mnt_repeat != e.mnt_repeat ||
+        fill_done_valid || res_vb_return != 3'(4 - count)) begin
+      fail($sformatf(
+           "maintenance done %0d tag error %0d/%0d repeat %0d/%0d fill done %0d returned %0d/%0d: %s",
+           mnt_done,
+           mnt_tag_error,
+           e.terr == 2,
+           mnt_repeat,
+           e.mnt_repeat,
+           fill_done_valid,
+           res_vb_return,
+           4 - count,
+           where
+           ));
+    end
+    if (vic_alloc_valid != (count != 0) ||
+        (count != 0 && (vic_alloc_line_addr != e.mnt_victim_line || dut.vic_alloc_count != 3'(count))))
+    begin
+      fail($sformatf(
+           "maintenance victim allocation %0d/%0d line %h/%h: %s",
+           vic_alloc_valid,
+           count != 0,
+           vic_alloc_line_addr,
+           e.mnt_victim_line,
+           where
+           ));
+    end
+  endtask
+
   // check the outputs of the cycle that just ended
   task automatic check_decision(expect_t e);
     string where = describe(e);
     bit [2:0] op = e.op.kind;
-    if (dut.log_op != op || dut.log_line_addr != e.op.line || dut.log_port != e.op.port ||
+    bit [33:0] line = op == OP_MAINT ? e.mnt_line : e.op.line;
+    if (dut.log_op != op || dut.log_line_addr != line || dut.log_port != e.op.port ||
         dut.log_result != e.result) begin
       fail($sformatf(
            "log op %0d/%0d line %h/%h port %0d/%0d result %0d/%0d: %s",
            dut.log_op,
            op,
            dut.log_line_addr,
-           e.op.line,
+           line,
            dut.log_port,
            e.op.port,
            dut.log_result,
@@ -933,6 +1120,8 @@ module tb;
              where
              ));
       end
+    end else if (op == OP_MAINT) begin
+      check_maint(e);
     end else if (fill_done_valid || vic_alloc_valid) begin
       fail($sformatf(
            "fill done %0d or victim allocation %0d without a fill: %s",
@@ -943,7 +1132,7 @@ module tb;
     end
 
     // miss stage
-    if (e.result == `HL_RESULT_MISS) begin
+    if (e.result == `HL_RESULT_MISS && op != OP_MAINT) begin
       if (!mq_valid || mq_write != (op == OP_WRITE) || mq_line_addr != e.op.line ||
           mq_port != e.op.port || mq_index != e.op.index || mq_signature != e.op.signature ||
           mq_no_alloc != e.no_alloc) begin
@@ -1060,8 +1249,16 @@ module tb;
         end
       end
       default: begin
-        if (dop_macro_mask != 4'b1111) begin
-          fail($sformatf("victim macros %b: %s", dop_macro_mask, where));
+        if (dop_macro_mask != 4'b1111 || !dop_victims[`HL_VIC_VALID] ||
+            (d.check_poison && dop_victims[`HL_VIC_POISON] != d.poison)) begin
+          fail($sformatf(
+               "victim macros %b list %h poison %0d/%0d: %s",
+               dop_macro_mask,
+               dop_victims,
+               dop_victims[`HL_VIC_POISON],
+               d.poison,
+               where
+               ));
         end
       end
     endcase
@@ -1132,6 +1329,16 @@ module tb;
       end
     end
     check_dop();
+    if (mnt_done != (dut.log_valid && dut.log_op == OP_MAINT) || (!mnt_done && (mnt_tag_error ||
+                                                                              mnt_repeat))) begin
+      fail($sformatf(
+           "maintenance done %0d tag error %0d repeat %0d in cycle %0d",
+           mnt_done,
+           mnt_tag_error,
+           mnt_repeat,
+           cycle
+           ));
+    end
     if (!dut.log_valid && terr_valid) begin
       fail($sformatf("tag error reported without a decision in cycle %0d", cycle));
     end
@@ -1480,6 +1687,149 @@ module tb;
     end
   endtask
 
+  // superblocks spread over several ways, cleaned and dropped by range and by set and way
+  task automatic test_maint(int set);
+    int other = NUM_SETS > 1 ? set ^ 1 : set;
+    int way;
+    restart();
+    set_masks('1, '1, '1, '1);
+
+    // lines 0 to 2 of one superblock in three ways, lines 0 and 2 dirty, line 0 poisoned
+    begin
+      op_t op = fill_op(make_line(30, set, 0), 0, 1'b1, 0);
+      op.fill_poison = 1'b1;
+      plan_q.push_back(op);
+    end
+    plan_q.push_back(fill_op(make_line(30, set, 1), 1, 1'b0, 1));
+    plan_q.push_back(fill_op(make_line(30, set, 2), 2, 1'b1, 2));
+    plan_q.push_back(fill_op(make_line(31, set, 0), 3, 1'b1, 3));
+    wait_idle();
+
+    // a clean writes back one way per pass and repeats while another way is dirty
+    for (int pass = 0; pass < 3; pass++)
+      plan_q.push_back(maint_op(2'd1, 1'b1, 1'b0, make_line(30, set, 0), 0));
+    plan_q.push_back(hit_op(OP_READ, make_line(30, set, 0), 0));
+    plan_q.push_back(hit_op(OP_READ, make_line(30, set, 2), 2));
+    plan_q.push_back(hit_op(OP_WRITE, make_line(30, set, 1), 1));
+
+    // clean-and-invalidate drops the clean ways with the written-back one
+    plan_q.push_back(maint_op(2'd3, 1'b1, 1'b0, make_line(30, set, 0), 0));
+    plan_q.push_back(hit_op(OP_READ, make_line(30, set, 0), -1));
+    plan_q.push_back(hit_op(OP_READ, make_line(30, set, 1), -1));
+
+    // invalidate of a dirty line writes nothing back, then a range with no way is a miss
+    plan_q.push_back(maint_op(2'd2, 1'b1, 1'b0, make_line(31, set, 0), 0));
+    plan_q.push_back(maint_op(2'd3, 1'b1, 1'b0, make_line(31, set, 0), 0));
+    plan_q.push_back(maint_op(2'd1, 1'b1, 1'b0, make_line(32, other, 0), 0));
+    wait_idle();
+
+    // set and way, whatever superblock the way holds, and empty ways
+    plan_q.push_back(fill_op(make_line(33, set, 1), 0, 1'b1, -1));
+    plan_q.push_back(fill_op(make_line(34, set, 3), 0, 1'b1, -1));
+    plan_q.push_back(fill_op(make_line(35, set, 2), 0, 1'b0, -1));
+    wait_idle();
+    for (int w = 0; w < NUM_WAYS; w++)
+      plan_q.push_back(maint_op(2'd1, 1'b0, 1'b0, make_line(0, set, 0), w));
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      plan_q.push_back(hit_op(OP_WRITE, make_line(33, set, 1), -1));
+      plan_q.push_back(maint_op(2'($urandom_range(2, 3)), 1'b0, 1'b0, make_line(0, set, 0), w));
+    end
+    wait_idle();
+
+    // a clear drops a dirty line without a write-back
+    plan_q.push_back(fill_op(make_line(36, set, 0), 0, 1'b1, -1));
+    wait_idle();
+    way = find_way(make_line(36, set, 0));
+    plan_q.push_back(maint_op(2'd1, 1'b0, 1'b1, make_line(0, set, 0), way));
+    plan_q.push_back(hit_op(OP_READ, make_line(36, set, 0), -1));
+    wait_idle();
+  endtask
+
+  // uncorrectable and corrected tag errors met by maintenance, and a clear that ignores them
+  task automatic test_maint_errors(int set);
+    int faulty;
+    restart();
+    set_masks('1, '1, '1, '1);
+    plan_q.push_back(fill_op(make_line(40, set, 0), 0, 1'b1, 0));
+    wait_idle();
+    inject(fill_op(make_line(41, set, 1), 0, 1'b1, 1), 2);
+    plan_q.push_back(maint_op(2'd1, 1'b1, 1'b0, make_line(40, set, 0), 0));
+    plan_q.push_back(hit_op(OP_READ, make_line(41, set, 1), -1));
+    plan_q.push_back(hit_op(OP_READ, make_line(40, set, 0), 0));
+    wait_idle();
+
+    // a range whose superblock sat in the faulty way finds nothing readable
+    inject(fill_op(make_line(42, set, 2), 0, 1'b1, -1), 2);
+    faulty = find_way(make_line(42, set, 2));
+    plan_q.push_back(maint_op(2'd3, 1'b1, 1'b0, make_line(42, set, 0), 0));
+    plan_q.push_back(hit_op(OP_READ, make_line(42, set, 2), -1));
+    wait_idle();
+
+    // corrected entries are used
+    inject(fill_op(make_line(43, set, 3), 0, 1'b1, -1), 1);
+    plan_q.push_back(maint_op(2'd3, 1'b1, 1'b0, make_line(43, set, 0), 0));
+    wait_idle();
+
+    // set and way on a faulty way, and a clear beside another faulty way
+    inject(fill_op(make_line(44, set, 0), 0, 1'b1, -1), 2);
+    faulty = find_way(make_line(44, set, 0));
+    plan_q.push_back(maint_op(2'd2, 1'b0, 1'b0, make_line(0, set, 0), faulty));
+    wait_idle();
+    inject(fill_op(make_line(45, set, 1), 0, 1'b1, -1), 2);
+    faulty = find_way(make_line(45, set, 1));
+    plan_q.push_back(maint_op(2'd1, 1'b0, 1'b1, make_line(0, set, 0), (faulty + 1) % NUM_WAYS));
+    plan_q.push_back(maint_op(2'd1, 1'b0, 1'b1, make_line(0, set, 0), faulty));
+    plan_q.push_back(hit_op(OP_READ, make_line(45, set, 1), -1));
+    plan_q.push_back(hit_op(OP_READ, make_line(40, set, 0), -1));
+    wait_idle();
+  endtask
+
+  // off ways are skipped by lookups and placement, then slept, cleared and switched on again
+  task automatic test_way_power(int set);
+    int off = NUM_WAYS > 2 ? 2 : 1;
+    restart();
+    set_masks('1, '1, '1, '1);
+    for (int w = 0; w < NUM_WAYS; w++)
+      plan_q.push_back(fill_op(make_line(50 + w, set, w % 4), 0, w == off, w));
+    wait_idle();
+    way_off <= NUM_WAYS'(1) << off;
+    repeat (2) @(posedge clk);
+    n_off_lookups++;
+    plan_q.push_back(hit_op(OP_READ, make_line(50 + off, set, off % 4), -1));
+    plan_q.push_back(maint_op(2'd1, 1'b1, 1'b0, make_line(50 + off, set, 0), 0));
+    plan_q.push_back(maint_op(2'd3, 1'b0, 1'b0, make_line(0, set, 0), off));
+    plan_q.push_back(fill_op(make_line(70, set, 0), 0, 1'b0, -1));
+    plan_q.push_back(fill_op(make_line(71, set, 1), 1, 1'b1, -1));
+    plan_q.push_back(hit_op(OP_READ, make_line(70, set, 0), -1));
+    wait_idle();
+    way_sleep <= NUM_WAYS'(1) << off;
+    repeat (20) @(posedge clk);
+    way_sleep <= '0;
+    repeat (2) @(posedge clk);
+    for (int s = 0; s < NUM_SETS; s++)
+      plan_q.push_back(maint_op(2'd0, 1'b0, 1'b1, make_line(0, s, 0), off));
+    wait_idle();
+    way_off <= '0;
+    repeat (2) @(posedge clk);
+    plan_q.push_back(hit_op(OP_READ, make_line(50 + off, set, off % 4), -1));
+    plan_q.push_back(fill_op(make_line(72, set, 2), 0, 1'b0, -1));
+    plan_q.push_back(fill_op(make_line(73, set, 3), 0, 1'b1, -1));
+    wait_idle();
+  endtask
+
+  // maintenance in every cycle between requests and fills of the same set
+  task automatic test_maint_chains(int set);
+    restart();
+    set_masks('1, '1, '1, '1);
+    pool_sets.delete();
+    pool_sets.push_back(set);
+    pool_tags   = 3;
+    maint_share = 20;
+    random_left = 600;
+    wait_idle();
+    maint_share = 4;
+  endtask
+
   task automatic test_random(int count, int sets, int tags);
     restart();
     pool_sets.delete();
@@ -1517,6 +1867,10 @@ module tb;
     test_chains(NUM_SETS - 1);
     test_injection(0);
     test_write_queues(NUM_WAYS < 16 ? 12 : 4);
+    test_maint(NUM_SETS - 1);
+    test_maint_errors(0);
+    test_way_power(NUM_SETS > 2 ? 5 : 1);
+    test_maint_chains(0);
     test_random(RANDOM_OPS, 2, 6);
     test_random(RANDOM_OPS / 2, 3, 3);
     wait_idle();
@@ -1525,9 +1879,11 @@ module tb;
         n_no_alloc == 0 || n_forwarded == 0 || n_back_to_back == 0 || n_fill_pairs == 0 ||
         n_corrected == 0 || n_uncorrectable == 0 || n_poisons == 0 || ways_hit != WAY_MASK ||
         ways_filled != WAY_MASK || n_hold_cycles[0] == 0 || n_hold_cycles[1] == 0 ||
-        n_queue_forwards == 0 || n_straight_writes == 0) begin
+        n_queue_forwards == 0 || n_straight_writes == 0 || n_maint_hits == 0 ||
+        n_maint_misses == 0 || n_maint_repeats == 0 || n_maint_writebacks == 0 ||
+        n_maint_drops == 0 || n_maint_errors == 0 || n_clears == 0) begin
       fail($sformatf(
-           "cases not reached: dirty victims %0d agings %0d ties %0d unplaced %0d no_alloc %0d forwarded %0d back to back %0d fill pairs %0d poisons %0d ways hit %h filled %h queue hold %0d %0d queue forwards %0d straight writes %0d",
+           "cases not reached: dirty victims %0d agings %0d ties %0d unplaced %0d no_alloc %0d forwarded %0d back to back %0d fill pairs %0d poisons %0d ways hit %h filled %h queue hold %0d %0d queue forwards %0d straight writes %0d maintenance hits %0d misses %0d repeats %0d write-backs %0d drops %0d tag errors %0d clears %0d",
            n_dirty_victims,
            n_agings,
            n_ties,
@@ -1542,7 +1898,14 @@ module tb;
            n_hold_cycles[0],
            n_hold_cycles[1],
            n_queue_forwards,
-           n_straight_writes
+           n_straight_writes,
+           n_maint_hits,
+           n_maint_misses,
+           n_maint_repeats,
+           n_maint_writebacks,
+           n_maint_drops,
+           n_maint_errors,
+           n_clears
            ));
     end
     for (int k = `HL_EV_READ_HIT; k <= `HL_EV_WRITE_HIT; k += 2) begin
@@ -1583,6 +1946,10 @@ module tb;
         "tag write queues: %0d tag writes, %0d straight to the RAM, %0d same-half pairs in consecutive cycles, queue full (admission hold) in %0d and %0d cycles (even, odd), %0d planned operations held by it, at most %0d and %0d writes queued, %0d cycles forwarding from a queue",
         n_tag_writes, n_straight_writes, n_same_half, n_hold_cycles[0], n_hold_cycles[1], n_held,
         wq_peak[0], wq_peak[1], n_queue_forwards);
+    $display(
+        "maintenance: %0d operations, %0d range hits, %0d range misses, %0d repeats, %0d write-backs, %0d with drops, %0d with uncorrectable tag errors, %0d clears",
+        n_maint, n_maint_hits, n_maint_misses, n_maint_repeats, n_maint_writebacks, n_maint_drops,
+        n_maint_errors, n_clears);
     if (errors != 0) $error("TEST FAILED: %0d errors", errors);
     else $display("TEST PASSED");
     $finish;
