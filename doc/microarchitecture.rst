@@ -113,7 +113,8 @@ the module ports.
    * - ``hl_mshr``
      - ``hl_bank``
      - ``mp_rsp_*`` responses in cycle 5, ``sv_rsp_*`` served targets,
-       ``fill_*`` fills, ``probe_hit``, ``mshr_free``, ``target_free``
+       ``fill_*`` fills, ``probe_hit``, ``mnt_probe_hit``, ``mshr_free``,
+       ``target_free``
      - event, valid and ready, valid and take, combinational, registered counts
    * - ``hl_mshr``
      - ``hl_wb``
@@ -273,6 +274,52 @@ A fill is never admitted in the cycle after any operation on its set, because
 that operation's RRPV write would change costs the fill has already used. A
 request whose line is in the fill buffer is held, and so is any later request
 to that line, so the hold is age-ordered.
+
+Maintenance admission
+---------------------
+
+The register block sends each bank its maintenance operations over
+``mnt_valid`` and ``mnt_ready``. The bank keeps one waiting operation in a
+register and raises ``mnt_ready`` only while that register is empty. A range
+operation names its superblock by line 0 in ``mnt_line_addr``. A set and way
+operation and a clear name ``mnt_set`` and ``mnt_way``.
+
+A waiting operation is admissible when no port request in cycles 1 to 5, no
+MSHR and no fill-buffer entry holds a line of its superblock (range) or of its
+set (set and way, clear). It also needs room in the tag write queue of its half
+(``wq_hold``), four victim-buffer entries and one data operation, which it
+reserves as a fill reserves them for its victims, and the decision returns the
+entries it does not use. Without the first condition a write merged into an
+MSHR before a clean would reach memory only after the command completed.
+
+From the cycle in which an operation waits, port requests to its superblock or
+set are not eligible. A port shows the bank only the head of its request queue
+for that bank, so the requests behind a held head wait as well and each port
+keeps its order. Fills and poison and scrub operations are never held, because
+they are what empties the MSHRs and the fill buffer. A held request cannot
+merge into an MSHR of the superblock either, so an MSHR that a port with an
+empty allocation mask would otherwise keep alive drains.
+
+The compare of the waiting operation against 32 MSHRs, 8 fill-buffer entries
+and the port requests in cycles 1 to 5 is registered (``block_reg`` in
+``hl_bank_mnt``), and admission adds a compare against the port request in
+cycle 1. This is exact because the operation's address does not change while
+it waits. A line held in cycle t was either held in cycle t-1, and then seen by
+the registered compare, or belongs to the request admitted in cycle t-1. A
+request in cycle 5 takes its MSHR in the next cycle and is seen meanwhile as a
+request in cycle 5, and an MSHR becomes a fill-buffer entry at a single clock
+edge. The first compare of an operation is made in the cycle after its
+handshake, so it is admitted two cycles after the handshake at the earliest,
+and a bank takes at most one operation every three cycles.
+
+Maintenance operations rank below fills. A counter of the cycles in which the
+waiting operation was admissible but not admitted raises it above fills after
+seven such cycles, so it is admitted in its eighth admissible cycle at the
+latest unless a poison or scrub operation takes that cycle. The counter
+restarts with each operation. A maintenance operation is an operation on its
+set for the rule that no fill follows one in the next cycle. Each operation
+raises ``mnt_passed`` in cycle 5, the cycle of its tag write, together with
+``mnt_error`` when it met a tag error.
 
 Miss path
 =========
@@ -858,6 +905,19 @@ victim is decompressed when it is chosen for the master port. The unit's
 ``hl_dcmp`` holds one line at a time, so while a line is in it or waits for the
 W channel, other compressed victims wait and uncompressed ones still leave.
 
+Each write-back unit has ``2 * VB_ENTRIES`` (32) victim-buffer entries, and
+entry e of local bank k is slot ``VB_ENTRIES * k + e``, as in the low bits of
+``m_axi_awid``. A whole-line write-back from the fill buffer takes an entry as
+a victim does. For the completion of maintenance commands the unit reports two
+vectors of one bit per slot to the register block. ``wb_busy`` is high from the
+cycle after the slot is taken, by ``vic_alloc_*`` or by a ``wbq_*`` handshake,
+until the cycle after its B handshake. ``wb_freed`` is high for one cycle, the
+first cycle in which ``wb_busy`` of that slot is low again, so every slot that
+is busy in some cycle gets a ``wb_freed`` pulse in a later cycle. A slot is
+taken again at the earliest in its ``wb_freed`` cycle. Write-backs of
+maintenance operations count as dirty write-backs when they leave for the
+master port, as every other write-back does.
+
 Read hits and extraction
 ------------------------
 
@@ -919,20 +979,3 @@ A victim read that finds a double-bit error sends the line to the write-back
 unit with its poison flag set, so ``m_axi_wuser`` marks it in memory even when
 the tag had no poison bit. A partial write whose read finds a double-bit error
 writes nothing, answers SLVERR and queues a poison operation.
-
-Not built
-=========
-
-The following parts are specified in the architecture and are not part of this
-build. Their rules are kept here so that the units built now leave room for
-them.
-
-Maintenance operations enter admission below fills. An operation for a
-superblock (range commands) or a set (set and way commands) is admitted only when
-no request in the tag pipeline, no MSHR and no fill-buffer entry remains for that
-superblock or set, and new port requests to it are held from the moment the
-operation waits. A command completes when all its operations have passed the
-pipeline and every victim-buffer entry that was occupied when its last operation
-passed has its B response. Without the first rule a write merged into an MSHR
-before the command would reach memory only after the command reported
-completion.
