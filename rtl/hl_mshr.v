@@ -59,6 +59,11 @@ module hl_mshr #(
     input wire [`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] probe_line_addr,
     output wire [`HL_NUM_PORTS-1:0] probe_hit,
 
+    // some MSHR or fill-buffer entry holds a line equal to the probe under its mask
+    input wire [`HL_LINE_ADDR_W-1:0] mnt_probe_line_addr,
+    input wire [`HL_LINE_ADDR_W-1:0] mnt_probe_mask,
+    output wire mnt_probe_hit,
+
     // fills offered to admission
     output wire fill_valid,
     input wire fill_take,
@@ -151,10 +156,23 @@ module hl_mshr #(
     end
   end
 
+  // maintenance probe
+  reg mshr_probe;
+  always @* begin
+    mshr_probe = 1'b0;
+    for (i = 0; i < NUM_MSHRS; i = i + 1) begin
+      if (valid_reg[i] && !(|((line_reg[i] ^ mnt_probe_line_addr) & mnt_probe_mask)))
+        mshr_probe = 1'b1;
+    end
+  end
+
   wire fb_hit;
   wire [`HL_LINE_W-1:0] fb_data;
   wire fb_poison;
   wire fb_free;
+  wire fb_probe;
+
+  assign mnt_probe_hit = mshr_probe || fb_probe;
 
   // a request that finds the draining entry is answered from the drain line, as if it had
   // found the fill buffer. No target is added once the drain starts, so the move can depend
@@ -472,6 +490,9 @@ module hl_mshr #(
       .move_no_alloc(no_alloc_reg[drain_id_reg]),
       .probe_line_addr(probe_line_addr),
       .probe_hit(probe_hit),
+      .mnt_probe_line_addr(mnt_probe_line_addr),
+      .mnt_probe_mask(mnt_probe_mask),
+      .mnt_probe_hit(fb_probe),
       .fill_valid(fill_valid),
       .fill_take(fill_take),
       .fill_id(fill_id),

@@ -32,6 +32,9 @@ module hl_mshr_fb #(
 
     input wire [`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] probe_line_addr,
     output wire [`HL_NUM_PORTS-1:0] probe_hit,
+    input wire [`HL_LINE_ADDR_W-1:0] mnt_probe_line_addr,
+    input wire [`HL_LINE_ADDR_W-1:0] mnt_probe_mask,
+    output wire mnt_probe_hit,
 
     output wire fill_valid,
     input wire fill_take,
@@ -98,6 +101,7 @@ module hl_mshr_fb #(
   reg [FB_W-1:0] free_id;
   reg [FB_W-1:0] writeback_id;
   reg [`HL_NUM_PORTS-1:0] probe;
+  reg mnt_probe;
 
   always @* begin
     busy = {FILL_ENTRIES{1'b0}};
@@ -108,6 +112,7 @@ module hl_mshr_fb #(
     free_id = {FB_W{1'b0}};
     writeback_id = {FB_W{1'b0}};
     probe = {`HL_NUM_PORTS{1'b0}};
+    mnt_probe = 1'b0;
     for (j = FILL_ENTRIES - 1; j >= 0; j = j - 1) begin
       busy[j] = state_reg[j] != ST_FREE;
       hit[j] = busy[j] && (line_reg[j] == lookup_line_addr);
@@ -119,6 +124,7 @@ module hl_mshr_fb #(
       for (p = 0; p < `HL_NUM_PORTS; p = p + 1)
       if (busy[j] && line_reg[j] == probe_line_addr[p*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W])
         probe[p] = 1'b1;
+      if (busy[j] && !(|((line_reg[j] ^ mnt_probe_line_addr) & mnt_probe_mask))) mnt_probe = 1'b1;
     end
   end
 
@@ -127,6 +133,7 @@ module hl_mshr_fb #(
   assign lookup_poison = poison_reg[hit_id];
   assign free_any = ~&busy;
   assign probe_hit = probe;
+  assign mnt_probe_hit = mnt_probe;
 
   // fill offer
   // The offered entry is chosen one cycle ahead and its fields are copied into the offer
