@@ -36,6 +36,10 @@ module hl_wb #(
     output wire [1:0] vb_release,
     output wire [1:0] ev_writeback,
 
+    // slots holding a write-back without its B, and slots freed, local bank 0 in the low half
+    output wire [2*VB_ENTRIES-1:0] wb_busy,
+    output wire [2*VB_ENTRIES-1:0] wb_freed,
+
     // memory errors for the log
     output wire err_valid,
     output wire [`HL_ERR_TYPE_W-1:0] err_type,
@@ -466,6 +470,19 @@ module hl_wb #(
 
   assign vb_release   = release_reg;
   assign ev_writeback = writeback_reg;
+
+  // write-back tracking for maintenance commands
+  reg [ENTRIES-1:0] freed_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      freed_reg <= {ENTRIES{1'b0}};
+    end else begin
+      freed_reg <= freeing;
+    end
+  end
+
+  assign wb_busy  = valid_reg;
+  assign wb_freed = freed_reg;
 
   // entry state
   always @(posedge clk) begin

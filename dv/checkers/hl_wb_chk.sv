@@ -37,6 +37,9 @@ module hl_wb_chk #(
     input logic [`HL_ADDR_W-1:0] m_axi_araddr,
     input logic m_axi_rready,
 
+    input logic [2*VB_ENTRIES-1:0] wb_busy,
+    input logic [2*VB_ENTRIES-1:0] wb_freed,
+
     input logic [2*VB_ENTRIES-1:0] valid,
     input logic [2*VB_ENTRIES-1:0] issued,
     input logic [`HL_LINE_ADDR_W-1:0] line[2*VB_ENTRIES],
@@ -182,6 +185,30 @@ module hl_wb_chk #(
   ))
   else $error("AR changed before its handshake");
 
+  // write-back tracking: a slot is freed exactly when it stops being busy, and becomes busy
+  // only in the cycle after a victim or whole-line write-back of its bank is taken
+  logic [2*VB_ENTRIES-1:0] busy_last;
+  logic [1:0] taken_last;
+  logic rst_n_last;
+  always_ff @(posedge clk) begin
+    busy_last  <= wb_busy;
+    taken_last <= vic_alloc_valid | (wbq_valid & wbq_ready);
+    rst_n_last <= rst_n;
+  end
+
+  a_wb_freed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_last |-> wb_freed == (busy_last & ~wb_busy))
+  else $error("wb_freed differs from the slots that stopped being busy");
+
+  for (genvar k = 0; k < 2; k++) begin : g_busy
+    a_wb_busy_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n_last && |(wb_busy[k*VB_ENTRIES+:VB_ENTRIES] & ~busy_last[k*VB_ENTRIES+:VB_ENTRIES])
+        |-> taken_last[k])
+    else $error("slot busy without a write-back taken");
+  end
+
   // reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n && $past(
@@ -227,6 +254,8 @@ bind hl_wb hl_wb_chk #(
     .m_axi_arid(m_axi_arid),
     .m_axi_araddr(m_axi_araddr),
     .m_axi_rready(m_axi_rready),
+    .wb_busy(wb_busy),
+    .wb_freed(wb_freed),
     .valid(valid_reg),
     .issued(issued_reg),
     .line(line_reg),
