@@ -302,15 +302,17 @@ empty allocation mask would otherwise keep alive drains.
 
 The compare of the waiting operation against 32 MSHRs, 8 fill-buffer entries
 and the port requests in cycles 1 to 5 is registered (``block_reg`` in
-``hl_bank_mnt``), and admission adds a compare against the port request in
-cycle 1. This is exact because the operation's address does not change while
-it waits. A line held in cycle t was either held in cycle t-1, and then seen by
-the registered compare, or belongs to the request admitted in cycle t-1. A
-request in cycle 5 takes its MSHR in the next cycle and is seen meanwhile as a
-request in cycle 5, and an MSHR becomes a fill-buffer entry at a single clock
-edge. The first compare of an operation is made in the cycle after its
-handshake, so it is admitted two cycles after the handshake at the earliest,
-and a bank takes at most one operation every three cycles.
+``hl_bank_mnt``), and admission uses the result of the cycle before. This is
+exact because the operation's address does not change while it waits. A line
+held in cycle t was either held in cycle t-1, and then seen by the registered
+compare, or belongs to the request admitted in cycle t-1. Such a request was
+not held, so it is of another superblock or set, provided the operation already
+waited in cycle t-1. The first compare of an operation is therefore made in the
+cycle after its handshake and used in the cycle after that, so an operation is
+admitted two cycles after its handshake at the earliest, and a bank takes at
+most one operation every three cycles. A request in cycle 5 takes its MSHR in
+the next cycle and is seen meanwhile as a request in cycle 5, and an MSHR
+becomes a fill-buffer entry at a single clock edge, so neither step opens a gap.
 
 Maintenance operations rank below fills. A counter of the cycles in which the
 waiting operation was admissible but not admitted raises it above fills after

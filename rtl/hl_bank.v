@@ -64,6 +64,18 @@ module hl_bank #(
     // one pulse per victim-buffer entry freed at its B
     input wire vb_release,
 
+    // maintenance operations from the register block
+    input wire mnt_valid,
+    output wire mnt_ready,
+    input wire [1:0] mnt_op,
+    input wire mnt_range,
+    input wire mnt_clear,
+    input wire [`HL_LINE_ADDR_W-1:0] mnt_line_addr,
+    input wire [SET_W-1:0] mnt_set,
+    input wire [WAY_W-1:0] mnt_way,
+    output wire mnt_passed,
+    output wire mnt_error,
+
     // register block
     input wire [`HL_NUM_PORTS*`HL_WAY_MASK_W-1:0] part_mask,
     input wire [`HL_COMP_MODE_W-1:0] comp_mode,
@@ -336,12 +348,24 @@ module hl_bank #(
 
   // a fill never follows an operation on its set in the next cycle, because placement costs are
   // formed in cycle 3, before the older decision can be forwarded
+  wire maint_urgent;
   wire fill_go = open_slot && !iq_go && fill_valid && !wq_hold[fill_set[0]] && fill_credit && dq_two
-      && !(last_valid_reg && last_set_reg == fill_set);
+      && !(last_valid_reg && last_set_reg == fill_set) && !maint_urgent;
 
-  // maintenance operations are not built, so their source never requests
-  wire maint_valid = 1'b0;
-  wire maint_go = open_slot && !iq_go && !fill_go && maint_valid;
+  // maintenance operations
+  wire maint_request;
+  wire [`HL_NUM_PORTS-1:0] maint_hold;
+  wire [`HL_LINE_ADDR_W-1:0] maint_probe_line_addr;
+  wire [`HL_LINE_ADDR_W-1:0] maint_probe_mask;
+  wire maint_probe_hit;
+  wire [1:0] maint_op;
+  wire maint_range;
+  wire maint_clear;
+  wire [`HL_LINE_ADDR_W-1:0] maint_line_addr;
+  wire [SET_W-1:0] maint_set;
+  wire [WAY_W-1:0] maint_way;
+  wire maint_room = open_slot && !wq_hold[maint_set[0]] && fill_credit && dq_one;
+  wire maint_go = open_slot && !iq_go && !fill_go && maint_request;
   wire port_open = open_slot && !iq_go && !fill_go && !maint_go && dq_one && rsp_ok && mshr_ok
       && target_ok && record_ok;
 
@@ -357,7 +381,7 @@ module hl_bank #(
     end
   end
 
-  wire [`HL_NUM_PORTS-1:0] eligible = req_valid & ~probe_hit & ~port_held;
+  wire [`HL_NUM_PORTS-1:0] eligible = req_valid & ~probe_hit & ~port_held & ~maint_hold;
   wire [`HL_NUM_PORTS-1:0] grant;
   integer p;
   always @* begin
@@ -386,7 +410,40 @@ module hl_bank #(
   wire port_go = |grant;
   assign req_ready = grant;
   assign fill_take = fill_go;
-  assign adm_valid = iq_go || fill_go || port_go;
+  assign adm_valid = iq_go || fill_go || maint_go || port_go;
+
+  hl_bank_mnt #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS)
+  ) u_mnt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mnt_valid(mnt_valid),
+      .mnt_ready(mnt_ready),
+      .mnt_op(mnt_op),
+      .mnt_range(mnt_range),
+      .mnt_clear(mnt_clear),
+      .mnt_line_addr(mnt_line_addr),
+      .mnt_set(mnt_set),
+      .mnt_way(mnt_way),
+      .req_line_addr(req_line_addr),
+      .req_hold(maint_hold),
+      .port_go(port_go),
+      .port_line_addr(adm_line_addr),
+      .probe_line_addr(maint_probe_line_addr),
+      .probe_mask(maint_probe_mask),
+      .probe_hit(maint_probe_hit),
+      .room(maint_room),
+      .go(maint_go),
+      .request(maint_request),
+      .urgent(maint_urgent),
+      .op(maint_op),
+      .range(maint_range),
+      .clear(maint_clear),
+      .line_addr(maint_line_addr),
+      .set(maint_set),
+      .way(maint_way)
+  );
 
   integer w;
   always @(posedge clk) begin
@@ -425,6 +482,11 @@ module hl_bank #(
       adm_signature = fill_signature;
       adm_wdata = fill_data;
       adm_wmask = {`HL_MASK_W{1'b1}};
+    end else if (maint_go) begin
+      adm_kind = `HL_OP_MAINT;
+      adm_set = maint_set;
+      adm_line_addr = maint_line_addr;
+      adm_way = maint_way;
     end else begin
       for (a = 0; a < `HL_NUM_PORTS; a = a + 1) begin
         if (grant[a]) begin
@@ -447,7 +509,7 @@ module hl_bank #(
     adm_dops = 2'd0;
     if (adm_valid) begin
       case (adm_kind)
-        `HL_OP_READ, `HL_OP_WRITE, `HL_OP_SCRUB_DATA: adm_dops = 2'd1;
+        `HL_OP_READ, `HL_OP_WRITE, `HL_OP_SCRUB_DATA, `HL_OP_MAINT: adm_dops = 2'd1;
         `HL_OP_FILL: adm_dops = 2'd2;
         default: adm_dops = 2'd0;
       endcase
@@ -474,7 +536,7 @@ module hl_bank #(
           - {{RSP_CNT_W{1'b0}}, dcmp_read};
       vb_credit_reg <= vb_credit_reg + {{VB_CNT_W{1'b0}}, vb_release}
           + {{(VB_CNT_W - 2) {1'b0}}, res_vb_return}
-          - (fill_go ? FILL_CREDITS : {(VB_CNT_W + 1) {1'b0}})
+          - (fill_go || maint_go ? FILL_CREDITS : {(VB_CNT_W + 1) {1'b0}})
           - {{VB_CNT_W{1'b0}}, wbq_take};
     end
     last_set_reg <= adm_set;
@@ -575,6 +637,13 @@ module hl_bank #(
       .wq_hold(wq_hold),
       .plain_hit4(plain_hit4)
   );
+
+  // the tag unit does not report maintenance results yet
+  wire maint_done = 1'b0;
+  wire maint_tag_error = 1'b0;
+  wire unused_maint = ^{maint_op, maint_range, maint_clear};
+  assign mnt_passed = maint_done;
+  assign mnt_error = maint_done && maint_tag_error;
 
   assign init_done = tag_init_done;
   assign inj_done  = tag_inj_done || data_inj_done;
@@ -735,6 +804,9 @@ module hl_bank #(
       .target_free(target_free),
       .probe_line_addr(req_line_addr),
       .probe_hit(probe_hit),
+      .mnt_probe_line_addr(maint_probe_line_addr),
+      .mnt_probe_mask(maint_probe_mask),
+      .mnt_probe_hit(maint_probe_hit),
       .fill_valid(fill_valid),
       .fill_take(fill_take),
       .fill_id(fill_id),

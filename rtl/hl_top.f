@@ -2,6 +2,7 @@
 rtl/hl_arb_rr.v
 rtl/hl_bank.v
 rtl/hl_bank_iq.v
+rtl/hl_bank_mnt.v
 rtl/hl_bank_mpq.v
 rtl/hl_clock_gate.v
 rtl/hl_cmp.v

@@ -319,6 +319,33 @@ module hl_top #(
   wire [NUM_BANKS-1:0] vb_release;
   wire [NUM_BANKS-1:0] ev_writeback;
 
+  // maintenance channels and write-back tracking
+  localparam MNT_SET_W = $clog2(NUM_SETS);
+  localparam MNT_WAY_W = $clog2(NUM_WAYS);
+  localparam WB_SLOTS = 2 * VB_ENTRIES;
+  wire [NUM_BANKS-1:0] mnt_valid;
+  wire [NUM_BANKS-1:0] mnt_ready;
+  wire [NUM_BANKS*2-1:0] mnt_op;
+  wire [NUM_BANKS-1:0] mnt_range;
+  wire [NUM_BANKS-1:0] mnt_clear;
+  wire [NUM_BANKS*LINE_ADDR_W-1:0] mnt_line_addr;
+  wire [NUM_BANKS*MNT_SET_W-1:0] mnt_set;
+  wire [NUM_BANKS*MNT_WAY_W-1:0] mnt_way;
+  wire [NUM_BANKS-1:0] mnt_passed;
+  wire [NUM_BANKS-1:0] mnt_error;
+  wire [NUM_MASTERS*WB_SLOTS-1:0] wb_busy;
+  wire [NUM_MASTERS*WB_SLOTS-1:0] wb_freed;
+
+  // no maintenance source yet
+  assign mnt_valid = {NUM_BANKS{1'b0}};
+  assign mnt_op = {(NUM_BANKS * 2) {1'b0}};
+  assign mnt_range = {NUM_BANKS{1'b0}};
+  assign mnt_clear = {NUM_BANKS{1'b0}};
+  assign mnt_line_addr = {(NUM_BANKS * LINE_ADDR_W) {1'b0}};
+  assign mnt_set = {(NUM_BANKS * MNT_SET_W) {1'b0}};
+  assign mnt_way = {(NUM_BANKS * MNT_WAY_W) {1'b0}};
+  wire unused_mnt = ^{mnt_ready, mnt_passed, mnt_error, wb_busy, wb_freed};
+
   // banks
   generate
     for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
@@ -373,6 +400,16 @@ module hl_top #(
           .wbq_data(wbq_data[b*LINE_W+:LINE_W]),
           .wbq_poison(wbq_poison[b]),
           .vb_release(vb_release[b]),
+          .mnt_valid(mnt_valid[b]),
+          .mnt_ready(mnt_ready[b]),
+          .mnt_op(mnt_op[b*2+:2]),
+          .mnt_range(mnt_range[b]),
+          .mnt_clear(mnt_clear[b]),
+          .mnt_line_addr(mnt_line_addr[b*LINE_ADDR_W+:LINE_ADDR_W]),
+          .mnt_set(mnt_set[b*MNT_SET_W+:MNT_SET_W]),
+          .mnt_way(mnt_way[b*MNT_WAY_W+:MNT_WAY_W]),
+          .mnt_passed(mnt_passed[b]),
+          .mnt_error(mnt_error[b]),
           .part_mask(part_mask),
           .comp_mode(comp_mode),
           .zero_en(zero_en),
@@ -431,6 +468,8 @@ module hl_top #(
           .wbq_poison(wbq_poison[2*m+:2]),
           .vb_release(vb_release[2*m+:2]),
           .ev_writeback(ev_writeback[2*m+:2]),
+          .wb_busy(wb_busy[m*WB_SLOTS+:WB_SLOTS]),
+          .wb_freed(wb_freed[m*WB_SLOTS+:WB_SLOTS]),
           .err_valid(wb_err_valid[m]),
           .err_type(wb_err_type[m*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W]),
           .err_addr(wb_err_addr[m*`HL_ADDR_W+:`HL_ADDR_W]),

@@ -38,7 +38,14 @@ module hl_bank_chk #(
     input logic wbq_valid,
     input logic wbq_credit,
     input logic [`HL_NUM_PORTS-1:0] eligible,
-    input logic [(`HL_QOS_W+1)*`HL_NUM_PORTS-1:0] prio
+    input logic [(`HL_QOS_W+1)*`HL_NUM_PORTS-1:0] prio,
+    input logic maint_go,
+    input logic [`HL_NUM_PORTS-1:0] maint_hold,
+    input logic maint_probe_hit,
+    input logic [`HL_LINE_ADDR_W-1:0] maint_probe_line_addr,
+    input logic [`HL_LINE_ADDR_W-1:0] maint_probe_mask,
+    input logic [`HL_LINE_ADDR_W-1:0] adm_line_addr,
+    input logic [VB_CNT_W:0] vb_credit_before
 );
 
   // the granted port has the highest priority among eligible ports, promotion included
@@ -60,7 +67,41 @@ module hl_bank_chk #(
 
   // one operation per cycle from one source
   a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({iq_go, fill_go, port_go}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {iq_go, fill_go, maint_go, port_go}
+  ));
+
+  // a maintenance operation meets no line of its superblock or set in cycles 1 to 5, in an MSHR
+  // or in the fill buffer, and a held port request is never granted
+  logic [`HL_TAG_WRITE_STAGE-1:0] port_stage;
+  logic [`HL_LINE_ADDR_W-1:0] port_stage_line[`HL_TAG_WRITE_STAGE];
+  always_ff @(posedge clk) begin
+    if (!rst_n) port_stage <= '0;
+    else port_stage <= {port_stage[`HL_TAG_WRITE_STAGE-2:0], port_go};
+    port_stage_line[0] <= adm_line_addr;
+    for (int s = 1; s < `HL_TAG_WRITE_STAGE; s++) port_stage_line[s] <= port_stage_line[s-1];
+  end
+
+  logic maint_meets_stage;
+  always_comb begin
+    maint_meets_stage = 1'b0;
+    for (int s = 0; s < `HL_TAG_WRITE_STAGE; s++) begin
+      if (port_stage[s] && ((port_stage_line[s] ^ maint_probe_line_addr) & maint_probe_mask) == '0)
+        maint_meets_stage = 1'b1;
+    end
+  end
+
+  a_maint_clear_pipeline :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_go |-> !maint_meets_stage);
+
+  a_maint_clear_mshrs :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_go |-> !maint_probe_hit);
+
+  a_maint_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_ready & maint_hold) == '0);
+
+  a_maint_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_go |-> vb_credit_before >= 4);
 
   a_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(req_ready));
@@ -155,5 +196,12 @@ bind hl_bank hl_bank_chk #(
     .wbq_valid(wbq_valid),
     .wbq_credit(wbq_credit),
     .eligible(eligible),
-    .prio(prio)
+    .prio(prio),
+    .maint_go(maint_go),
+    .maint_hold(maint_hold),
+    .maint_probe_hit(maint_probe_hit),
+    .maint_probe_line_addr(maint_probe_line_addr),
+    .maint_probe_mask(maint_probe_mask),
+    .adm_line_addr(adm_line_addr),
+    .vb_credit_before(vb_credit_reg)
 );

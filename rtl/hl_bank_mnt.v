@@ -1,0 +1,170 @@
+`include "hl_defs.vh"
+
+module hl_bank_mnt #(
+    parameter NUM_SETS = 1024,
+    parameter NUM_WAYS = 16,
+    parameter SET_W = $clog2(NUM_SETS),
+    parameter WAY_W = $clog2(NUM_WAYS)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // operations from the register block
+    input wire mnt_valid,
+    output wire mnt_ready,
+    input wire [1:0] mnt_op,
+    input wire mnt_range,
+    input wire mnt_clear,
+    input wire [`HL_LINE_ADDR_W-1:0] mnt_line_addr,
+    input wire [SET_W-1:0] mnt_set,
+    input wire [WAY_W-1:0] mnt_way,
+
+    // port queue heads held while an operation on their superblock or set waits
+    input wire [`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] req_line_addr,
+    output wire [`HL_NUM_PORTS-1:0] req_hold,
+
+    // port request admitted in this cycle
+    input wire port_go,
+    input wire [`HL_LINE_ADDR_W-1:0] port_line_addr,
+
+    // MSHRs and fill buffer
+    output wire [`HL_LINE_ADDR_W-1:0] probe_line_addr,
+    output wire [`HL_LINE_ADDR_W-1:0] probe_mask,
+    input wire probe_hit,
+
+    // admission
+    input wire room,
+    input wire go,
+    output wire request,
+    output wire urgent,
+    output wire [1:0] op,
+    output wire range,
+    output wire clear,
+    output wire [`HL_LINE_ADDR_W-1:0] line_addr,
+    output wire [SET_W-1:0] set,
+    output wire [WAY_W-1:0] way
+);
+  localparam LINE_ADDR_W = `HL_LINE_ADDR_W;
+  localparam SET_LSB = `HL_LINE_IDX_W + 2;
+  localparam STAGES = `HL_TAG_WRITE_STAGE;
+  localparam COUNT_W = 3;
+  localparam [COUNT_W-1:0] URGENT_WAIT = 3'd7;
+  localparam [LINE_ADDR_W-1:0] SUPERBLOCK_MASK = {
+    {(LINE_ADDR_W - `HL_LINE_IDX_W) {1'b1}}, {`HL_LINE_IDX_W{1'b0}}
+  };
+  localparam [LINE_ADDR_W-1:0] SET_MASK = {
+    {(LINE_ADDR_W - SET_W - SET_LSB) {1'b0}}, {SET_W{1'b1}}, {SET_LSB{1'b0}}
+  };
+
+  // waiting operation
+  reg waiting_reg;
+  reg probed_reg;
+  reg [1:0] op_reg;
+  reg range_reg;
+  reg clear_reg;
+  reg [LINE_ADDR_W-1:0] line_reg;
+  reg [LINE_ADDR_W-1:0] mask_reg;
+  reg [WAY_W-1:0] way_reg;
+
+  // a set and way operation keeps its set in the set field of a line address
+  reg [LINE_ADDR_W-1:0] set_line;
+  always @* begin
+    set_line = {LINE_ADDR_W{1'b0}};
+    set_line[SET_LSB+:SET_W] = mnt_set;
+  end
+
+  wire take = mnt_valid && mnt_ready;
+  assign mnt_ready = rst_n && !waiting_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_reg <= 1'b0;
+      probed_reg  <= 1'b0;
+    end else begin
+      if (take) waiting_reg <= 1'b1;
+      else if (go) waiting_reg <= 1'b0;
+      probed_reg <= waiting_reg && !go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      op_reg <= mnt_op;
+      range_reg <= mnt_range;
+      clear_reg <= mnt_clear;
+      line_reg <= mnt_range ? mnt_line_addr & SUPERBLOCK_MASK : set_line;
+      mask_reg <= mnt_range ? SUPERBLOCK_MASK : SET_MASK;
+      way_reg <= mnt_way;
+    end
+  end
+
+  // port requests in cycles 1 to 5
+  reg [STAGES-1:0] stage_valid_reg;
+  reg [LINE_ADDR_W-1:0] stage_line_reg[0:STAGES-1];
+  integer s;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg <= {STAGES{1'b0}};
+    end else begin
+      stage_valid_reg <= {stage_valid_reg[STAGES-2:0], port_go};
+    end
+    stage_line_reg[0] <= port_line_addr;
+    for (s = 1; s < STAGES; s = s + 1) begin
+      stage_line_reg[s] <= stage_line_reg[s-1];
+    end
+  end
+
+  reg [STAGES-1:0] stage_hit;
+  always @* begin
+    for (s = 0; s < STAGES; s = s + 1) begin
+      stage_hit[s] = stage_valid_reg[s]
+          && ((stage_line_reg[s] ^ line_reg) & mask_reg) == {LINE_ADDR_W{1'b0}};
+    end
+  end
+
+  // The compare against the MSHRs, the fill buffer and cycles 1 to 5 is a cycle old. It misses
+  // nothing: the address is stable while the operation waits, a request leaving cycle 5 shows up
+  // in the MSHRs in the next cycle, and a request admitted after the first compare was not held,
+  // so it is of another superblock or set.
+  reg block_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      block_reg <= 1'b0;
+    end else begin
+      block_reg <= probe_hit || |stage_hit;
+    end
+  end
+
+  assign request = waiting_reg && probed_reg && !block_reg && room;
+
+  // cycles admissible but passed over, raising the operation above fills at the seventh
+  reg [COUNT_W-1:0] count_reg;
+  always @(posedge clk) begin
+    if (!rst_n || go) begin
+      count_reg <= {COUNT_W{1'b0}};
+    end else if (request && count_reg != URGENT_WAIT) begin
+      count_reg <= count_reg + 1'b1;
+    end
+  end
+
+  assign urgent = request && count_reg == URGENT_WAIT;
+
+  // holds of the port queue heads
+  genvar p;
+  generate
+    for (p = 0; p < `HL_NUM_PORTS; p = p + 1) begin : g_hold
+      assign req_hold[p] = waiting_reg && ((req_line_addr[p*LINE_ADDR_W+:LINE_ADDR_W] ^ line_reg)
+          & mask_reg) == {LINE_ADDR_W{1'b0}};
+    end
+  endgenerate
+
+  assign probe_line_addr = line_reg;
+  assign probe_mask = mask_reg;
+  assign op = op_reg;
+  assign range = range_reg;
+  assign clear = clear_reg;
+  assign line_addr = line_reg;
+  assign set = line_reg[SET_LSB+:SET_W];
+  assign way = way_reg;
+
+endmodule
