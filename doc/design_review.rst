@@ -24,7 +24,8 @@ targets (``make test-NAME``).
      - high
      - A maintenance command completes only when every victim-buffer entry
        occupied at its last operation has its B response.
-     - not written, maintenance is not built
+     - not written. The slot vectors that completion uses (``wb_busy``,
+       ``wb_freed``) are checked by ``hl_wb_chk`` in every simulation
    * - R2
      - A read finds a double-bit error in way A. A fill admitted before the
        poison operation empties way A and writes a new line there, which the
@@ -77,7 +78,9 @@ targets (``make test-NAME``).
      - medium
      - While a maintenance operation waits on a superblock, new port requests
        to it are held.
-     - not written, maintenance is not built
+     - ``bank_mnt_unit`` for the holds and the admission of a waiting
+       operation within eight admissible cycles, at the unit only. The
+       top-level test is not written
    * - R9
      - A free 32 B slot costs nothing for a 16 B line, so 4x lines sit in 32 B
        slots. A way with only zero lines has no class.
@@ -110,7 +113,8 @@ targets (``make test-NAME``).
      - A maintenance operation is admitted only when no request in the
        pipeline, MSHR or fill-buffer entry remains for its superblock or set,
        and new requests to it are held meanwhile.
-     - not written, maintenance is not built
+     - ``bank_mnt_unit`` for the admission rule at the unit only. The
+       top-level test is not written
    * - S2
      - A dirty line with an unread double-bit error is evicted. The victim read
        finds the error after the tag write, so nothing is poisoned and the bad
