@@ -394,7 +394,8 @@ module hl_bank #(
   wire mnt_tag_error;
   wire mnt_repeat;
   wire fill_go = open_slot && !iq_go && fill_valid && !wq_hold[fill_set[0]] && fill_credit && dq_two
-      && !(last_valid_reg && last_set_reg == fill_set) && !(sq_full && fill_sampled) && !maint_urgent;
+      && !(last_valid_reg && last_set_reg == fill_set) && !(sq_full && fill_sampled)
+      && !maint_urgent;
 
   // maintenance operations
   wire maint_request;

@@ -370,7 +370,6 @@ module hl_top #(
   );
 
   // maintenance channels and write-back tracking
-  localparam MNT_SET_W = $clog2(NUM_SETS);
   localparam MNT_WAY_W = $clog2(NUM_WAYS);
   localparam WB_SLOTS = 2 * VB_ENTRIES;
   wire [NUM_BANKS-1:0] mnt_valid;
@@ -379,7 +378,7 @@ module hl_top #(
   wire [NUM_BANKS-1:0] mnt_range;
   wire [NUM_BANKS-1:0] mnt_clear;
   wire [NUM_BANKS*LINE_ADDR_W-1:0] mnt_line_addr;
-  wire [NUM_BANKS*MNT_SET_W-1:0] mnt_set;
+  wire [NUM_BANKS*SET_W-1:0] mnt_set;
   wire [NUM_BANKS*MNT_WAY_W-1:0] mnt_way;
   wire [NUM_BANKS-1:0] mnt_passed;
   wire [NUM_BANKS-1:0] mnt_error;
@@ -392,7 +391,7 @@ module hl_top #(
   assign mnt_range = {NUM_BANKS{1'b0}};
   assign mnt_clear = {NUM_BANKS{1'b0}};
   assign mnt_line_addr = {(NUM_BANKS * LINE_ADDR_W) {1'b0}};
-  assign mnt_set = {(NUM_BANKS * MNT_SET_W) {1'b0}};
+  assign mnt_set = {(NUM_BANKS * SET_W) {1'b0}};
   assign mnt_way = {(NUM_BANKS * MNT_WAY_W) {1'b0}};
   wire unused_mnt = ^{mnt_ready, mnt_passed, mnt_error, wb_busy, wb_freed};
 
@@ -460,7 +459,7 @@ module hl_top #(
           .mnt_range(mnt_range[b]),
           .mnt_clear(mnt_clear[b]),
           .mnt_line_addr(mnt_line_addr[b*LINE_ADDR_W+:LINE_ADDR_W]),
-          .mnt_set(mnt_set[b*MNT_SET_W+:MNT_SET_W]),
+          .mnt_set(mnt_set[b*SET_W+:SET_W]),
           .mnt_way(mnt_way[b*MNT_WAY_W+:MNT_WAY_W]),
           .mnt_passed(mnt_passed[b]),
           .mnt_error(mnt_error[b]),
