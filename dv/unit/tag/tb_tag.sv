@@ -143,7 +143,6 @@ module tb;
       .adm_mnt_range(adm_mnt_range),
       .adm_mnt_clear(adm_mnt_clear),
       .part_mask(part_mask),
-      .comp_mode(`HL_COMP_MODE_OFF),
       .zero_en(1'b0),
       .way_off(way_off),
       .way_sleep(way_sleep),
@@ -204,6 +203,20 @@ module tb;
       .inj_arm(inj_arm),
       .inj_mask(inj_mask),
       .inj_done(inj_done),
+      .lk_valid(),
+      .lk_sig(),
+      .lk_insert_rrpv(RRPV_INSERT),
+      .lk_promote_rrpv(RRPV_HIT),
+      .pred_op_valid(),
+      .pred_op_rsv(),
+      .pred_op_access(),
+      .pred_op_fill(),
+      .pred_op_hit(),
+      .pred_op_size(),
+      .duel_valid(),
+      .duel_hit(),
+      .duel_write(),
+      .duel_compress(1'b0),
       .wq_hold(wq_hold)
   );
 
