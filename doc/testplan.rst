@@ -37,7 +37,8 @@ Unit tests
        same-set fills every two cycles, placement choices, ties, aging,
        allocation masks, tag error injection, admission in every cycle, the
        tag write queues with their forwarding and hold against a model of
-       their counts
+       their counts, maintenance passes by range and by set and way with
+       repeats, tag errors and clears, off and sleeping ways
    * - ``data_unit``
      - reads after writes, partial writes at every byte, injected single and
        double errors on reads, partial writes, victims and scrubs, latency,

@@ -754,7 +754,9 @@ Tag write queues
 
 The testbench keeps the count of queued writes of each half. The model knows
 which decisions write a tag entry: a placed fill, a write hit that sets the
-dirty bit or clears the poison bit, and a poison operation that marks a line.
+dirty bit or clears the poison bit, a poison operation that marks a line, and
+a maintenance operation that cleans, drops or clears a way or meets an
+uncorrectable entry.
 In each cycle a half whose queue is not empty pops one write when the
 operation in cycle 1 does not read that half, and a tag write in cycle 5
 joins the queue when the half is read or the queue is not empty. From these
@@ -768,6 +770,33 @@ half clean, some of them poisoned, and then write every line of one half in
 random order back to back, with reads of the written lines between, followed
 by more reads and writes of the same half. Cycle 1 then reads that half in
 almost every cycle, so its writes queue until the hold stops admission.
+
+Maintenance and way power
+-------------------------
+
+The model decides every pass of a maintenance operation by the rules of
+"Maintenance operations" in the microarchitecture specification, and the
+testbench compares the ``maint`` record fields, ``mnt_done``,
+``mnt_tag_error``, ``mnt_repeat``, the returned victim-buffer entries, the
+victim address and the victim operation with its poison flag. Every line is
+64 B in this test, so each way holds one line and a superblock spreads over
+several ways. The directed cases are:
+
+* a range clean of a superblock with dirty lines in two ways, passed three
+  times (a repeat, the second way, nothing left), then clean-and-invalidate,
+  invalidate of a dirty line and a range that finds no way,
+* set-and-way clean of every way, then invalidate or clean-and-invalidate of
+  every way, each right behind a write to the set,
+* a clear of a way that holds a dirty line,
+* an uncorrectable entry in the set during a range clean, a range whose
+  superblock sat in the faulty way, a corrected entry, a set-and-way operation
+  on a faulty way, and clears next to and on a faulty way,
+* a way switched off with ``way_off`` while it holds a dirty line, then read,
+  cleaned by range and by set and way and passed over by fills, put to sleep,
+  woken, cleared in every set and switched on again,
+* 600 random operations on one set with one in five a maintenance operation.
+
+The random phases also draw a maintenance operation for one operation in 25.
 
 Cover counts
 ------------
@@ -791,6 +820,9 @@ for the pipeline and one for the queues.
    * - tag write queues
      - cycles with the hold asserted in each half, cycles in which cycle 2
        takes a queued write of its set, tag writes that go straight to the RAM
+   * - maintenance
+     - range operations that find a way and that find none, repeats,
+       write-backs, passes that drop lines, uncorrectable tag errors, clears
 
 .. list-table:: Queue counts of ``make test-tag_unit``, seed 1
    :header-rows: 1
@@ -800,17 +832,53 @@ for the pipeline and one for the queues.
      - Most writes queued (even, odd)
      - Cycles forwarding from a queue
    * - 2 sets, 4 ways
-     - 31, 33
+     - 37, 37
      - 4, 4
-     - 1,792
+     - 1,932
    * - 16 sets, 4 ways
-     - 136, 135
+     - 156, 140
      - 4, 4
-     - 1,897
+     - 2,235
    * - 1,024 sets, 16 ways
-     - 204, 207
+     - 215, 214
      - 4, 5
-     - 1,497
+     - 1,887
+
+.. list-table:: Maintenance counts of ``make test-tag_unit``, seed 1
+   :header-rows: 1
+
+   * - Size
+     - Operations
+     - Range found, not found
+     - Repeats
+     - Write-backs
+     - Passes with drops
+     - Uncorrectable errors
+     - Clears
+   * - 2 sets, 4 ways
+     - 555
+     - 115, 135
+     - 7
+     - 101
+     - 178
+     - 3
+     - 70
+   * - 16 sets, 4 ways
+     - 567
+     - 121, 131
+     - 10
+     - 117
+     - 174
+     - 3
+     - 77
+   * - 1,024 sets, 16 ways
+     - 1,424
+     - 110, 76
+     - 42
+     - 91
+     - 115
+     - 3
+     - 1,062
 
 No run filled a queue to six. A queue grows only in a cycle in which cycle 1
 reads its half, that is, after an admission to the half one cycle earlier,
@@ -822,8 +890,12 @@ Not covered
 -----------
 
 The unit test drives no scrub operations and does not test the cancel of
-poison lines by a data write in flight (see Admission). Maintenance
-operations and compressed lines are not built.
+poison lines by a data write in flight (see Admission). It places no
+compressed or zero line, so a victim list of more than one line, a dirty zero
+line written back by maintenance and a way holding lines of one superblock in
+several slots are left to the top-level tests. The RAM models keep their
+content while asleep, so the test shows that a clear and ``way_off`` hide what
+a sleeping RAM held only where that content is still the old entry.
 
 Planted faults
 ==============
