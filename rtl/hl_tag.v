@@ -157,6 +157,9 @@ module hl_tag #(
   localparam integer LAST_INDEX = NUM_SETS - 1;
   localparam [SET_W-1:0] LAST_SET = LAST_INDEX[SET_W-1:0];
   localparam WQ_DEPTH = 6;
+  localparam MNT_W = 4;
+  localparam MNT_RANGE = 2;
+  localparam MNT_CLEAR = 3;
   localparam WQ_SLOTS = 2 * WQ_DEPTH;
   localparam WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam HALF_DEPTH = NUM_SETS < 4 ? 2 : NUM_SETS / 2;
@@ -185,7 +188,7 @@ module hl_tag #(
   reg [WAY_W-1:0] way_reg[1:5];
   reg [1:0] macro_reg[1:5];
   reg [LINES-1:0] lines_reg[1:5];
-  reg [3:0] mnt_reg[1:4];
+  reg [MNT_W-1:0] mnt_reg[1:4];
 
   // decision registered into cycle 5, also the forwarding source
   reg [NUM_WAYS-1:0] wr_ways_reg;
@@ -753,8 +756,8 @@ module hl_tag #(
       .macro(macro_reg[4]),
       .lines(lines4),
       .mnt_op(mnt_reg[4][1:0]),
-      .mnt_range(mnt_reg[4][2]),
-      .mnt_clear(mnt_reg[4][3]),
+      .mnt_range(mnt_reg[4][MNT_RANGE]),
+      .mnt_clear(mnt_reg[4][MNT_CLEAR]),
       .entry(entry4),
       .match(match4),
       .corr(corr4),
@@ -1043,7 +1046,7 @@ module hl_tag #(
     log_fill_zdet <= kind4 == `HL_OP_FILL && fill_zdet_reg[4];
     log_wmask <= kind4 == `HL_OP_WRITE ? wmask_reg[4] : {`HL_MASK_W{1'b0}};
     log_wdata <= kind4 == `HL_OP_WRITE ? wdata_reg[4] : {`HL_LINE_W{1'b0}};
-    log_mnt <= mnt_reg[4][3] ? 3'd4 : {1'b0, mnt_reg[4][1:0]};
+    log_mnt <= mnt_reg[4][MNT_CLEAR] ? 3'd4 : {1'b0, mnt_reg[4][1:0]};
     log_set <= wide_set;
     log_wb <= n_mnt_wb;
     log_drop <= n_mnt_drop;
