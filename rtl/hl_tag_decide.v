@@ -231,6 +231,7 @@ module hl_tag_decide #(
   wire [WAY_W-1:0] mnt_wb_way;
   wire [`HL_CLASS_W-1:0] mnt_wb_class;
   wire [`HL_VICS_W-1:0] mnt_victims;
+  wire [`HL_MACROS_PER_WAY-1:0] mnt_macros;
   wire [2:0] mnt_vic_count;
 
   hl_tag_mnt #(
@@ -252,6 +253,7 @@ module hl_tag_decide #(
       .wb_way(mnt_wb_way),
       .wb_class(mnt_wb_class),
       .victims(mnt_victims),
+      .wb_macros(mnt_macros),
       .vic_count(mnt_vic_count),
       .wb_lines(dec_mnt_wb),
       .drop_lines(dec_mnt_drop),
@@ -640,10 +642,6 @@ module hl_tag_decide #(
               dec_vic_lines[l*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W] = {
                 mnt_sb, mnt_victims[l*`HL_VIC_W+`HL_VIC_LINE+:2]
               };
-              if (!mnt_victims[l*`HL_VIC_W+`HL_VIC_ZERO]) begin
-                victim_macros = victim_macros |
-                    slot_macros(mnt_wb_class, mnt_victims[l*`HL_VIC_W+`HL_VIC_SLOT+:2]);
-              end
             end
           end
           dec_vic_count = mnt_vic_count;
@@ -659,7 +657,7 @@ module hl_tag_decide #(
             dec_vic_lines[0+:`HL_LINE_ADDR_W],
             {`HL_MASK_W{1'b0}},
             {`HL_LINE_W{1'b0}},
-            victim_macros,
+            mnt_macros,
             mnt_wb_way,
             set,
             `HL_DOP_VICTIM
