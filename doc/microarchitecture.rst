@@ -467,9 +467,11 @@ fill places a line there and sets its RRPV.
 Way power
 ---------
 
-A way set in ``way_off`` is read as empty. Its codeword and syndrome are
-replaced by zeros when they are registered in cycle 2, so it gives no hit, no
-superblock match and no tag error. It is also removed from the allocation mask
+A way set in ``way_off`` is read as empty. Neither of its RAM halves is
+selected at the read multiplexer of cycle 2, which then gives the all-zero
+codeword, so the way gives no hit, no superblock match and no tag error. The
+select is registered per way from ``way_off`` in cycle 1 and adds no gate
+after the RAM. It is also removed from the allocation mask
 of every fill in cycle 3, even when ``part_mask`` still holds it. The tag
 unit never decides a write to an off way, apart from a clear, which writes the
 empty entry that the masked read already shows.

@@ -398,9 +398,13 @@ module hl_tag #(
     end
   endfunction
 
-  reg rd_half_reg;
+  // An off way reads as the empty codeword, because neither half is selected for it. The select
+  // is kept per way so that the zeroing adds no gate after the RAM.
+  reg [NUM_WAYS-1:0] rd_odd_reg;
+  reg [NUM_WAYS-1:0] rd_even_reg;
   always @(posedge clk) begin
-    rd_half_reg <= set_reg[1][0];
+    rd_odd_reg  <= {NUM_WAYS{set_reg[1][0]}} & ~way_off;
+    rd_even_reg <= {NUM_WAYS{!set_reg[1][0]}} & ~way_off;
   end
 
   wire [ NUM_WAYS*CODE_W-1:0] rd_code;
@@ -447,7 +451,8 @@ module hl_tag #(
         );
       end
 
-      assign rd_code[g*CODE_W+:CODE_W] = rd_half_reg ? half_rdata[1] : half_rdata[0];
+      assign rd_code[g*CODE_W+:CODE_W] = {CODE_W{rd_odd_reg[g]}} & half_rdata[1]
+          | {CODE_W{rd_even_reg[g]}} & half_rdata[0];
 
       hl_secded_check #(
           .DATA_W(ENTRY_W)
@@ -550,10 +555,7 @@ module hl_tag #(
   integer a;
   always @(posedge clk) begin
     for (a = 0; a < NUM_WAYS; a = a + 1) begin
-      if (way_off[a]) begin
-        code3_reg[a*CODE_W+:CODE_W]  <= {CODE_W{1'b0}};
-        syn3_reg[a*CHECK_W+:CHECK_W] <= {CHECK_W{1'b0}};
-      end else if (fwd2 && wr_ways_reg[a]) begin
+      if (fwd2 && wr_ways_reg[a]) begin
         code3_reg[a*CODE_W+:CODE_W]  <= {{CHECK_W{1'b0}}, wr_entry_reg[a*ENTRY_W+:ENTRY_W]};
         syn3_reg[a*CHECK_W+:CHECK_W] <= {CHECK_W{1'b0}};
       end else if (queue_fwd[a]) begin
