@@ -674,7 +674,7 @@ module tb;
           n_evictions++;
           for (int w = 0; w < NUM_WAYS; w++) begin
             for (int l = 0; l < LINES; l++) begin
-              if (m_valid[set][w][l] && int'(m_rrpv[set][w][l]) > top)
+              if (m_valid[set][w][l] && !way_off[w] && int'(m_rrpv[set][w][l]) > top)
                 top = int'(m_rrpv[set][w][l]);
             end
           end
@@ -682,7 +682,8 @@ module tb;
             n_agings++;
             for (int w = 0; w < NUM_WAYS; w++) begin
               for (int l = 0; l < LINES; l++) begin
-                if (w != best && m_valid[set][w][l]) m_rrpv[set][w][l] += 3'(7 - top);
+                if (w != best && m_valid[set][w][l] && !way_off[w])
+                  m_rrpv[set][w][l] += 3'(7 - top);
               end
             end
           end
