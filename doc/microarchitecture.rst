@@ -439,8 +439,10 @@ fill sets the RRPV of the line it places.
 
 The maintenance decision is formed in cycle 4 beside the request decision, from
 the same forwarded entries and compare results, and the two meet in the final
-selection by operation kind. The victim list of W uses the ranking that
-``hl_repl`` applies to an emptied way. The tag write is forwarded to younger
+selection by operation kind. A victim list and its macro enables are built for
+every way, with the ranking that ``hl_repl`` applies to an emptied way, and the
+list of W is selected by its one-hot choice. The ranking is therefore not in
+series with the tag compare and the search for the lowest dirty way. The tag write is forwarded to younger
 operations of the set as every tag write is (Tag pipeline).
 
 Tag errors
