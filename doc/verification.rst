@@ -200,7 +200,8 @@ way holds the superblock and ``miss`` otherwise. For a set-and-way operation
 line or was faulty, and ``result`` is ``none``. ``way`` is the way of a
 set-and-way operation or clear, and for a range operation the way whose lines
 are written back, else the lowest way holding the superblock, else 0. An
-uncorrectable tag error gives ``result=tag_error`` with ``inval``. A clear has
+uncorrectable tag error gives ``result=tag_error`` with ``inval``, and the
+lines lost with a faulty way are not counted in ``drop``. A clear has
 ``line=0x000000000``, ``result=none``, ``wb=0x0`` and ``drop=0x0`` whatever the
 RAM held. The rules that give ``wb``, ``drop`` and ``repeat`` are those of
 "Maintenance operations" in the microarchitecture specification, and the model
