@@ -94,7 +94,8 @@ fields written as ``key=value`` and separated by single spaces. A number is
 decimal, or hexadecimal with a ``0x`` prefix and as many digits as its signal
 needs. Records appear in cycle order, and the records of one cycle in bank
 order. The cycle count starts at 0 at the first clock edge of the simulation
-and is not reset.
+and is not reset. ``pred`` and ``duel`` records are replayed in log order,
+each applying to the later ``op`` records of its bank.
 
 .. list-table::
    :header-rows: 1
@@ -108,6 +109,16 @@ and is not reset.
    * - ``op``
      - for every cycle with ``log_valid`` set outside reset
      - see below
+   * - ``pred``
+     - for every predictor counter write, ahead of the ``op`` record of the
+       same bank and cycle
+     - ``cycle``, ``bank``, ``entry`` (three hexadecimal digits) and ``value``
+       (decimal)
+   * - ``duel``
+     - for every dueling decision, after the ``op`` record of the same bank
+       and cycle
+     - ``cycle``, ``bank``, ``comp``, ``miss_c``, ``miss_n``, ``hit_c``,
+       ``hit_n``, ``macro_c`` and ``macro_n``, all decimal
 
 .. list-table:: Fields of an ``op`` record
    :header-rows: 1
@@ -143,9 +154,9 @@ and is not reset.
        ``log_fill_poison``, ``log_victim_valid``
    * - ``comp``, ``zdet``
      - fills
-     - 1 when the line is compressed (``CTRL.COMP_MODE`` other than 1) and
-       when zero detection applies (``CTRL.ZERO_EN``), as sampled at the
-       decision of its miss or extraction
+     - 1 when the line is compressed (``CTRL.COMP_MODE`` 2, or mode 0 with
+       the set's dueling choice) and when zero detection applies
+       (``CTRL.ZERO_EN``), as taken at the decision of its miss or extraction
    * - ``class``, ``slot``
      - fills with ``placed=1``, reads and writes with ``result=hit``
      - class of the placed or hit line (0 64 B, 1 32 B, 2 16 B, 3 zero line)
@@ -224,18 +235,7 @@ in some records and not in others. The model reports the form it read as
 
 A signal that is unknown in simulation is written with ``x`` or ``z`` digits,
 which makes the record unreadable. A reader must refuse a record kind, a field or a value it does not
-know, so that the log of a later build is never checked only in part. The
-features that are not built add these fields:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Feature
-     - Fields
-   * - signature predictor
-     - ``rrpv`` (insertion or promotion value) on fills and hits, and a record
-       ``pred`` with ``cycle``, ``bank``, ``entry`` and ``value`` for every
-       counter write, placed after the operation that caused it
+know, so that the log of a later build is never checked only in part.
 
 Reference model
 ===============
