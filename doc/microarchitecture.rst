@@ -314,14 +314,23 @@ most one operation every three cycles. A request in cycle 5 takes its MSHR in
 the next cycle and is seen meanwhile as a request in cycle 5, and an MSHR
 becomes a fill-buffer entry at a single clock edge, so neither step opens a gap.
 
+A range clean or clean-and-invalidate can need several passes
+(``mnt_repeat``, see Maintenance operations). Such an operation stays in the
+register with its holds until a pass ends in cycle 5 without ``mnt_repeat``.
+After a repeat it waits again under the same rules, and the compare, which went
+on during the pass, is already current. Every other operation leaves the
+register when it is admitted.
+
 Maintenance operations rank below fills. A counter of the cycles in which the
 waiting operation was admissible but not admitted raises it above fills after
 seven such cycles, so it is admitted in its eighth admissible cycle at the
 latest unless a poison or scrub operation takes that cycle. The counter
-restarts with each operation. A maintenance operation is an operation on its
+restarts with each pass. A maintenance operation is an operation on its
 set for the rule that no fill follows one in the next cycle. Each operation
-raises ``mnt_passed`` in cycle 5, the cycle of its tag write, together with
-``mnt_error`` when it met a tag error.
+raises ``mnt_passed`` in cycle 5 of its last pass, the cycle of its tag write,
+together with ``mnt_error`` when any of its passes met a tag error. The bank
+passes ``way_off`` and ``way_sleep`` to the tag unit and ``way_sleep`` to the
+data arrays unchanged.
 
 Miss path
 =========

@@ -76,6 +76,10 @@ module hl_bank #(
     output wire mnt_passed,
     output wire mnt_error,
 
+    // way power
+    input wire [NUM_WAYS-1:0] way_off,
+    input wire [NUM_WAYS-1:0] way_sleep,
+
     // register block
     input wire [`HL_NUM_PORTS*`HL_WAY_MASK_W-1:0] part_mask,
     input wire zero_en,
@@ -402,6 +406,9 @@ module hl_bank #(
   wire [`HL_LINE_ADDR_W-1:0] maint_line_addr;
   wire [SET_W-1:0] maint_set;
   wire [WAY_W-1:0] maint_way;
+  wire maint_done;
+  wire maint_repeat;
+  wire maint_tag_error;
   wire maint_room = open_slot && !wq_hold[maint_set[0]] && fill_credit && dq_one;
   wire maint_go = open_slot && !iq_go && !fill_go && maint_request;
   wire port_open = open_slot && !iq_go && !fill_go && !maint_go && dq_one && rsp_ok && mshr_ok
@@ -481,7 +488,12 @@ module hl_bank #(
       .clear(maint_clear),
       .line_addr(maint_line_addr),
       .set(maint_set),
-      .way(maint_way)
+      .way(maint_way),
+      .done(maint_done),
+      .repeat_pass(maint_repeat),
+      .tag_error(maint_tag_error),
+      .mnt_passed(mnt_passed),
+      .mnt_error(mnt_error)
   );
 
   integer w;
@@ -614,6 +626,11 @@ module hl_bank #(
       .adm_way(adm_way),
       .adm_macro(adm_macro),
       .adm_lines(adm_lines),
+      .adm_mnt_op(maint_op),
+      .adm_mnt_range(maint_range),
+      .adm_mnt_clear(maint_clear),
+      .way_off(way_off),
+      .way_sleep(way_sleep),
       .part_mask(part_mask),
       .zero_en(zero_en),
       .dop_valid(tag_dop_valid),
@@ -661,6 +678,9 @@ module hl_bank #(
       .dw_valid(dw_valid),
       .dw_way(dw_way),
       .dw_lines(dw_lines),
+      .mnt_done(maint_done),
+      .mnt_tag_error(maint_tag_error),
+      .mnt_repeat(maint_repeat),
       .terr_valid(terr_valid),
       .terr_uncorrectable(terr_uncorrectable),
       .terr_way(terr_way),
@@ -847,7 +867,7 @@ module hl_bank #(
       .inj_arm(inj_arm && inj_target_data),
       .inj_mask(inj_mask),
       .inj_done(data_inj_done),
-      .way_sleep({NUM_WAYS{1'b0}})
+      .way_sleep(way_sleep)
   );
 
   // misses and fill buffer

@@ -42,7 +42,14 @@ module hl_bank_mnt #(
     output wire clear,
     output wire [`HL_LINE_ADDR_W-1:0] line_addr,
     output wire [SET_W-1:0] set,
-    output wire [WAY_W-1:0] way
+    output wire [WAY_W-1:0] way,
+
+    // outcome of each pass from the tag unit, cycle 5
+    input  wire done,
+    input  wire repeat_pass,
+    input  wire tag_error,
+    output wire mnt_passed,
+    output wire mnt_error
 );
   localparam LINE_ADDR_W = `HL_LINE_ADDR_W;
   localparam SET_LSB = `HL_LINE_IDX_W + 2;
@@ -56,8 +63,11 @@ module hl_bank_mnt #(
     {(LINE_ADDR_W - SET_W - SET_LSB) {1'b0}}, {SET_W{1'b1}}, {SET_LSB{1'b0}}
   };
 
-  // waiting operation
+  // waiting operation, kept through its pass when it may have to repeat
   reg waiting_reg;
+  reg flight_reg;
+  reg error_reg;
+  reg [STAGES-1:0] pass_reg;
   reg probed_reg;
   reg [1:0] op_reg;
   reg range_reg;
@@ -73,19 +83,37 @@ module hl_bank_mnt #(
     set_line[SET_LSB+:SET_W] = mnt_set;
   end
 
+  // A range clean or clean-and-invalidate writes back one way per pass, and the tag unit asks for
+  // another pass while dirty lines of the superblock remain in other ways. Such an operation keeps
+  // its register and its holds until a pass ends without a repeat.
+  wire held = waiting_reg || flight_reg;
   wire take = mnt_valid && mnt_ready;
-  assign mnt_ready = rst_n && !waiting_reg;
+  wire may_repeat = range_reg && !clear_reg && op_reg[0];
+  wire pass_end = pass_reg[STAGES-1];
+  assign mnt_ready = rst_n && !held;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       waiting_reg <= 1'b0;
-      probed_reg  <= 1'b0;
+      flight_reg <= 1'b0;
+      error_reg <= 1'b0;
+      pass_reg <= {STAGES{1'b0}};
+      probed_reg <= 1'b0;
     end else begin
       if (take) waiting_reg <= 1'b1;
       else if (go) waiting_reg <= 1'b0;
-      probed_reg <= waiting_reg && !go;
+      else if (pass_end && repeat_pass) waiting_reg <= 1'b1;
+      if (go) flight_reg <= may_repeat;
+      else if (pass_end) flight_reg <= 1'b0;
+      if (take) error_reg <= 1'b0;
+      else if (pass_end && tag_error) error_reg <= 1'b1;
+      pass_reg   <= {pass_reg[STAGES-2:0], go && may_repeat};
+      probed_reg <= held;
     end
   end
+
+  assign mnt_passed = done && !repeat_pass;
+  assign mnt_error  = mnt_passed && (tag_error || pass_end && error_reg);
 
   always @(posedge clk) begin
     if (take) begin
@@ -153,7 +181,7 @@ module hl_bank_mnt #(
   genvar p;
   generate
     for (p = 0; p < `HL_NUM_PORTS; p = p + 1) begin : g_hold
-      assign req_hold[p] = waiting_reg && ((req_line_addr[p*LINE_ADDR_W+:LINE_ADDR_W] ^ line_reg)
+      assign req_hold[p] = held && ((req_line_addr[p*LINE_ADDR_W+:LINE_ADDR_W] ^ line_reg)
           & mask_reg) == {LINE_ADDR_W{1'b0}};
     end
   endgenerate

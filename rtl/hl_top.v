@@ -384,8 +384,10 @@ module hl_top #(
   wire [NUM_BANKS-1:0] mnt_error;
   wire [NUM_MASTERS*WB_SLOTS-1:0] wb_busy;
   wire [NUM_MASTERS*WB_SLOTS-1:0] wb_freed;
+  wire [NUM_WAYS-1:0] way_off;
+  wire [NUM_WAYS-1:0] way_sleep;
 
-  // no maintenance source yet
+  // no maintenance or way power source yet
   assign mnt_valid = {NUM_BANKS{1'b0}};
   assign mnt_op = {(NUM_BANKS * 2) {1'b0}};
   assign mnt_range = {NUM_BANKS{1'b0}};
@@ -393,6 +395,8 @@ module hl_top #(
   assign mnt_line_addr = {(NUM_BANKS * LINE_ADDR_W) {1'b0}};
   assign mnt_set = {(NUM_BANKS * SET_W) {1'b0}};
   assign mnt_way = {(NUM_BANKS * MNT_WAY_W) {1'b0}};
+  assign way_off = {NUM_WAYS{1'b0}};
+  assign way_sleep = {NUM_WAYS{1'b0}};
   wire unused_mnt = ^{mnt_ready, mnt_passed, mnt_error, wb_busy, wb_freed};
 
   // banks
@@ -459,6 +463,8 @@ module hl_top #(
           .mnt_way(mnt_way[b*MNT_WAY_W+:MNT_WAY_W]),
           .mnt_passed(mnt_passed[b]),
           .mnt_error(mnt_error[b]),
+          .way_off(way_off),
+          .way_sleep(way_sleep),
           .part_mask(part_mask),
           .zero_en(zero_en),
           .pred_en(pred_en),

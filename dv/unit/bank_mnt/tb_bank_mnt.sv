@@ -63,6 +63,11 @@ module tb;
   wire [LINE_ADDR_W-1:0] line_addr;
   wire [SET_W-1:0] set;
   wire [WAY_W-1:0] way;
+  reg done = 1'b0;
+  reg repeat_pass = 1'b0;
+  reg tag_error = 1'b0;
+  wire mnt_passed;
+  wire mnt_error;
 
   hl_bank_mnt #(
       .NUM_SETS(NUM_SETS),
@@ -94,7 +99,12 @@ module tb;
       .clear(clear),
       .line_addr(line_addr),
       .set(set),
-      .way(way)
+      .way(way),
+      .done(done),
+      .repeat_pass(repeat_pass),
+      .tag_error(tag_error),
+      .mnt_passed(mnt_passed),
+      .mnt_error(mnt_error)
   );
 
   task automatic report(input string text);
@@ -125,11 +135,20 @@ module tb;
   int holder_life[HOLDERS];
   bit [LINE_ADDR_W-1:0] head[NUM_PORTS];
 
-  // model of the waiting operation
+  // passes in cycles 1 to 5, with the outcome the tag unit will give
+  bit pass_valid[1:STAGES];
+  bit pass_repeat[1:STAGES];
+  bit pass_error[1:STAGES];
+  bit pass_own[1:STAGES];
+
+  // model of the waiting operation, kept through a pass that may repeat
   mnt_t offered;
   bit offer_pending = 0;
   mnt_t waiting;
   bit waiting_valid = 0;
+  bit flight = 0;
+  bit error_seen = 0;
+  int passes = 0;
   bit probed = 0;
   bit block_model = 0;
   int taken_cycle;
@@ -141,6 +160,8 @@ module tb;
   int longest_admissible = 0;
   int longest_wait = 0;
   int load_admitted = 0;
+  int repeated = 0;
+  int passed = 0;
 
   // profile
   int fill_pct;
@@ -196,6 +217,9 @@ module tb;
     mnt_set = offered.set;
     mnt_way = offered.way;
     room = $urandom_range(99) < room_pct;
+    done = pass_valid[STAGES];
+    repeat_pass = pass_valid[STAGES] && pass_repeat[STAGES];
+    tag_error = pass_valid[STAGES] && pass_error[STAGES];
     for (int p = 0; p < NUM_PORTS; p++) req_line_addr[p*LINE_ADDR_W+:LINE_ADDR_W] = head[p];
     probe_hit = 1'b0;
     for (int h = 0; h < HOLDERS; h++) begin
@@ -210,10 +234,15 @@ module tb;
       report($sformatf("request %b, expected %b", request, expect_request));
     if (urgent !== (expect_request && passed_over == URGENT_WAIT))
       report($sformatf("urgent %b after %0d cycles passed over", urgent, passed_over));
-    for (int p = 0; p < NUM_PORTS; p++) expect_hold[p] = waiting_valid && meets(waiting, head[p]);
+    for (int p = 0; p < NUM_PORTS; p++)
+      expect_hold[p] = (waiting_valid || flight) && meets(waiting, head[p]);
     if (req_hold !== expect_hold) report($sformatf("holds %b, expected %b", req_hold, expect_hold));
     if (urgent && !request) report("urgent without a request");
-    if (mnt_ready !== !waiting_valid) report("ready while an operation waits");
+    if (mnt_ready !== !(waiting_valid || flight)) report("ready while an operation is held");
+    if (mnt_passed !== (done && !repeat_pass)) report("mnt_passed differs from the last pass");
+    if (mnt_error !== (done && !repeat_pass && (tag_error || pass_own[STAGES] && error_seen)))
+      report("mnt_error differs from the errors of the passes");
+    if (done && !repeat_pass) passed++;
 
     // the bank's admission order, with the operation above fills once urgent
     iq_want = $urandom_range(99) < iq_pct;
@@ -264,10 +293,33 @@ module tb;
     end
 
     // registered state of the next cycle
+    probed = waiting_valid || flight;
+    if (pass_valid[STAGES] && pass_own[STAGES]) begin
+      flight = 0;
+      if (pass_error[STAGES]) error_seen = 1;
+      if (pass_repeat[STAGES]) begin
+        waiting_valid = 1;
+        admissible_cycles = 0;
+        repeated++;
+      end
+    end
+    for (int s = STAGES; s > 1; s--) begin
+      pass_valid[s]  = pass_valid[s-1];
+      pass_repeat[s] = pass_repeat[s-1];
+      pass_error[s]  = pass_error[s-1];
+      pass_own[s]    = pass_own[s-1];
+    end
+    pass_valid[1] = go;
+    pass_own[1] = go && waiting.range && !waiting.clear && waiting.op[0];
+    pass_repeat[1] = pass_own[1] && passes < 3 && $urandom_range(99) < 40;
+    pass_error[1] = go && $urandom_range(99) < 5;
+    if (go) begin
+      passes++;
+      flight = pass_own[1];
+    end
     if (go) passed_over = 0;
     else if (request && passed_over != URGENT_WAIT) passed_over++;
     block_model = holder_meets(waiting) || stages_meet(waiting, 1);
-    probed = waiting_valid && !go;
     if (go) waiting_valid = 0;
     if (mnt_valid && mnt_ready) begin
       waiting = offered;
@@ -275,6 +327,8 @@ module tb;
       offer_pending = 0;
       taken_cycle = cycle;
       admissible_cycles = 0;
+      error_seen = 0;
+      passes = 0;
     end
 
     // environment moves on: a request leaving cycle 5 may take an MSHR
@@ -306,6 +360,7 @@ module tb;
     for (int p = 0; p < NUM_PORTS; p++) head[p] = random_line();
     for (int s = 1; s <= STAGES; s++) stage_valid[s] = 0;
     for (int h = 0; h < HOLDERS; h++) holder_valid[h] = 0;
+    for (int s = 1; s <= STAGES; s++) pass_valid[s] = 0;
     offered = random_op();
     waiting = offered;
     repeat (4) @(negedge clk);
@@ -335,11 +390,12 @@ module tb;
       step();
     end
 
-    $display("MEASURE maintenance operations admitted: %0d (%0d under full load in %0d cycles)",
+    $display("MEASURE maintenance passes admitted: %0d (%0d under full load in %0d cycles)",
              admitted, load_admitted, LOAD_CYCLES);
     $display("MEASURE most admissible cycles before admission: %0d (limit %0d)",
              longest_admissible, ADMIT_LIMIT);
     $display("MEASURE longest wait from handshake to admission: %0d cycles", longest_wait);
+    $display("MEASURE passes repeated: %0d, operations passed: %0d", repeated, passed);
     if (load_admitted == 0) report("no operation admitted under full load");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
