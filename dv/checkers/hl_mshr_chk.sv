@@ -41,7 +41,14 @@ module hl_mshr_chk #(
     input logic alloc,
     input logic [2:0] fb_state[FILL_ENTRIES],
     input logic [`HL_LINE_ADDR_W-1:0] fb_line[FILL_ENTRIES],
-    input logic [NUM_TARGETS-1:0] target_valid
+    input logic [NUM_TARGETS-1:0] target_valid,
+
+    input logic [`HL_LINE_ADDR_W-1:0] mnt_probe_line_addr,
+    input logic [`HL_LINE_ADDR_W-1:0] mnt_probe_mask,
+    input logic mnt_probe_hit,
+    input logic move,
+    input logic drain_drop,
+    input logic [MSHR_W-1:0] drain_id
 );
 
   localparam logic [2:0] FB_FREE = 3'd0;
@@ -161,6 +168,53 @@ module hl_mshr_chk #(
   ) |-> !sv_rsp_valid && !mem_rd_valid && !fill_valid && !wbq_valid)
   else $error("valid output during reset");
 
+  // the maintenance probe sees every line held by an MSHR or a fill-buffer entry
+  logic probe_expected;
+  always_comb begin
+    probe_expected = 1'b0;
+    for (int i = 0; i < NUM_MSHRS; i++) begin
+      if (valid[i] && ((line[i] ^ mnt_probe_line_addr) & mnt_probe_mask) == '0)
+        probe_expected = 1'b1;
+    end
+    for (int j = 0; j < FILL_ENTRIES; j++) begin
+      if (fb_state[j] != FB_FREE && ((fb_line[j] ^ mnt_probe_line_addr) & mnt_probe_mask) == '0)
+        probe_expected = 1'b1;
+    end
+  end
+
+  a_mnt_probe :
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_probe_hit == probe_expected)
+  else $error("maintenance probe differs from the held lines");
+
+  // a line leaves the MSHRs only by its move, and a line not dropped is in the fill buffer at
+  // the same edge, so the probe never loses it
+  logic [NUM_MSHRS-1:0] valid_last;
+  logic [NUM_MSHRS-1:0] moved_last;
+  logic kept_last;
+  logic [`HL_LINE_ADDR_W-1:0] kept_line;
+  always_ff @(posedge clk) begin
+    valid_last <= valid;
+    moved_last <= move ? NUM_MSHRS'(1) << drain_id : '0;
+    kept_last  <= rst_n && move && !drain_drop;
+    kept_line  <= line[drain_id];
+  end
+
+  logic kept_found;
+  always_comb begin
+    kept_found = 1'b0;
+    for (int j = 0; j < FILL_ENTRIES; j++) begin
+      if (fb_state[j] != FB_FREE && fb_line[j] == kept_line) kept_found = 1'b1;
+    end
+  end
+
+  a_mshr_leaves_by_move :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_last & ~valid & ~moved_last) == '0)
+  else $error("an MSHR was freed without a move");
+
+  a_move_in_fill_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) kept_last |-> kept_found)
+  else $error("a moved line is not in the fill buffer");
+
 endmodule
 
 bind hl_mshr hl_mshr_chk #(
@@ -202,5 +256,11 @@ bind hl_mshr hl_mshr_chk #(
     .alloc(alloc),
     .fb_state(u_fill.state_reg),
     .fb_line(u_fill.line_reg),
-    .target_valid(u_targets.valid_reg)
+    .target_valid(u_targets.valid_reg),
+    .mnt_probe_line_addr(mnt_probe_line_addr),
+    .mnt_probe_mask(mnt_probe_mask),
+    .mnt_probe_hit(mnt_probe_hit),
+    .move(move),
+    .drain_drop(drain_drop),
+    .drain_id(drain_id_reg)
 );
