@@ -342,8 +342,8 @@ module tb;
       for (int h = 0; h < HOLDERS; h++) begin
         if (!holder_valid[h]) begin
           holder_valid[h] = 1;
-          holder_line[h] = stage_line[STAGES];
-          holder_life[h] = $urandom_range(1, 40);
+          holder_line[h]  = stage_line[STAGES];
+          holder_life[h]  = $urandom_range(1, 40);
           break;
         end
       end
