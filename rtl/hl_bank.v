@@ -390,9 +390,6 @@ module hl_bank #(
   // a fill never follows an operation on its set in the next cycle, because placement costs are
   // formed in cycle 3, before the older decision can be forwarded
   wire maint_urgent;
-  wire mnt_done;
-  wire mnt_tag_error;
-  wire mnt_repeat;
   wire fill_go = open_slot && !iq_go && fill_valid && !wq_hold[fill_set[0]] && fill_credit && dq_two
       && !(last_valid_reg && last_set_reg == fill_set) && !(sq_full && fill_sampled)
       && !maint_urgent;
@@ -409,6 +406,9 @@ module hl_bank #(
   wire [`HL_LINE_ADDR_W-1:0] maint_line_addr;
   wire [SET_W-1:0] maint_set;
   wire [WAY_W-1:0] maint_way;
+  wire maint_done;
+  wire maint_repeat;
+  wire maint_tag_error;
   wire maint_room = open_slot && !wq_hold[maint_set[0]] && fill_credit && dq_one;
   wire maint_go = open_slot && !iq_go && !fill_go && maint_request;
   wire port_open = open_slot && !iq_go && !fill_go && !maint_go && dq_one && rsp_ok && mshr_ok
@@ -482,15 +482,18 @@ module hl_bank #(
       .room(maint_room),
       .go(maint_go),
       .request(maint_request),
-      .done(mnt_done),
-      .again(mnt_repeat),
       .urgent(maint_urgent),
       .op(maint_op),
       .range(maint_range),
       .clear(maint_clear),
       .line_addr(maint_line_addr),
       .set(maint_set),
-      .way(maint_way)
+      .way(maint_way),
+      .done(maint_done),
+      .repeat_pass(maint_repeat),
+      .tag_error(maint_tag_error),
+      .mnt_passed(mnt_passed),
+      .mnt_error(mnt_error)
   );
 
   integer w;
@@ -626,9 +629,9 @@ module hl_bank #(
       .adm_mnt_op(maint_op),
       .adm_mnt_range(maint_range),
       .adm_mnt_clear(maint_clear),
-      .part_mask(part_mask),
       .way_off(way_off),
       .way_sleep(way_sleep),
+      .part_mask(part_mask),
       .zero_en(zero_en),
       .dop_valid(tag_dop_valid),
       .dop_kind(tag_dop_kind),
@@ -675,6 +678,9 @@ module hl_bank #(
       .dw_valid(dw_valid),
       .dw_way(dw_way),
       .dw_lines(dw_lines),
+      .mnt_done(maint_done),
+      .mnt_tag_error(maint_tag_error),
+      .mnt_repeat(maint_repeat),
       .terr_valid(terr_valid),
       .terr_uncorrectable(terr_uncorrectable),
       .terr_way(terr_way),
@@ -700,16 +706,9 @@ module hl_bank #(
       .duel_hit(duel_hit),
       .duel_write(duel_write),
       .duel_compress(duel_compress),
-      .mnt_done(mnt_done),
-      .mnt_tag_error(mnt_tag_error),
-      .mnt_repeat(mnt_repeat),
       .wq_hold(wq_hold),
       .plain_hit4(plain_hit4)
   );
-
-  // a range pass that must repeat has not passed yet
-  assign mnt_passed = mnt_done && !mnt_repeat;
-  assign mnt_error  = mnt_done && mnt_tag_error;
 
   assign init_done = tag_init_done;
   assign inj_done  = tag_inj_done || data_inj_done;
@@ -871,7 +870,7 @@ module hl_bank #(
       .inj_arm(inj_arm && inj_target_data),
       .inj_mask(inj_mask),
       .inj_done(data_inj_done),
-      .way_sleep({NUM_WAYS{1'b0}})
+      .way_sleep(way_sleep)
   );
 
   // misses and fill buffer
