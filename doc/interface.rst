@@ -10,9 +10,10 @@ control and status registers through an APB4 port. Everything runs on one
 clock, ``clk``, with one synchronous active-low reset, ``rst_n``.
 
 Lines are stored uncompressed (64 B) or compressed to 32 B or 16 B, and an
-all-zero line is held in its tag alone. The signature predictor, set dueling
-and maintenance commands are specified where their fields appear and are
-marked as not built. Way power-down is not specified yet.
+all-zero line is held in its tag alone. Software can clean and invalidate
+lines by address range or by set and way, and can power down ways. The
+signature predictor and set dueling are specified where their fields appear
+and are marked as not built.
 
 Parameters
 ==========
@@ -400,7 +401,7 @@ free, either outcome is correct and the testbench accepts both.
      - a write whose B handshake precedes the command's start is in memory
        when the command completes. A write whose B handshake follows the start
        may be in memory or only in the cache at completion, and a later read
-       returns its data in either case. Maintenance commands are not built
+       returns its data in either case
    * - a write racing an invalidate command
      - a write whose B handshake precedes the start is dropped when its line
        is dirty in the tags as the operation passes, which is the purpose of
@@ -659,7 +660,7 @@ start, reads the busy state) and RC (write any value to clear).
      - W1C
      - 0x00000000
      - [0] ``ECC_CORRECTED``, [1] ``ECC_UNCORRECTABLE``, [2] ``MEM_READ_ERROR``,
-       [3] ``MEM_WRITE_ERROR``, [4] ``MNT_DONE`` (not built)
+       [3] ``MEM_WRITE_ERROR``, [4] ``MNT_DONE``, [5] ``PWR_DONE``
    * - 0x044
      - ``IRQ_ENABLE``
      - RW
@@ -724,46 +725,56 @@ start, reads the busy state) and RC (write any value to clear).
      - 0x00000000
      - [1:0] ``OP`` (1 clean, 2 invalidate, 3 clean-and-invalidate),
        [2] ``RANGE`` (0 by set and way, 1 by address range), [31] ``START``
-       (W1S, reads 1 while a command runs). Not built.
+       (W1S, reads 1 while a command runs)
    * - 0x084
      - ``MNT_STATUS``
      - W1C
      - 0x00000000
-     - [0] ``ERROR``, [1] ``REJECTED``. Not built.
+     - [0] ``ERROR``, [1] ``REJECTED``
    * - 0x088
      - ``MNT_SETS``
      - RW
      - 0x00000000
      - [9:0] ``FIRST``, [25:16] ``LAST``, set indices. Bits at or above
-       log2 ``NUM_SETS`` read 0. Not built.
+       log2 ``NUM_SETS`` read 0.
    * - 0x08C
      - ``MNT_WAYS``
      - RW
      - 0x00000000
      - [15:0] ``WAYS``, [19:16] ``BANKS``. Bits of ``WAYS`` at or above
-       ``NUM_WAYS`` read 0. Not built.
+       ``NUM_WAYS`` read 0.
    * - 0x090
      - ``MNT_BASE_LO``
      - RW
      - 0x00000000
-     - [31:8] address bits [31:8] of the first superblock, [7:0] read 0.
-       Not built.
+     - [31:8] address bits [31:8] of the first superblock, [7:0] read 0
    * - 0x094
      - ``MNT_BASE_HI``
      - RW
      - 0x00000000
-     - [7:0] address bits [39:32] of the first superblock. Not built.
+     - [7:0] address bits [39:32] of the first superblock
    * - 0x098
      - ``MNT_LIMIT_LO``
      - RW
      - 0x00000000
-     - [31:8] address bits [31:8] of the last superblock, [7:0] read 0.
-       Not built.
+     - [31:8] address bits [31:8] of the last superblock, [7:0] read 0
    * - 0x09C
      - ``MNT_LIMIT_HI``
      - RW
      - 0x00000000
-     - [7:0] address bits [39:32] of the last superblock. Not built.
+     - [7:0] address bits [39:32] of the last superblock
+   * - 0x0A0
+     - ``PWR_CTRL``
+     - RW, W1S
+     - 0x00000000
+     - [15:0] ``WAYS_OFF``, the ways to be powered down, [31] ``START`` (W1S,
+       reads 1 while a power change runs). Bits of ``WAYS_OFF`` at or above
+       ``NUM_WAYS`` read 0.
+   * - 0x0A4
+     - ``PWR_STATUS``
+     - RO
+     - 0x00000000
+     - [15:0] ways asleep
    * - 0x100 + 0x20b + 4k
      - ``CNT[b][k]``
      - RW
@@ -806,30 +817,53 @@ A tag codeword is the entry followed by its check bits, and a data codeword is
 128 data bits followed by 9 check bits, bit 0 first. One bit set gives a
 corrected error when the entry is next read, two give an uncorrectable one.
 
+Partition masks
+---------------
+
+A fill or refill is placed only in the ways of its port's effective mask, which
+is ``PART_MASK[p]`` without the ways that are powered down or being powered
+down. The register reads back as written. A write to ``PART_MASK[p]`` takes
+effect in the cycle after its APB access phase. The bank reads the effective
+mask of the port twice. A miss reads it in cycle 4 after its admission to the
+bank and decides whether its line will be placed, and a fill reads it in cycle
+3 after its admission and chooses the way from it. A fill admitted two cycles
+before the access phase or later, and a miss admitted three cycles before it or
+later, therefore use the new mask. With an empty effective mask the line is not
+placed and its merged data is written back by its fill. Lines held in a way
+that leaves a mask stay valid and are hit as before.
+
 Maintenance commands
 --------------------
 
-Maintenance commands are not built. This section gives the behaviour that the
-registers above will have.
-
 Software writes the scope registers and then ``MNT_CTRL`` with ``START`` set
 and the operation in ``OP`` and ``RANGE`` of the same write. The command starts
-in the APB access phase of that write, and the scope registers are sampled
-then, so they may be rewritten while the command runs. ``START`` reads 1 until
-the command completes. Completion clears ``START`` and sets
-``IRQ_STATUS.MNT_DONE``, which raises ``irq`` when enabled. One command runs at
-a time. A write of ``START`` while a command runs, or with ``OP`` 0, starts
-nothing and sets ``MNT_STATUS.REJECTED``, and a running command goes on.
+in the APB access phase of that write, and ``OP``, ``RANGE`` and the scope
+registers are sampled then, so they may be rewritten while the command runs.
+``START`` reads 1 until the command completes. Completion clears ``START`` and
+sets ``IRQ_STATUS.MNT_DONE``, which raises ``irq`` when enabled.
+
+One command or power change runs at a time. A write of ``START`` while a
+command or a power change runs, or with ``OP`` 0, starts nothing and sets
+``MNT_STATUS.REJECTED``, and the running command or change goes on. The write
+still updates ``OP`` and ``RANGE``.
 
 A range command acts on every superblock whose address bits [39:8] lie from
 ``MNT_BASE`` to ``MNT_LIMIT``, both included, and becomes one operation per
 superblock in the bank the superblock hashes to. A range whose limit is below
-its base is empty, and the command completes without an operation. A set and
-way command acts on the sets from ``FIRST`` to ``LAST``, both included, and the
-ways set in ``WAYS``, in each bank set in ``BANKS``. It becomes one operation per
-bank, set and way, which acts on the lines the way holds when the operation
-passes the tag pipeline. A command with ``FIRST`` above ``LAST``, or with no
-way or no bank set, is empty.
+its base is empty, and the command completes without an operation. Each bank
+receives its operations in increasing address order. The four superblocks of an
+aligned group of four go to four different banks in the same cycle, one group
+per cycle, and each bank has a queue of four operations, so a bank that admits
+slowly holds the others back only once its queue is full.
+
+A set and way command acts on the sets from ``FIRST`` to ``LAST``, both
+included, and the ways set in ``WAYS``, in each bank set in ``BANKS``. It
+becomes one operation per bank, set and way, which acts on the lines the way
+holds when the operation passes the tag pipeline. Each bank receives its
+operations set by set in increasing order and, within a set, way by way in
+increasing order, at most one per cycle and independently of the other banks.
+Ways that are powered down (``PWR_STATUS``) are left out. A command with
+``FIRST`` above ``LAST``, or with no way or no bank left, is empty.
 
 .. list-table:: Effect on a line in the scope
    :header-rows: 1
@@ -871,9 +905,9 @@ no MSHR and no fill-buffer entry remains for its superblock (range) or set
 or set are held behind it. Each bank admits at least one maintenance operation
 in every eight cycles while one is waiting and admissible, also under full
 port load. A command completes when every one of its operations has passed the
-tag pipeline and every write-back that was in the victim buffer when the last
-of them passed has its B response. Memory then holds every line the command
-cleaned and every line evicted before its last operation passed.
+tag pipeline and every write-back that was in the victim buffer one cycle after
+the last of them passed has its B response. Memory then holds every line the
+command cleaned and every line evicted before its last operation passed.
 
 Errors do not stop a command. Every error logged between the start and the
 completion sets ``MNT_STATUS.ERROR``, whatever request met it, and is logged
@@ -883,9 +917,59 @@ on the other ways of the set. A dirty line whose data read finds an
 uncorrectable error is written back with ``m_axi_wuser`` set. A write-back
 answered with an error counts as answered for completion.
 
-A partition-mask change during a command applies to allocations admitted after
-the write, and the command completes. Reset discards a running command with
-the rest of the cache, and ``START`` reads 0 after it.
+A partition-mask change during a command applies to allocations as the
+partition masks section says, and the command completes. Reset discards a
+running command with the rest of the cache, and ``START`` reads 0 after it.
+
+Way power-down
+--------------
+
+A way can be powered down in all four banks at once. A way that is powered
+down holds no line, is ignored by every lookup and is left out of every
+effective allocation mask, and its tag RAMs and data macros are held in sleep.
+``PWR_STATUS`` shows the ways asleep. After reset every way is powered up.
+
+Software writes ``PWR_CTRL`` with ``START`` set and, in ``WAYS_OFF`` of the
+same write, every way that is to be powered down afterwards. The change starts
+in the APB access phase of that write, and ``WAYS_OFF`` is sampled then. Ways
+set in ``WAYS_OFF`` that are powered up are powered down, and ways clear in
+``WAYS_OFF`` that are powered down are powered up. ``START`` reads 1 until the
+change completes. Completion clears ``START`` and sets ``IRQ_STATUS.PWR_DONE``,
+which raises ``irq`` when enabled. A change that changes no way completes
+without an operation. ``START`` is rejected as for a maintenance command,
+setting ``MNT_STATUS.REJECTED``, and the write still updates ``WAYS_OFF``.
+
+A way is powered down in three steps:
+
+1. In the cycle after the access phase the way leaves every effective
+   allocation mask.
+2. Every set of every bank receives a clean-and-invalidate set and way
+   operation for the way, issued and admitted as for a set and way command, so
+   dirty lines reach memory and the way is emptied.
+3. When these operations have completed by the rule for a command, write-backs
+   included, lookups ignore the way. In the next cycle its RAMs are put to sleep
+   and ``PWR_STATUS`` shows it.
+
+A way is powered up in three steps:
+
+1. Its RAMs leave sleep and ``PWR_STATUS`` clears the way.
+2. Every set of every bank receives a clear operation for the way, which writes
+   its tag entry empty without using what the RAM read, because the contents
+   are undefined after sleep. A clear reports no error and writes nothing back.
+3. When every clear has passed the tag pipeline, lookups use the way again and
+   it returns to the effective masks.
+
+A change that powers down some ways and powers up others performs the
+power-down first, and ``PWR_DONE`` is set once at the end.
+
+Requests keep flowing during a change. A line in a way being powered down is hit
+until its operation passes, and misses are placed in the other ways of their
+masks. A port whose effective mask becomes empty has its lines not placed, as
+with an empty ``PART_MASK``. Every error logged between the start and the
+completion of a change sets ``MNT_STATUS.ERROR``, as for a command. An
+uncorrectable tag error met by a clean-and-invalidate loses the dirty lines of
+the faulty ways. Reset discards a running change, and every way is powered up
+after it.
 
 Counters
 --------
