@@ -21,6 +21,16 @@
 #define HL_REG_INJ_CTRL           0x070u
 #define HL_REG_INJ_MASK_LO        0x074u
 #define HL_REG_INJ_MASK_HI        0x078u
+#define HL_REG_MNT_CTRL           0x080u
+#define HL_REG_MNT_STATUS         0x084u
+#define HL_REG_MNT_SETS           0x088u
+#define HL_REG_MNT_WAYS           0x08Cu
+#define HL_REG_MNT_BASE_LO        0x090u
+#define HL_REG_MNT_BASE_HI        0x094u
+#define HL_REG_MNT_LIMIT_LO       0x098u
+#define HL_REG_MNT_LIMIT_HI       0x09Cu
+#define HL_REG_PWR_CTRL           0x0A0u
+#define HL_REG_PWR_STATUS         0x0A4u
 #define HL_REG_CNT(b, k)          (0x100u + 0x20u * (unsigned)(b) + 4u * (unsigned)(k))
 
 #define HL_NUM_PORTS              4u
@@ -70,6 +80,8 @@
 #define HL_IRQ_ECC_UNCORRECTABLE  0x00000002u
 #define HL_IRQ_MEM_READ_ERROR     0x00000004u
 #define HL_IRQ_MEM_WRITE_ERROR    0x00000008u
+#define HL_IRQ_MNT_DONE           0x00000010u
+#define HL_IRQ_PWR_DONE           0x00000020u
 
 /* ERR_STATUS */
 #define HL_ERR_STATUS_VALID       0x00000001u
@@ -107,6 +119,43 @@
 #define HL_INJ_CTRL_TARGET_DATA   0x00000002u
 #define HL_INJ_CTRL_BANK_SHIFT    4u
 #define HL_INJ_CTRL_BANK_MASK     0x00000030u
+
+/* MNT_CTRL */
+#define HL_MNT_CTRL_OP_SHIFT      0u
+#define HL_MNT_CTRL_OP_MASK       0x00000003u
+#define HL_MNT_OP_CLEAN           1u
+#define HL_MNT_OP_INVALIDATE      2u
+#define HL_MNT_OP_CLEAN_INVALIDATE 3u
+#define HL_MNT_CTRL_RANGE         0x00000004u
+#define HL_MNT_CTRL_START         0x80000000u
+
+/* MNT_STATUS */
+#define HL_MNT_STATUS_ERROR       0x00000001u
+#define HL_MNT_STATUS_REJECTED    0x00000002u
+
+/* MNT_SETS */
+#define HL_MNT_SETS_FIRST_SHIFT   0u
+#define HL_MNT_SETS_FIRST_MASK    0x000003FFu
+#define HL_MNT_SETS_LAST_SHIFT    16u
+#define HL_MNT_SETS_LAST_MASK     0x03FF0000u
+
+/* MNT_WAYS */
+#define HL_MNT_WAYS_WAYS_SHIFT    0u
+#define HL_MNT_WAYS_WAYS_MASK     0x0000FFFFu
+#define HL_MNT_WAYS_BANKS_SHIFT   16u
+#define HL_MNT_WAYS_BANKS_MASK    0x000F0000u
+
+/* MNT_BASE_LO, MNT_LIMIT_LO hold address bits [31:8], the _HI registers [39:32] */
+#define HL_MNT_ADDR_LO_MASK       0xFFFFFF00u
+#define HL_MNT_ADDR_HI_MASK       0x000000FFu
+
+/* PWR_CTRL */
+#define HL_PWR_CTRL_WAYS_OFF_SHIFT 0u
+#define HL_PWR_CTRL_WAYS_OFF_MASK  0x0000FFFFu
+#define HL_PWR_CTRL_START          0x80000000u
+
+/* PWR_STATUS */
+#define HL_PWR_STATUS_ASLEEP_MASK  0x0000FFFFu
 
 /* CNT[b][k] */
 #define HL_CNT_READ_HIT           0u
