@@ -1,9 +1,12 @@
 `include "hl_defs.vh"
 
 module hl_csr #(
-    parameter NUM_SETS  = 1024,
-    parameter NUM_WAYS  = 16,
-    parameter NUM_MSHRS = 32
+    parameter NUM_SETS = 1024,
+    parameter NUM_WAYS = 16,
+    parameter NUM_MSHRS = 32,
+    parameter WB_SLOTS = 32,
+    parameter SET_W = (NUM_SETS > 1) ? $clog2(NUM_SETS) : 1,
+    parameter WAY_W = (NUM_WAYS > 1) ? $clog2(NUM_WAYS) : 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -51,7 +54,27 @@ module hl_csr #(
     input wire [`HL_NUM_BANKS-1:0] bank_err_addr_valid,
     input wire [`HL_NUM_MASTERS-1:0] wb_err_valid,
     input wire [`HL_NUM_MASTERS*`HL_ERR_TYPE_W-1:0] wb_err_type,
-    input wire [`HL_NUM_MASTERS*`HL_ADDR_W-1:0] wb_err_addr
+    input wire [`HL_NUM_MASTERS*`HL_ADDR_W-1:0] wb_err_addr,
+
+    // maintenance channel, one per bank
+    output wire [`HL_NUM_BANKS-1:0] mnt_valid,
+    input wire [`HL_NUM_BANKS-1:0] mnt_ready,
+    output wire [`HL_NUM_BANKS*2-1:0] mnt_op,
+    output wire [`HL_NUM_BANKS-1:0] mnt_range,
+    output wire [`HL_NUM_BANKS-1:0] mnt_clear,
+    output wire [`HL_NUM_BANKS*`HL_LINE_ADDR_W-1:0] mnt_line_addr,
+    output wire [`HL_NUM_BANKS*SET_W-1:0] mnt_set,
+    output wire [`HL_NUM_BANKS*WAY_W-1:0] mnt_way,
+    input wire [`HL_NUM_BANKS-1:0] mnt_passed,
+    input wire [`HL_NUM_BANKS-1:0] mnt_error,
+
+    // write-back slots of both write-back units
+    input wire [`HL_NUM_MASTERS*WB_SLOTS-1:0] wb_busy,
+    input wire [`HL_NUM_MASTERS*WB_SLOTS-1:0] wb_freed,
+
+    // way power, the same in every bank
+    output wire [NUM_WAYS-1:0] way_off,
+    output wire [NUM_WAYS-1:0] way_sleep
 );
 
   // register map
@@ -74,6 +97,16 @@ module hl_csr #(
   localparam [9:0] WORD_INJ_CTRL = 10'h01C;
   localparam [9:0] WORD_INJ_MASK_LO = 10'h01D;
   localparam [9:0] WORD_INJ_MASK_HI = 10'h01E;
+  localparam [9:0] WORD_MNT_CTRL = 10'h020;
+  localparam [9:0] WORD_MNT_STATUS = 10'h021;
+  localparam [9:0] WORD_MNT_SETS = 10'h022;
+  localparam [9:0] WORD_MNT_WAYS = 10'h023;
+  localparam [9:0] WORD_MNT_BASE_LO = 10'h024;
+  localparam [9:0] WORD_MNT_BASE_HI = 10'h025;
+  localparam [9:0] WORD_MNT_LIMIT_LO = 10'h026;
+  localparam [9:0] WORD_MNT_LIMIT_HI = 10'h027;
+  localparam [9:0] WORD_PWR_CTRL = 10'h028;
+  localparam [9:0] WORD_PWR_STATUS = 10'h029;
   localparam [4:0] COUNTER_REGION = 5'b00010;
 
   localparam [31:0] ID_VALUE = 32'h484C_4C43;
@@ -90,13 +123,21 @@ module hl_csr #(
   localparam [5:0] MSHRS_MINUS_ONE = MSHRS_VALUE[5:0];
   localparam [`HL_WAY_MASK_W-1:0] WAY_MASK_VALID =
       (NUM_WAYS >= `HL_WAY_MASK_W) ? {`HL_WAY_MASK_W{1'b1}} : ((1 << NUM_WAYS) - 1);
+  localparam [`HL_SET_LOG_W-1:0] SET_MASK_VALID = (1 << SET_W) - 1;
+  localparam integer LAST_SET_VALUE = NUM_SETS - 1;
+  localparam [SET_W-1:0] LAST_SET = LAST_SET_VALUE[SET_W-1:0];
+  localparam SB_W = `HL_LINE_ADDR_W - 2;
+  localparam [1:0] MNT_OP_NONE = 2'd0;
+  localparam [1:0] MNT_OP_CLEAN_INVALIDATE = 2'd3;
 
   // irq status bits
   localparam IRQ_ECC_CORRECTED = 0;
   localparam IRQ_ECC_UNCORRECTABLE = 1;
   localparam IRQ_MEM_READ_ERROR = 2;
   localparam IRQ_MEM_WRITE_ERROR = 3;
-  localparam IRQ_W = 4;
+  localparam IRQ_MNT_DONE = 4;
+  localparam IRQ_PWR_DONE = 5;
+  localparam IRQ_W = 6;
 
   function [31:0] apply_strobes;
     input [31:0] old_value;
@@ -137,7 +178,16 @@ module hl_csr #(
   localparam SELECT_INJ_CTRL = 7;
   localparam SELECT_INJ_MASK_LO = 8;
   localparam SELECT_INJ_MASK_HI = 9;
-  localparam SELECT_W = 10;
+  localparam SELECT_MNT_CTRL = 10;
+  localparam SELECT_MNT_STATUS = 11;
+  localparam SELECT_MNT_SETS = 12;
+  localparam SELECT_MNT_WAYS = 13;
+  localparam SELECT_MNT_BASE_LO = 14;
+  localparam SELECT_MNT_BASE_HI = 15;
+  localparam SELECT_MNT_LIMIT_LO = 16;
+  localparam SELECT_MNT_LIMIT_HI = 17;
+  localparam SELECT_PWR_CTRL = 18;
+  localparam SELECT_W = 19;
 
   reg  [                   SELECT_W-1:0] select_reg;
   reg  [              `HL_NUM_PORTS-1:0] part_select_reg;
@@ -156,6 +206,15 @@ module hl_csr #(
   assign select_next[SELECT_INJ_CTRL] = (word == WORD_INJ_CTRL) & s_apb_pstrb[0];
   assign select_next[SELECT_INJ_MASK_LO] = word == WORD_INJ_MASK_LO;
   assign select_next[SELECT_INJ_MASK_HI] = word == WORD_INJ_MASK_HI;
+  assign select_next[SELECT_MNT_CTRL] = word == WORD_MNT_CTRL;
+  assign select_next[SELECT_MNT_STATUS] = (word == WORD_MNT_STATUS) & s_apb_pstrb[0];
+  assign select_next[SELECT_MNT_SETS] = word == WORD_MNT_SETS;
+  assign select_next[SELECT_MNT_WAYS] = word == WORD_MNT_WAYS;
+  assign select_next[SELECT_MNT_BASE_LO] = word == WORD_MNT_BASE_LO;
+  assign select_next[SELECT_MNT_BASE_HI] = (word == WORD_MNT_BASE_HI) & s_apb_pstrb[0];
+  assign select_next[SELECT_MNT_LIMIT_LO] = word == WORD_MNT_LIMIT_LO;
+  assign select_next[SELECT_MNT_LIMIT_HI] = (word == WORD_MNT_LIMIT_HI) & s_apb_pstrb[0];
+  assign select_next[SELECT_PWR_CTRL] = word == WORD_PWR_CTRL;
 
   genvar p;
   generate
@@ -195,6 +254,15 @@ module hl_csr #(
   wire write_inj_ctrl = apb_access & select_reg[SELECT_INJ_CTRL];
   wire write_inj_mask_lo = apb_access & select_reg[SELECT_INJ_MASK_LO];
   wire write_inj_mask_hi = apb_access & select_reg[SELECT_INJ_MASK_HI];
+  wire write_mnt_ctrl = apb_access & select_reg[SELECT_MNT_CTRL];
+  wire write_mnt_status = apb_access & select_reg[SELECT_MNT_STATUS];
+  wire write_mnt_sets = apb_access & select_reg[SELECT_MNT_SETS];
+  wire write_mnt_ways = apb_access & select_reg[SELECT_MNT_WAYS];
+  wire write_mnt_base_lo = apb_access & select_reg[SELECT_MNT_BASE_LO];
+  wire write_mnt_base_hi = apb_access & select_reg[SELECT_MNT_BASE_HI];
+  wire write_mnt_limit_lo = apb_access & select_reg[SELECT_MNT_LIMIT_LO];
+  wire write_mnt_limit_hi = apb_access & select_reg[SELECT_MNT_LIMIT_HI];
+  wire write_pwr_ctrl = apb_access & select_reg[SELECT_PWR_CTRL];
   wire [`HL_NUM_PORTS-1:0] write_part = {`HL_NUM_PORTS{apb_access}} & part_select_reg;
   wire [`HL_NUM_BANKS*COUNTER_SLOTS-1:0] write_counter =
       {`HL_NUM_BANKS * COUNTER_SLOTS{apb_access}} & counter_select_reg;
@@ -218,7 +286,10 @@ module hl_csr #(
   assign pred_en   = ctrl_reg[3];
   assign sig_src   = sig_src_reg;
 
-  // partition masks
+  // partition masks, without the ways powered down or going down
+  wire [`HL_NUM_PORTS*`HL_WAY_MASK_W-1:0] part_register;
+  wire [`HL_WAY_MASK_W-1:0] ways_masked_wide;
+
   generate
     for (p = 0; p < `HL_NUM_PORTS; p = p + 1) begin : g_part
       reg [`HL_WAY_MASK_W-1:0] mask_reg;
@@ -230,7 +301,8 @@ module hl_csr #(
         end
       end
 
-      assign part_mask[p*`HL_WAY_MASK_W+:`HL_WAY_MASK_W] = mask_reg;
+      assign part_register[p*`HL_WAY_MASK_W+:`HL_WAY_MASK_W] = mask_reg;
+      assign part_mask[p*`HL_WAY_MASK_W+:`HL_WAY_MASK_W] = mask_reg & ~ways_masked_wide;
     end
   endgenerate
 
@@ -408,12 +480,187 @@ module hl_csr #(
     end
   end
 
+  // maintenance and power registers
+  reg [1:0] mnt_op_reg;
+  reg mnt_range_reg;
+  reg [`HL_SET_LOG_W-1:0] mnt_first_reg;
+  reg [`HL_SET_LOG_W-1:0] mnt_last_reg;
+  reg [`HL_WAY_MASK_W-1:0] mnt_ways_reg;
+  reg [`HL_NUM_BANKS-1:0] mnt_banks_reg;
+  reg [SB_W-1:0] mnt_base_reg;
+  reg [SB_W-1:0] mnt_limit_reg;
+  reg [`HL_WAY_MASK_W-1:0] pwr_ways_off_reg;
+
+  wire [1:0] mnt_op_written = s_apb_pstrb[0] ? s_apb_pwdata[1:0] : mnt_op_reg;
+  wire mnt_range_written = s_apb_pstrb[0] ? s_apb_pwdata[2] : mnt_range_reg;
+  wire [`HL_WAY_MASK_W-1:0] pwr_ways_off_written = WAY_MASK_VALID & {
+    s_apb_pstrb[1] ? s_apb_pwdata[15:8] : pwr_ways_off_reg[15:8],
+    s_apb_pstrb[0] ? s_apb_pwdata[7:0] : pwr_ways_off_reg[7:0]
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mnt_op_reg <= 2'd0;
+      mnt_range_reg <= 1'b0;
+      mnt_first_reg <= {`HL_SET_LOG_W{1'b0}};
+      mnt_last_reg <= {`HL_SET_LOG_W{1'b0}};
+      mnt_ways_reg <= {`HL_WAY_MASK_W{1'b0}};
+      mnt_banks_reg <= {`HL_NUM_BANKS{1'b0}};
+      mnt_base_reg <= {SB_W{1'b0}};
+      mnt_limit_reg <= {SB_W{1'b0}};
+      pwr_ways_off_reg <= {`HL_WAY_MASK_W{1'b0}};
+    end else begin
+      if (write_mnt_ctrl) begin
+        mnt_op_reg <= mnt_op_written;
+        mnt_range_reg <= mnt_range_written;
+      end
+      if (write_mnt_sets) begin
+        if (s_apb_pstrb[0]) mnt_first_reg[7:0] <= s_apb_pwdata[7:0] & SET_MASK_VALID[7:0];
+        if (s_apb_pstrb[1]) mnt_first_reg[9:8] <= s_apb_pwdata[9:8] & SET_MASK_VALID[9:8];
+        if (s_apb_pstrb[2]) mnt_last_reg[7:0] <= s_apb_pwdata[23:16] & SET_MASK_VALID[7:0];
+        if (s_apb_pstrb[3]) mnt_last_reg[9:8] <= s_apb_pwdata[25:24] & SET_MASK_VALID[9:8];
+      end
+      if (write_mnt_ways) begin
+        if (s_apb_pstrb[0]) mnt_ways_reg[7:0] <= s_apb_pwdata[7:0] & WAY_MASK_VALID[7:0];
+        if (s_apb_pstrb[1]) mnt_ways_reg[15:8] <= s_apb_pwdata[15:8] & WAY_MASK_VALID[15:8];
+        if (s_apb_pstrb[2]) mnt_banks_reg <= s_apb_pwdata[19:16];
+      end
+      if (write_mnt_base_lo) begin
+        if (s_apb_pstrb[1]) mnt_base_reg[7:0] <= s_apb_pwdata[15:8];
+        if (s_apb_pstrb[2]) mnt_base_reg[15:8] <= s_apb_pwdata[23:16];
+        if (s_apb_pstrb[3]) mnt_base_reg[23:16] <= s_apb_pwdata[31:24];
+      end
+      if (write_mnt_base_hi) mnt_base_reg[31:24] <= s_apb_pwdata[7:0];
+      if (write_mnt_limit_lo) begin
+        if (s_apb_pstrb[1]) mnt_limit_reg[7:0] <= s_apb_pwdata[15:8];
+        if (s_apb_pstrb[2]) mnt_limit_reg[15:8] <= s_apb_pwdata[23:16];
+        if (s_apb_pstrb[3]) mnt_limit_reg[23:16] <= s_apb_pwdata[31:24];
+      end
+      if (write_mnt_limit_hi) mnt_limit_reg[31:24] <= s_apb_pwdata[7:0];
+      if (write_pwr_ctrl) pwr_ways_off_reg <= pwr_ways_off_written;
+    end
+  end
+
+  // starts, one command or power change at a time
+  wire generator_busy;
+  wire generator_done;
+  wire pwr_busy;
+  wire pwr_done;
+  wire sweep_start;
+  wire sweep_clear;
+  wire [NUM_WAYS-1:0] sweep_ways;
+  wire [NUM_WAYS-1:0] ways_masked;
+
+  wire engine_busy = generator_busy | pwr_busy;
+  wire mnt_start_write = write_mnt_ctrl & s_apb_pstrb[3] & s_apb_pwdata[31];
+  wire mnt_start = mnt_start_write & ~engine_busy & (mnt_op_written != MNT_OP_NONE);
+  wire pwr_start_write = write_pwr_ctrl & s_apb_pstrb[3] & s_apb_pwdata[31];
+  wire pwr_start = pwr_start_write & ~engine_busy;
+  wire start_rejected = (mnt_start_write & ~mnt_start) | (pwr_start_write & ~pwr_start);
+
+  // generator input, a software command or a power sweep of every set
+  wire generator_start = mnt_start | sweep_start;
+  wire [1:0] generator_op =
+      sweep_start ? (sweep_clear ? MNT_OP_NONE : MNT_OP_CLEAN_INVALIDATE) : mnt_op_written;
+  wire [SET_W-1:0] generator_first = sweep_start ? {SET_W{1'b0}} : mnt_first_reg[SET_W-1:0];
+  wire [SET_W-1:0] generator_last = sweep_start ? LAST_SET : mnt_last_reg[SET_W-1:0];
+  wire [NUM_WAYS-1:0] generator_ways =
+      sweep_start ? sweep_ways : (mnt_ways_reg[NUM_WAYS-1:0] & ~way_off);
+  wire [`HL_NUM_BANKS-1:0] generator_banks = sweep_start ? {`HL_NUM_BANKS{1'b1}} : mnt_banks_reg;
+
+  hl_csr_mnt #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .WB_SLOTS(WB_SLOTS),
+      .SET_W(SET_W),
+      .WAY_W(WAY_W)
+  ) u_mnt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_start(generator_start),
+      .cmd_range(mnt_range_written & ~sweep_start),
+      .cmd_clear(sweep_clear),
+      .cmd_op(generator_op),
+      .cmd_base(mnt_base_reg),
+      .cmd_limit(mnt_limit_reg),
+      .cmd_first(generator_first),
+      .cmd_last(generator_last),
+      .cmd_ways(generator_ways),
+      .cmd_banks(generator_banks),
+      .cmd_busy(generator_busy),
+      .cmd_done(generator_done),
+      .mnt_valid(mnt_valid),
+      .mnt_ready(mnt_ready),
+      .mnt_op(mnt_op),
+      .mnt_range(mnt_range),
+      .mnt_clear(mnt_clear),
+      .mnt_line_addr(mnt_line_addr),
+      .mnt_set(mnt_set),
+      .mnt_way(mnt_way),
+      .mnt_passed(mnt_passed),
+      .wb_busy(wb_busy),
+      .wb_freed(wb_freed)
+  );
+
+  hl_pwr_ways #(
+      .NUM_WAYS(NUM_WAYS)
+  ) u_pwr_ways (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pwr_start(pwr_start),
+      .pwr_ways_off(pwr_ways_off_written[NUM_WAYS-1:0]),
+      .pwr_busy(pwr_busy),
+      .pwr_done(pwr_done),
+      .sweep_start(sweep_start),
+      .sweep_clear(sweep_clear),
+      .sweep_ways(sweep_ways),
+      .sweep_done(generator_done & pwr_busy),
+      .way_off(way_off),
+      .way_sleep(way_sleep),
+      .ways_masked(ways_masked)
+  );
+
+  wire mnt_running = generator_busy & ~pwr_busy;
+  wire mnt_done = generator_done & ~pwr_busy;
+
+  // way vectors at register width
+  wire [`HL_WAY_MASK_W-1:0] way_sleep_wide;
+
+  generate
+    if (NUM_WAYS < `HL_WAY_MASK_W) begin : g_narrow
+      assign ways_masked_wide = {{(`HL_WAY_MASK_W - NUM_WAYS) {1'b0}}, ways_masked};
+      assign way_sleep_wide   = {{(`HL_WAY_MASK_W - NUM_WAYS) {1'b0}}, way_sleep};
+    end else begin : g_full
+      assign ways_masked_wide = ways_masked;
+      assign way_sleep_wide   = way_sleep;
+    end
+  endgenerate
+
+  // maintenance status
+  reg mnt_error_reg;
+  reg mnt_rejected_reg;
+
+  wire [1:0] mnt_status_clear = write_mnt_status ? s_apb_pwdata[1:0] : 2'b00;
+  wire mnt_error_seen = engine_busy & ((error_count != 3'd0) | (|mnt_error));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mnt_error_reg <= 1'b0;
+      mnt_rejected_reg <= 1'b0;
+    end else begin
+      mnt_error_reg <= mnt_error_seen | (mnt_error_reg & ~mnt_status_clear[0]);
+      mnt_rejected_reg <= start_rejected | (mnt_rejected_reg & ~mnt_status_clear[1]);
+    end
+  end
+
   // interrupt
   reg [IRQ_W-1:0] irq_status_reg;
   reg [IRQ_W-1:0] irq_enable_reg;
   reg irq_reg;
 
   wire [IRQ_W-1:0] irq_clear = write_irq_status ? write_ones : {IRQ_W{1'b0}};
+  wire [IRQ_W-1:0] irq_events = irq_set | ({{(IRQ_W - 1) {1'b0}}, mnt_done} << IRQ_MNT_DONE) |
+      ({{(IRQ_W - 1) {1'b0}}, pwr_done} << IRQ_PWR_DONE);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -421,7 +668,7 @@ module hl_csr #(
       irq_enable_reg <= {IRQ_W{1'b0}};
       irq_reg <= 1'b0;
     end else begin
-      irq_status_reg <= irq_set | (irq_status_reg & ~irq_clear);
+      irq_status_reg <= irq_events | (irq_status_reg & ~irq_clear);
       if (write_irq_enable) irq_enable_reg <= s_apb_pwdata[IRQ_W-1:0];
       irq_reg <= |(irq_status_reg & irq_enable_reg);
     end
@@ -525,9 +772,9 @@ module hl_csr #(
       WORD_SIG_SRC: read_value = {28'd0, sig_src_reg};
       WORD_PARAMS: read_value = {10'd0, MSHRS_MINUS_ONE, 3'd0, WAYS_MINUS_ONE, SET_LOG};
       WORD_PART_MASK, WORD_PART_MASK + 10'd1, WORD_PART_MASK + 10'd2, WORD_PART_MASK + 10'd3:
-      read_value = {16'd0, part_mask[word[1:0]*`HL_WAY_MASK_W+:`HL_WAY_MASK_W]};
-      WORD_IRQ_STATUS: read_value = {28'd0, irq_status_reg};
-      WORD_IRQ_ENABLE: read_value = {28'd0, irq_enable_reg};
+      read_value = {16'd0, part_register[word[1:0]*`HL_WAY_MASK_W+:`HL_WAY_MASK_W]};
+      WORD_IRQ_STATUS: read_value = {26'd0, irq_status_reg};
+      WORD_IRQ_ENABLE: read_value = {26'd0, irq_enable_reg};
       WORD_ERR_STATUS: read_value = {30'd0, err_overflow_reg, err_valid_reg};
       WORD_ERR_INFO:
       read_value = {
@@ -541,6 +788,16 @@ module hl_csr #(
       WORD_INJ_CTRL: read_value = {26'd0, inj_bank_reg, 2'd0, inj_target_reg, inj_armed_reg};
       WORD_INJ_MASK_LO: read_value = inj_mask_reg[31:0];
       WORD_INJ_MASK_HI: read_value = inj_mask_reg[63:32];
+      WORD_MNT_CTRL: read_value = {mnt_running, 28'd0, mnt_range_reg, mnt_op_reg};
+      WORD_MNT_STATUS: read_value = {30'd0, mnt_rejected_reg, mnt_error_reg};
+      WORD_MNT_SETS: read_value = {6'd0, mnt_last_reg, 6'd0, mnt_first_reg};
+      WORD_MNT_WAYS: read_value = {12'd0, mnt_banks_reg, mnt_ways_reg};
+      WORD_MNT_BASE_LO: read_value = {mnt_base_reg[23:0], 8'd0};
+      WORD_MNT_BASE_HI: read_value = {24'd0, mnt_base_reg[31:24]};
+      WORD_MNT_LIMIT_LO: read_value = {mnt_limit_reg[23:0], 8'd0};
+      WORD_MNT_LIMIT_HI: read_value = {24'd0, mnt_limit_reg[31:24]};
+      WORD_PWR_CTRL: read_value = {pwr_busy, 15'd0, pwr_ways_off_reg};
+      WORD_PWR_STATUS: read_value = {16'd0, way_sleep_wide};
       default: begin
         if (counter_hit) read_value = counters[counter_slot*32+:32];
         else read_mapped = 1'b0;

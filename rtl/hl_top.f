@@ -6,6 +6,7 @@ rtl/hl_bank_mpq.v
 rtl/hl_clock_gate.v
 rtl/hl_cmp.v
 rtl/hl_csr.v
+rtl/hl_csr_mnt.v
 rtl/hl_data.v
 rtl/hl_data_evq.v
 rtl/hl_dcmp.v
@@ -23,6 +24,7 @@ rtl/hl_pred_match.v
 rtl/hl_pred_window.v
 rtl/hl_pwr.v
 rtl/hl_pwr_duel.v
+rtl/hl_pwr_ways.v
 rtl/hl_ram_1r1w.v
 rtl/hl_ram_sp.v
 rtl/hl_repl.v

@@ -319,6 +319,38 @@ module hl_top #(
   wire [NUM_BANKS-1:0] vb_release;
   wire [NUM_BANKS-1:0] ev_writeback;
 
+  // maintenance channels and write-back tracking
+  localparam MNT_SET_W = $clog2(NUM_SETS);
+  localparam MNT_WAY_W = $clog2(NUM_WAYS);
+  localparam WB_SLOTS = 2 * VB_ENTRIES;
+  wire [NUM_BANKS-1:0] mnt_valid;
+  wire [NUM_BANKS-1:0] mnt_ready;
+  wire [NUM_BANKS*2-1:0] mnt_op;
+  wire [NUM_BANKS-1:0] mnt_range;
+  wire [NUM_BANKS-1:0] mnt_clear;
+  wire [NUM_BANKS*LINE_ADDR_W-1:0] mnt_line_addr;
+  wire [NUM_BANKS*MNT_SET_W-1:0] mnt_set;
+  wire [NUM_BANKS*MNT_WAY_W-1:0] mnt_way;
+  wire [NUM_BANKS-1:0] mnt_passed;
+  wire [NUM_BANKS-1:0] mnt_error;
+  wire [NUM_MASTERS*WB_SLOTS-1:0] wb_busy;
+  wire [NUM_MASTERS*WB_SLOTS-1:0] wb_freed;
+
+  // way power, one vector for every bank
+  wire [NUM_WAYS-1:0] way_off;
+  wire [NUM_WAYS-1:0] way_sleep;
+
+  // The banks and write-back units do not take these ports yet, so the
+  // register block sees banks that never accept an operation.
+  assign mnt_ready = {NUM_BANKS{1'b0}};
+  assign mnt_passed = {NUM_BANKS{1'b0}};
+  assign mnt_error = {NUM_BANKS{1'b0}};
+  assign wb_busy = {(NUM_MASTERS * WB_SLOTS) {1'b0}};
+  assign wb_freed = {(NUM_MASTERS * WB_SLOTS) {1'b0}};
+  wire unused_mnt = ^{
+    mnt_valid, mnt_op, mnt_range, mnt_clear, mnt_line_addr, mnt_set, mnt_way, way_off, way_sleep
+  };
+
   // banks
   generate
     for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
@@ -476,7 +508,10 @@ module hl_top #(
   hl_csr #(
       .NUM_SETS (NUM_SETS),
       .NUM_WAYS (NUM_WAYS),
-      .NUM_MSHRS(NUM_MSHRS)
+      .NUM_MSHRS(NUM_MSHRS),
+      .WB_SLOTS (WB_SLOTS),
+      .SET_W    (MNT_SET_W),
+      .WAY_W    (MNT_WAY_W)
   ) u_csr (
       .clk(clk),
       .rst_n(rst_n),
@@ -513,7 +548,21 @@ module hl_top #(
       .bank_err_addr_valid(bank_err_addr_valid),
       .wb_err_valid(wb_err_valid),
       .wb_err_type(wb_err_type),
-      .wb_err_addr(wb_err_addr)
+      .wb_err_addr(wb_err_addr),
+      .mnt_valid(mnt_valid),
+      .mnt_ready(mnt_ready),
+      .mnt_op(mnt_op),
+      .mnt_range(mnt_range),
+      .mnt_clear(mnt_clear),
+      .mnt_line_addr(mnt_line_addr),
+      .mnt_set(mnt_set),
+      .mnt_way(mnt_way),
+      .mnt_passed(mnt_passed),
+      .mnt_error(mnt_error),
+      .wb_busy(wb_busy),
+      .wb_freed(wb_freed),
+      .way_off(way_off),
+      .way_sleep(way_sleep)
   );
 
   // Compression, zero detection and the predictor are not built, so the

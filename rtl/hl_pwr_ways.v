@@ -1,0 +1,108 @@
+module hl_pwr_ways #(
+    parameter NUM_WAYS = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // power change, sampled with pwr_start
+    input wire pwr_start,
+    input wire [NUM_WAYS-1:0] pwr_ways_off,
+    output wire pwr_busy,
+    output wire pwr_done,
+
+    // sweep through the maintenance generator
+    output wire sweep_start,
+    output wire sweep_clear,
+    output wire [NUM_WAYS-1:0] sweep_ways,
+    input wire sweep_done,
+
+    // way state toward the banks and the allocation masks
+    output wire [NUM_WAYS-1:0] way_off,
+    output wire [NUM_WAYS-1:0] way_sleep,
+    output wire [NUM_WAYS-1:0] ways_masked
+);
+
+  localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [2:0] STATE_DOWN_REQUEST = 3'd1;
+  localparam [2:0] STATE_DOWN_SWEEP = 3'd2;
+  localparam [2:0] STATE_DOWN_SLEEP = 3'd3;
+  localparam [2:0] STATE_UP_WAKE = 3'd4;
+  localparam [2:0] STATE_UP_REQUEST = 3'd5;
+  localparam [2:0] STATE_UP_CLEAR = 3'd6;
+  localparam [2:0] STATE_FINISH = 3'd7;
+
+  reg [2:0] state_reg;
+  reg [NUM_WAYS-1:0] target_reg;
+  reg [NUM_WAYS-1:0] down_reg;
+  reg [NUM_WAYS-1:0] up_reg;
+  reg [NUM_WAYS-1:0] off_reg;
+  reg [NUM_WAYS-1:0] sleep_reg;
+  reg [NUM_WAYS-1:0] masked_reg;
+
+  wire [NUM_WAYS-1:0] start_down = pwr_ways_off & ~off_reg;
+  wire [NUM_WAYS-1:0] start_up = off_reg & ~pwr_ways_off;
+  wire up_any = up_reg != {NUM_WAYS{1'b0}};
+
+  // Ways going down leave the masks at the start, before their sweep, so that
+  // no fill admitted behind a sweep operation can place a line in them.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg  <= STATE_IDLE;
+      target_reg <= {NUM_WAYS{1'b0}};
+      down_reg   <= {NUM_WAYS{1'b0}};
+      up_reg     <= {NUM_WAYS{1'b0}};
+      off_reg    <= {NUM_WAYS{1'b0}};
+      sleep_reg  <= {NUM_WAYS{1'b0}};
+      masked_reg <= {NUM_WAYS{1'b0}};
+    end else begin
+      case (state_reg)
+        STATE_IDLE: begin
+          if (pwr_start) begin
+            target_reg <= pwr_ways_off;
+            down_reg <= start_down;
+            up_reg <= start_up;
+            masked_reg <= off_reg | pwr_ways_off;
+            if (start_down != {NUM_WAYS{1'b0}}) state_reg <= STATE_DOWN_REQUEST;
+            else if (start_up != {NUM_WAYS{1'b0}}) state_reg <= STATE_UP_WAKE;
+            else state_reg <= STATE_FINISH;
+          end
+        end
+        STATE_DOWN_REQUEST: state_reg <= STATE_DOWN_SWEEP;
+        STATE_DOWN_SWEEP: begin
+          if (sweep_done) begin
+            off_reg   <= off_reg | down_reg;
+            state_reg <= STATE_DOWN_SLEEP;
+          end
+        end
+        STATE_DOWN_SLEEP: begin
+          sleep_reg <= sleep_reg | down_reg;
+          state_reg <= up_any ? STATE_UP_WAKE : STATE_FINISH;
+        end
+        STATE_UP_WAKE: begin
+          sleep_reg <= sleep_reg & ~up_reg;
+          state_reg <= STATE_UP_REQUEST;
+        end
+        STATE_UP_REQUEST: state_reg <= STATE_UP_CLEAR;
+        STATE_UP_CLEAR: begin
+          if (sweep_done) begin
+            off_reg <= off_reg & ~up_reg;
+            masked_reg <= target_reg;
+            state_reg <= STATE_FINISH;
+          end
+        end
+        STATE_FINISH: state_reg <= STATE_IDLE;
+        default: state_reg <= STATE_IDLE;
+      endcase
+    end
+  end
+
+  assign pwr_busy = state_reg != STATE_IDLE;
+  assign pwr_done = state_reg == STATE_FINISH;
+  assign sweep_start = state_reg == STATE_DOWN_REQUEST || state_reg == STATE_UP_REQUEST;
+  assign sweep_clear = state_reg == STATE_UP_REQUEST;
+  assign sweep_ways = sweep_clear ? up_reg : down_reg;
+  assign way_off = off_reg;
+  assign way_sleep = sleep_reg;
+  assign ways_masked = masked_reg;
+
+endmodule
