@@ -15,8 +15,8 @@ module hl_csr_chk #(
     input wire [3:0] inj_done,
     input wire [3:0] bank_err_valid,
     input wire [1:0] wb_err_valid,
-    input wire [3:0] irq_status_reg,
-    input wire [3:0] irq_enable_reg,
+    input wire [5:0] irq_status_reg,
+    input wire [5:0] irq_enable_reg,
     input wire inj_armed_reg,
     input wire [1:0] inj_bank_reg,
     input wire write_inj_ctrl,
@@ -34,7 +34,14 @@ module hl_csr_chk #(
     input wire [31:0] err_corrected_reg,
     input wire [31:0] err_uncorrectable_reg,
     input wire write_err_corrected,
-    input wire write_err_uncorrectable
+    input wire write_err_uncorrectable,
+    input wire [15:0] way_sleep_wide,
+    input wire engine_busy,
+    input wire mnt_start,
+    input wire pwr_start,
+    input wire mnt_start_write,
+    input wire pwr_start_write,
+    input wire mnt_rejected_reg
 );
   localparam [15:0] WAY_MASK_VALID = (NUM_WAYS >= 16) ? 16'hFFFF : ((1 << NUM_WAYS) - 1);
 
@@ -81,6 +88,21 @@ module hl_csr_chk #(
   a_part_mask_ways :
   assert property (@(posedge clk) disable iff (!rst_n) (part_mask & ~{4{WAY_MASK_VALID}}) == 64'd0)
   else $error("partition mask drives a way that does not exist");
+
+  // way power and maintenance starts
+  a_sleep_out_of_masks :
+  assert property (@(posedge clk) disable iff (!rst_n) (part_mask & {4{way_sleep_wide}}) == 64'd0)
+  else $error("a sleeping way is in an allocation mask");
+
+  a_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mnt_start || pwr_start) |-> !engine_busy && !(mnt_start && pwr_start))
+  else $error("command or power change started while one runs");
+
+  a_rejected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && (mnt_start_write || pwr_start_write) && engine_busy |=> mnt_rejected_reg)
+  else $error("START while busy did not set MNT_STATUS.REJECTED");
 
   // injection
   a_inj_one_bank :
@@ -178,5 +200,12 @@ bind hl_csr hl_csr_chk #(
     .err_corrected_reg(err_corrected_reg),
     .err_uncorrectable_reg(err_uncorrectable_reg),
     .write_err_corrected(write_err_corrected),
-    .write_err_uncorrectable(write_err_uncorrectable)
+    .write_err_uncorrectable(write_err_uncorrectable),
+    .way_sleep_wide(way_sleep_wide),
+    .engine_busy(engine_busy),
+    .mnt_start(mnt_start),
+    .pwr_start(pwr_start),
+    .mnt_start_write(mnt_start_write),
+    .pwr_start_write(pwr_start_write),
+    .mnt_rejected_reg(mnt_rejected_reg)
 );

@@ -1,0 +1,57 @@
+module hl_pwr_ways_chk #(
+    parameter NUM_WAYS = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire pwr_start,
+    input wire pwr_busy,
+    input wire pwr_done,
+    input wire sweep_start,
+    input wire [NUM_WAYS-1:0] way_off,
+    input wire [NUM_WAYS-1:0] way_sleep,
+    input wire [NUM_WAYS-1:0] ways_masked
+);
+
+  a_reset_awake :
+  assert property (@(posedge clk) !rst_n |=> way_off == '0 && way_sleep == '0 && ways_masked == '0)
+  else $error("ways not awake and on after reset");
+
+  a_sleep_only_off :
+  assert property (@(posedge clk) disable iff (!rst_n) (way_sleep & ~way_off) == '0)
+  else $error("way asleep while lookups still use it");
+
+  a_off_only_masked :
+  assert property (@(posedge clk) disable iff (!rst_n) (way_off & ~ways_masked) == '0)
+  else $error("way off while still in the allocation masks");
+
+  a_one_change :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_start |-> !pwr_busy)
+  else $error("power change started while one runs");
+
+  a_state_changes_in_change :
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_busy |=> $stable(
+      way_off
+  ) && $stable(
+      way_sleep
+  ))
+  else $error("way state changed outside a power change");
+
+  a_sweep_in_change :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> pwr_busy && !pwr_done)
+  else $error("sweep requested outside a power change");
+
+endmodule
+
+bind hl_pwr_ways hl_pwr_ways_chk #(
+    .NUM_WAYS(NUM_WAYS)
+) u_hl_pwr_ways_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pwr_start(pwr_start),
+    .pwr_busy(pwr_busy),
+    .pwr_done(pwr_done),
+    .sweep_start(sweep_start),
+    .way_off(way_off),
+    .way_sleep(way_sleep),
+    .ways_masked(ways_masked)
+);
