@@ -136,7 +136,7 @@ task automatic test_regs();
       12'h04c,
       12'h06c,
       12'h07c,
-      12'h080,
+      12'h0a8,
       12'h0fc,
       12'h11c,
       12'h13c,

@@ -5,7 +5,9 @@ module tb;
   localparam NUM_BANKS = `HL_NUM_BANKS;
   localparam NUM_MASTERS = `HL_NUM_MASTERS;
   localparam NUM_COUNTERS = 7;
-  localparam WATCHDOG = 20000;
+  localparam WATCHDOG = 100000;
+  localparam NUM_SETS = 1024;
+  localparam WB_SLOTS = 32;
 
   // register offsets
   localparam [11:0] ID = 12'h000;
@@ -27,6 +29,16 @@ module tb;
   localparam [11:0] INJ_CTRL = 12'h070;
   localparam [11:0] INJ_MASK_LO = 12'h074;
   localparam [11:0] INJ_MASK_HI = 12'h078;
+  localparam [11:0] MNT_CTRL = 12'h080;
+  localparam [11:0] MNT_STATUS = 12'h084;
+  localparam [11:0] MNT_SETS = 12'h088;
+  localparam [11:0] MNT_WAYS = 12'h08C;
+  localparam [11:0] MNT_BASE_LO = 12'h090;
+  localparam [11:0] MNT_BASE_HI = 12'h094;
+  localparam [11:0] MNT_LIMIT_LO = 12'h098;
+  localparam [11:0] MNT_LIMIT_HI = 12'h09C;
+  localparam [11:0] PWR_CTRL = 12'h0A0;
+  localparam [11:0] PWR_STATUS = 12'h0A4;
   localparam [11:0] CNT = 12'h100;
 
   reg clk = 1'b0;
@@ -75,6 +87,22 @@ module tb;
   wire inj_target_data;
   wire [63:0] inj_mask;
 
+  // maintenance channel toward the bank models
+  wire [NUM_BANKS-1:0] mnt_valid;
+  reg [NUM_BANKS-1:0] mnt_ready = '0;
+  wire [NUM_BANKS*2-1:0] mnt_op;
+  wire [NUM_BANKS-1:0] mnt_range;
+  wire [NUM_BANKS-1:0] mnt_clear;
+  wire [NUM_BANKS*`HL_LINE_ADDR_W-1:0] mnt_line_addr;
+  wire [NUM_BANKS*10-1:0] mnt_set;
+  wire [NUM_BANKS*4-1:0] mnt_way;
+  reg [NUM_BANKS-1:0] mnt_passed = '0;
+  reg [NUM_BANKS-1:0] mnt_error = '0;
+  reg [NUM_MASTERS*WB_SLOTS-1:0] wb_busy = '0;
+  reg [NUM_MASTERS*WB_SLOTS-1:0] wb_freed = '0;
+  wire [15:0] way_off;
+  wire [15:0] way_sleep;
+
   hl_csr dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -111,7 +139,21 @@ module tb;
       .bank_err_addr_valid(bank_err_addr_valid),
       .wb_err_valid(wb_err_valid),
       .wb_err_type(wb_err_type),
-      .wb_err_addr(wb_err_addr)
+      .wb_err_addr(wb_err_addr),
+      .mnt_valid(mnt_valid),
+      .mnt_ready(mnt_ready),
+      .mnt_op(mnt_op),
+      .mnt_range(mnt_range),
+      .mnt_clear(mnt_clear),
+      .mnt_line_addr(mnt_line_addr),
+      .mnt_set(mnt_set),
+      .mnt_way(mnt_way),
+      .mnt_passed(mnt_passed),
+      .mnt_error(mnt_error),
+      .wb_busy(wb_busy),
+      .wb_freed(wb_freed),
+      .way_off(way_off),
+      .way_sleep(way_sleep)
   );
 
   // smallest legal sizes
@@ -157,7 +199,21 @@ module tb;
       .bank_err_addr_valid(4'd0),
       .wb_err_valid(2'd0),
       .wb_err_type('0),
-      .wb_err_addr('0)
+      .wb_err_addr('0),
+      .mnt_valid(),
+      .mnt_ready(4'd0),
+      .mnt_op(),
+      .mnt_range(),
+      .mnt_clear(),
+      .mnt_line_addr(),
+      .mnt_set(),
+      .mnt_way(),
+      .mnt_passed(4'd0),
+      .mnt_error(4'd0),
+      .wb_busy('0),
+      .wb_freed('0),
+      .way_off(),
+      .way_sleep()
   );
 
   task automatic check(input bit condition, input string message);
@@ -340,8 +396,10 @@ module tb;
       check(part_mask[16*p+:16] == 16'(32'h1111 << p), "part_mask output");
     end
 
-    write_reg(IRQ_ENABLE, 32'hFFFF_FFF0);
+    write_reg(IRQ_ENABLE, 32'hFFFF_FFC0);
     expect_reg(IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
+    write_reg(IRQ_ENABLE, 32'hFFFF_FFF0);
+    expect_reg(IRQ_ENABLE, 32'h30, "IRQ_ENABLE");
     write_reg(IRQ_ENABLE, 32'h9);
     expect_reg(IRQ_ENABLE, 32'h9, "IRQ_ENABLE");
     write_reg(IRQ_ENABLE, 32'h0);
@@ -417,7 +475,7 @@ module tb;
         12'h04C,
         12'h06C,
         12'h07C,
-        12'h080,
+        12'h0A8,
         12'h0FC,
         12'h11C,
         12'h17C,
@@ -717,6 +775,540 @@ module tb;
     expect_reg(INJ_CTRL, 32'h0, "INJ_CTRL after second reset");
   endtask
 
+  // behavioural banks: an accepted operation passes pass_delay cycles later
+  typedef struct packed {
+    logic range;
+    logic clear;
+    logic [1:0] op;
+    logic [`HL_LINE_ADDR_W-1:0] line_addr;
+    logic [9:0] set;
+    logic [3:0] way;
+  } mnt_record_t;
+
+  mnt_record_t received[NUM_BANKS][$];
+  int pass_due[NUM_BANKS][$];
+  int passed_count[NUM_BANKS] = '{0, 0, 0, 0};
+  int ready_period[NUM_BANKS] = '{1, 1, 1, 1};
+  bit ready_random = 1'b0;
+  int pass_delay = 5;
+  int error_bank = -1;
+
+  // write-backs allocated by the passes of one bank, freed wb_delay cycles later
+  int wb_bank = -1;
+  int wb_delay = 100;
+  int wb_slot_next = 0;
+  int wb_arm[$];
+  int wb_free_cycle[$];
+  int wb_free_slot[$];
+  int wb_drop[$];
+
+  int last_freed_cycle = 0;
+  int mnt_done_cycle = 0;
+  int model_slot;
+  int pwr_done_cycle = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NUM_BANKS; b++) pass_due[b].delete();
+      wb_arm.delete();
+      wb_free_cycle.delete();
+      wb_free_slot.delete();
+      wb_drop.delete();
+      mnt_passed <= '0;
+      mnt_error <= '0;
+      wb_busy <= '0;
+      wb_freed <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (mnt_valid[b] && mnt_ready[b]) begin
+          received[b].push_back('{mnt_range[b], mnt_clear[b], mnt_op[b*2+:2],
+                                mnt_line_addr[b*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W],
+                                mnt_set[b*10+:10], mnt_way[b*4+:4]});
+          pass_due[b].push_back(cycle + pass_delay);
+          if (mnt_clear[b])
+            check(!way_sleep[mnt_way[b*4+:4]] && way_off[mnt_way[b*4+:4]],
+                  "clear operation sent to a way that is asleep or already on");
+        end
+        mnt_passed[b] <= 1'b0;
+        mnt_error[b]  <= 1'b0;
+        if (pass_due[b].size() != 0 && pass_due[b][0] <= cycle) begin
+          void'(pass_due[b].pop_front());
+          mnt_passed[b] <= 1'b1;
+          mnt_error[b]  <= b == error_bank;
+          passed_count[b]++;
+          if (b == wb_bank) begin
+            wb_arm.push_back(wb_slot_next);
+            wb_slot_next = (wb_slot_next + 1) % (NUM_MASTERS * WB_SLOTS);
+          end
+        end
+      end
+
+      // A write-back shows in wb_busy one cycle after its pass, the latest
+      // the interface allows.
+      wb_freed <= '0;
+      while (wb_drop.size() != 0) begin
+        model_slot = wb_drop.pop_front();
+        wb_busy[model_slot] <= 1'b0;
+      end
+      while (wb_arm.size() != 0) begin
+        model_slot = wb_arm.pop_front();
+        wb_busy[model_slot] <= 1'b1;
+        wb_free_cycle.push_back(cycle + wb_delay);
+        wb_free_slot.push_back(model_slot);
+      end
+      while (wb_free_cycle.size() != 0 && wb_free_cycle[0] <= cycle) begin
+        model_slot = wb_free_slot.pop_front();
+        void'(wb_free_cycle.pop_front());
+        wb_freed[model_slot] <= 1'b1;
+        wb_drop.push_back(model_slot);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      mnt_ready[b] <= ready_random ? ($urandom % 4 != 0) : (cycle % ready_period[b] == 0);
+    end
+    if (|wb_freed) last_freed_cycle <= cycle;
+    if (dut.mnt_done) mnt_done_cycle <= cycle;
+    if (dut.pwr_done) pwr_done_cycle <= cycle;
+  end
+
+  function automatic int bank_of(input logic [31:0] superblock);
+    logic [1:0] bank = 2'b00;
+    for (int field = 0; field < 16; field++) bank ^= superblock[2*field+:2];
+    return int'(bank);
+  endfunction
+
+  task automatic clear_model;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      received[b].delete();
+      ready_period[b] = 1;
+    end
+    ready_random = 1'b0;
+    pass_delay = 5;
+    error_bank = -1;
+    wb_bank = -1;
+    write_reg(MNT_STATUS, 32'h3);
+    write_reg(IRQ_STATUS, 32'h3F);
+  endtask
+
+  task automatic set_range(input logic [31:0] base, input logic [31:0] limit);
+    write_reg(MNT_BASE_LO, {base[23:0], 8'h00});
+    write_reg(MNT_BASE_HI, {24'd0, base[31:24]});
+    write_reg(MNT_LIMIT_LO, {limit[23:0], 8'h00});
+    write_reg(MNT_LIMIT_HI, {24'd0, limit[31:24]});
+  endtask
+
+  task automatic wait_idle(input [11:0] address, input string name);
+    logic [31:0] data;
+    int polls = 0;
+    do begin
+      read_reg(address, data);
+      polls++;
+    end while (data[31] && polls < 20000);
+    check(!data[31], $sformatf("%s did not complete", name));
+  endtask
+
+  task automatic expect_range_ops(input logic [31:0] base, input logic [31:0] limit,
+                                  input logic [1:0] op);
+    logic [31:0] expected[NUM_BANKS][$];
+    for (logic [32:0] s = {1'b0, base}; s <= {1'b0, limit}; s++)
+      expected[bank_of(s[31:0])].push_back(s[31:0]);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      check(received[b].size() == expected[b].size(), $sformatf(
+            "bank %0d received %0d range operations, expected %0d",
+            b,
+            received[b].size(),
+            expected[b].size()
+            ));
+      for (int i = 0; i < received[b].size() && i < expected[b].size(); i++) begin
+        check(
+            received[b][i].range && !received[b][i].clear && received[b][i].op == op &&
+                  received[b][i].line_addr == {expected[b][i], 2'b00},
+            $sformatf(
+            "bank %0d range operation %0d: line %09h op %0d, expected superblock %08h",
+            b,
+            i,
+            received[b][i].line_addr,
+            received[b][i].op,
+            expected[b][i]
+            ));
+      end
+    end
+  endtask
+
+  task automatic expect_set_way_ops(input logic [3:0] banks, input int first, input int last,
+                                    input logic [15:0] ways, input logic [1:0] op, input bit clear,
+                                    input int offset = 0);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      int count = 0;
+      if (banks[b]) begin
+        for (int set = first; set <= last; set++) begin
+          for (int way = 0; way < 16; way++) begin
+            if (ways[way]) begin
+              int i = offset + count;
+              if (i < received[b].size())
+                check(
+                    !received[b][i].range && received[b][i].clear == clear &&
+                          (clear || received[b][i].op == op) && int'(received[b][i].set) == set &&
+                          int'(received[b][i].way) == way,
+                    $sformatf(
+                    "bank %0d operation %0d: set %0d way %0d, expected set %0d way %0d",
+                    b,
+                    i,
+                    received[b][i].set,
+                    received[b][i].way,
+                    set,
+                    way
+                    ));
+              count++;
+            end
+          end
+        end
+      end
+      check(received[b].size() >= offset + count, $sformatf(
+            "bank %0d received %0d operations, expected %0d", b, received[b].size() - offset, count
+            ));
+    end
+  endtask
+
+  task automatic start_mnt(input logic [1:0] op, input bit range);
+    write_reg(MNT_CTRL, 32'h8000_0000 | (32'(range) << 2) | 32'(op));
+  endtask
+
+  task automatic test_mnt_registers;
+    logic [31:0] data;
+    bit slave_error;
+    expect_reg(MNT_CTRL, 32'h0, "MNT_CTRL");
+    expect_reg(MNT_STATUS, 32'h0, "MNT_STATUS");
+    expect_reg(MNT_SETS, 32'h0, "MNT_SETS");
+    expect_reg(MNT_WAYS, 32'h0, "MNT_WAYS");
+    expect_reg(MNT_BASE_LO, 32'h0, "MNT_BASE_LO");
+    expect_reg(MNT_BASE_HI, 32'h0, "MNT_BASE_HI");
+    expect_reg(MNT_LIMIT_LO, 32'h0, "MNT_LIMIT_LO");
+    expect_reg(MNT_LIMIT_HI, 32'h0, "MNT_LIMIT_HI");
+    expect_reg(PWR_CTRL, 32'h0, "PWR_CTRL");
+    expect_reg(PWR_STATUS, 32'h0, "PWR_STATUS");
+    check(way_off == 16'h0 && way_sleep == 16'h0, "ways on and awake after reset");
+
+    write_reg(MNT_SETS, 32'hFFFF_FFFF);
+    expect_reg(MNT_SETS, 32'h03FF_03FF, "MNT_SETS");
+    write_reg(MNT_SETS, 32'h0123_0456, 4'b0101);
+    expect_reg(MNT_SETS, 32'h0323_0356, "MNT_SETS strobed");
+    write_reg(MNT_WAYS, 32'hFFFF_FFFF);
+    expect_reg(MNT_WAYS, 32'h000F_FFFF, "MNT_WAYS");
+    write_reg(MNT_BASE_LO, 32'hFFFF_FFFF);
+    write_reg(MNT_BASE_HI, 32'hFFFF_FFFF);
+    write_reg(MNT_LIMIT_LO, 32'h1234_5678);
+    write_reg(MNT_LIMIT_HI, 32'hFFFF_FF9A);
+    expect_reg(MNT_BASE_LO, 32'hFFFF_FF00, "MNT_BASE_LO");
+    expect_reg(MNT_BASE_HI, 32'h0000_00FF, "MNT_BASE_HI");
+    expect_reg(MNT_LIMIT_LO, 32'h1234_5600, "MNT_LIMIT_LO");
+    expect_reg(MNT_LIMIT_HI, 32'h0000_009A, "MNT_LIMIT_HI");
+    write_reg(MNT_CTRL, 32'h7FFF_FFFF);
+    expect_reg(MNT_CTRL, 32'h0000_0007, "MNT_CTRL without START");
+    write_reg(MNT_STATUS, 32'h3);
+    expect_reg(MNT_STATUS, 32'h0, "MNT_STATUS after W1C");
+    write_reg(PWR_CTRL, 32'h7FFF_FFFF);
+    expect_reg(PWR_CTRL, 32'h0000_FFFF, "PWR_CTRL without START");
+    write_reg(PWR_STATUS, 32'hFFFF_FFFF);
+    expect_reg(PWR_STATUS, 32'h0, "PWR_STATUS after write");
+    check(way_off == 16'h0 && way_sleep == 16'h0, "ways on without START");
+
+    apb(1, 1'b1, MNT_SETS, 32'hFFFF_FFFF, 4'hF, data, slave_error);
+    expect_small(MNT_SETS, 32'h0001_0001, "MNT_SETS");
+    apb(1, 1'b1, MNT_WAYS, 32'hFFFF_FFFF, 4'hF, data, slave_error);
+    expect_small(MNT_WAYS, 32'h000F_000F, "MNT_WAYS");
+    apb(1, 1'b1, PWR_CTRL, 32'h0000_FFFF, 4'hF, data, slave_error);
+    expect_small(PWR_CTRL, 32'h0000_000F, "PWR_CTRL");
+
+    write_reg(MNT_CTRL, 32'h0);
+    write_reg(MNT_SETS, 32'h0);
+    write_reg(MNT_WAYS, 32'h0);
+    set_range(32'h0, 32'h0);
+    write_reg(PWR_CTRL, 32'h0);
+  endtask
+
+  task automatic test_range_command;
+    logic [31:0] base = 32'h00AB_CDE2;
+    logic [31:0] limit = 32'h00AB_CDE2 + 32'd13;
+    logic [31:0] data;
+    clear_model();
+    pass_delay = 20;
+    set_range(base, limit);
+    start_mnt(2'd1, 1'b1);
+    read_reg(MNT_CTRL, data);
+    check(data == 32'h8000_0005, $sformatf("MNT_CTRL while running read %08h", data));
+    wait_idle(MNT_CTRL, "range command");
+    expect_range_ops(base, limit, 2'd1);
+    expect_reg(IRQ_STATUS, 32'h10, "IRQ_STATUS.MNT_DONE after a range command");
+    expect_reg(MNT_STATUS, 32'h0, "MNT_STATUS after a clean range command");
+
+    // the highest superblocks, crossing the top of the address space
+    clear_model();
+    ready_random = 1'b1;
+    base = 32'hFFFF_FFF3;
+    limit = 32'hFFFF_FFFF;
+    set_range(base, limit);
+    start_mnt(2'd3, 1'b1);
+    wait_idle(MNT_CTRL, "range command at the top");
+    expect_range_ops(base, limit, 2'd3);
+  endtask
+
+  task automatic test_range_slow_bank;
+    logic [31:0] base = 32'h0000_4000;
+    logic [31:0] limit = 32'h0000_403F;
+    clear_model();
+    ready_period[2] = 8;
+    set_range(base, limit);
+    start_mnt(2'd3, 1'b1);
+    wait_idle(MNT_CTRL, "range command with a slow bank");
+    expect_range_ops(base, limit, 2'd3);
+
+    clear_model();
+    ready_random = 1'b1;
+    base = 32'h0765_4321;
+    limit = 32'h0765_4321 + 32'd101;
+    set_range(base, limit);
+    start_mnt(2'd2, 1'b1);
+    wait_idle(MNT_CTRL, "range command with random ready");
+    expect_range_ops(base, limit, 2'd2);
+  endtask
+
+  task automatic test_empty_commands;
+    clear_model();
+    set_range(32'h0000_1000, 32'h0000_0FFF);
+    start_mnt(2'd3, 1'b1);
+    wait_idle(MNT_CTRL, "empty range");
+    expect_reg(IRQ_STATUS, 32'h10, "IRQ_STATUS.MNT_DONE after an empty range");
+
+    write_reg(MNT_SETS, {6'd0, 10'd4, 6'd0, 10'd5});
+    write_reg(MNT_WAYS, 32'h000F_FFFF);
+    start_mnt(2'd1, 1'b0);
+    wait_idle(MNT_CTRL, "set and way command with FIRST above LAST");
+    write_reg(MNT_SETS, {6'd0, 10'd5, 6'd0, 10'd4});
+    write_reg(MNT_WAYS, 32'h000F_0000);
+    start_mnt(2'd1, 1'b0);
+    wait_idle(MNT_CTRL, "set and way command with no way");
+    write_reg(MNT_WAYS, 32'h0000_FFFF);
+    start_mnt(2'd1, 1'b0);
+    wait_idle(MNT_CTRL, "set and way command with no bank");
+    for (int b = 0; b < NUM_BANKS; b++)
+      check(received[b].size() == 0, $sformatf("empty command sent an operation to bank %0d", b));
+    expect_reg(IRQ_STATUS, 32'h10, "IRQ_STATUS.MNT_DONE after empty commands");
+  endtask
+
+  task automatic test_set_way_command;
+    clear_model();
+    ready_random = 1'b1;
+    write_reg(MNT_SETS, {6'd0, 10'd5, 6'd0, 10'd3});
+    write_reg(MNT_WAYS, {12'd0, 4'b1010, 16'hA005});
+    start_mnt(2'd2, 1'b0);
+    // the scope was sampled at the start
+    write_reg(MNT_WAYS, 32'h000F_FFFF);
+    wait_idle(MNT_CTRL, "set and way command");
+    expect_set_way_ops(4'b1010, 3, 5, 16'hA005, 2'd2, 1'b0);
+    check(received[0].size() == 0 && received[2].size() == 0, "operation to a bank outside BANKS");
+    check(received[1].size() == 12 && received[3].size() == 12, "set and way operation count");
+
+    // every set of one bank
+    clear_model();
+    write_reg(MNT_SETS, {6'd0, 10'd1023, 6'd0, 10'd0});
+    write_reg(MNT_WAYS, {12'd0, 4'b0100, 16'h8001});
+    start_mnt(2'd3, 1'b0);
+    wait_idle(MNT_CTRL, "set and way command over every set");
+    expect_set_way_ops(4'b0100, 0, 1023, 16'h8001, 2'd3, 1'b0);
+    check(received[2].size() == 2048, "operations of the whole-bank command");
+  endtask
+
+  task automatic test_rejected;
+    logic [31:0] data;
+    clear_model();
+    write_reg(MNT_CTRL, 32'h8000_0004);
+    expect_reg(MNT_STATUS, 32'h2, "REJECTED after START with OP 0");
+    expect_reg(MNT_CTRL, 32'h0000_0004, "nothing started with OP 0");
+    write_reg(MNT_STATUS, 32'h2);
+
+    pass_delay   = 40;
+    ready_period = '{4, 4, 4, 4};
+    set_range(32'h0000_2000, 32'h0000_21FF);
+    start_mnt(2'd1, 1'b1);
+    start_mnt(2'd2, 1'b0);
+    expect_reg(MNT_STATUS, 32'h2, "REJECTED after a second START");
+    expect_reg(MNT_CTRL, 32'h8000_0002, "fields written by a rejected START");
+    write_reg(MNT_STATUS, 32'h2);
+    write_reg(PWR_CTRL, 32'h8000_00F0);
+    expect_reg(MNT_STATUS, 32'h2, "REJECTED after a power START during a command");
+    expect_reg(PWR_CTRL, 32'h0000_00F0, "WAYS_OFF written by a rejected power START");
+    wait_idle(MNT_CTRL, "command after rejected STARTs");
+    expect_range_ops(32'h0000_2000, 32'h0000_21FF, 2'd1);
+    expect_reg(PWR_STATUS, 32'h0, "no power change after a rejected START");
+    check(way_off == 16'h0, "no way off after a rejected START");
+    write_reg(MNT_STATUS, 32'h2);
+    expect_reg(MNT_STATUS, 32'h0, "REJECTED cleared");
+    write_reg(PWR_CTRL, 32'h0);
+  endtask
+
+  task automatic test_writeback_tracking;
+    clear_model();
+    wb_bank  = 0;
+    wb_delay = 300;
+    set_range(32'h0000_3000, 32'h0000_3007);
+    start_mnt(2'd1, 1'b1);
+    wait_idle(MNT_CTRL, "command with write-backs");
+    check(passed_count[0] > 0 && last_freed_cycle > 0, "no write-back tracked");
+    check(mnt_done_cycle > last_freed_cycle, $sformatf(
+          "command completed in cycle %0d before its last write-back at %0d",
+          mnt_done_cycle,
+          last_freed_cycle
+          ));
+    expect_range_ops(32'h0000_3000, 32'h0000_3007, 2'd1);
+
+    // a write-back still open from the command before is waited for too
+    clear_model();
+    wb_bank  = 1;
+    wb_delay = 400;
+    set_range(32'h0000_3100, 32'h0000_3103);
+    start_mnt(2'd3, 1'b1);
+    idle(30);
+    wb_bank = -1;
+    wait_idle(MNT_CTRL, "command with one long write-back");
+    check(mnt_done_cycle > last_freed_cycle, "command completed before an open write-back");
+  endtask
+
+  task automatic test_mnt_errors;
+    clear_model();
+    error_bank = 1;
+    set_range(32'h0000_5000, 32'h0000_5007);
+    start_mnt(2'd1, 1'b1);
+    wait_idle(MNT_CTRL, "command with mnt_error");
+    expect_reg(MNT_STATUS, 32'h1, "ERROR after mnt_error");
+    write_reg(MNT_STATUS, 32'h1);
+    expect_reg(MNT_STATUS, 32'h0, "ERROR cleared");
+
+    clear_model();
+    bank_error(3, `HL_ERR_TAG_CORRECTED, 10'd0, 4'd0, 2'd0, 9'd0, 40'd0, 1'b0);
+    end_errors();
+    expect_reg(MNT_STATUS, 32'h0, "no ERROR from an error outside a command");
+    pass_delay = 60;
+    set_range(32'h0000_5100, 32'h0000_5103);
+    start_mnt(2'd1, 1'b1);
+    wb_error(1, `HL_ERR_MEM_WRITE, 40'h00_0000_0040);
+    end_errors();
+    wait_idle(MNT_CTRL, "command with a logged error");
+    expect_reg(MNT_STATUS, 32'h1, "ERROR after an error logged during the command");
+    clear_log();
+    clear_model();
+  endtask
+
+  task automatic test_power;
+    logic [31:0] data;
+    clear_model();
+    for (int p = 0; p < 4; p++) write_reg(PART_MASK + 12'(4 * p), 32'hFFFF);
+
+    // power down ways 1 and 2
+    write_reg(PWR_CTRL, 32'h8000_0006);
+    check(part_mask == {4{16'hFFF9}}, "ways going down still in the masks after the START write");
+    expect_reg(PART_MASK + 12'h8, 32'hFFFF, "PART_MASK reads as written");
+    read_reg(PWR_CTRL, data);
+    check(data == 32'h8000_0006, $sformatf("PWR_CTRL while running read %08h", data));
+    read_reg(MNT_CTRL, data);
+    check(!data[31], "MNT_CTRL.START set by a power change");
+    check(way_off == 16'h0 && way_sleep == 16'h0, "ways off before their sweep");
+    wait_idle(PWR_CTRL, "power-down");
+    expect_set_way_ops(4'b1111, 0, NUM_SETS - 1, 16'h0006, 2'd3, 1'b0);
+    for (int b = 0; b < NUM_BANKS; b++) check(received[b].size() == 2048, "power-down sweep count");
+    expect_reg(PWR_STATUS, 32'h6, "PWR_STATUS after power-down");
+    check(way_off == 16'h6 && way_sleep == 16'h6, "way state after power-down");
+    check(part_mask == {4{16'hFFF9}}, "masks after power-down");
+    expect_reg(IRQ_STATUS, 32'h20, "IRQ_STATUS.PWR_DONE after power-down");
+    write_reg(IRQ_STATUS, 32'h20);
+
+    // a set and way command leaves the ways that are off out
+    clear_model();
+    write_reg(MNT_SETS, {6'd0, 10'd9, 6'd0, 10'd8});
+    write_reg(MNT_WAYS, {12'd0, 4'b0001, 16'h0007});
+    start_mnt(2'd3, 1'b0);
+    wait_idle(MNT_CTRL, "set and way command with ways off");
+    expect_set_way_ops(4'b0001, 8, 9, 16'h0001, 2'd3, 1'b0);
+    check(received[0].size() == 2, "ways off left out of a command");
+
+    // power up way 1, the clears see it awake and still off
+    clear_model();
+    write_reg(PWR_CTRL, 32'h8000_0004);
+    check(part_mask == {4{16'hFFF9}}, "way powering up back in the masks before its clears");
+    wait_idle(PWR_CTRL, "power-up");
+    expect_set_way_ops(4'b1111, 0, NUM_SETS - 1, 16'h0002, 2'd0, 1'b1);
+    for (int b = 0; b < NUM_BANKS; b++) check(received[b].size() == 1024, "power-up clear count");
+    expect_reg(PWR_STATUS, 32'h4, "PWR_STATUS after power-up");
+    check(way_off == 16'h4 && way_sleep == 16'h4, "way state after power-up");
+    check(part_mask == {4{16'hFFFB}}, "masks after power-up");
+    expect_reg(IRQ_STATUS, 32'h20, "IRQ_STATUS.PWR_DONE after power-up");
+
+    // no change
+    clear_model();
+    write_reg(PWR_CTRL, 32'h8000_0004);
+    wait_idle(PWR_CTRL, "power change with no change");
+    expect_reg(IRQ_STATUS, 32'h20, "IRQ_STATUS.PWR_DONE after no change");
+    for (int b = 0; b < NUM_BANKS; b++) check(received[b].size() == 0, "no-change operations");
+
+    // way 0 down and way 2 up in one change, the power-down first
+    clear_model();
+    ready_random = 1'b1;
+    write_reg(PWR_CTRL, 32'h8000_0001);
+    check(part_mask == {4{16'hFFFA}}, "masks at a mixed change");
+    wait_idle(PWR_CTRL, "mixed power change");
+    expect_set_way_ops(4'b1111, 0, NUM_SETS - 1, 16'h0001, 2'd3, 1'b0);
+    expect_set_way_ops(4'b1111, 0, NUM_SETS - 1, 16'h0004, 2'd0, 1'b1, NUM_SETS);
+    for (int b = 0; b < NUM_BANKS; b++) check(received[b].size() == 2048, "mixed change count");
+    expect_reg(PWR_STATUS, 32'h1, "PWR_STATUS after the mixed change");
+    check(part_mask == {4{16'hFFFE}}, "masks after the mixed change");
+
+    // a mask write keeps the ways that are off out
+    write_reg(PART_MASK + 12'h4, 32'h0000_0003);
+    check(part_mask[16+:16] == 16'h0002, "PART_MASK write with a way off");
+    write_reg(PART_MASK + 12'h4, 32'h0000_FFFF);
+
+    clear_model();
+    write_reg(PWR_CTRL, 32'h8000_0000);
+    wait_idle(PWR_CTRL, "power-up of every way");
+    expect_reg(PWR_STATUS, 32'h0, "PWR_STATUS after every way is up");
+    check(way_off == 16'h0 && way_sleep == 16'h0 && part_mask == {4{16'hFFFF}},
+          "way state after every way is up");
+    write_reg(IRQ_STATUS, 32'h3F);
+  endtask
+
+  task automatic test_reset_in_command;
+    logic [31:0] data;
+    clear_model();
+    pass_delay = 30;
+    set_range(32'h0001_0000, 32'h0001_0FFF);
+    start_mnt(2'd3, 1'b1);
+    idle(50);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    check(mnt_valid == '0, "operations offered after reset");
+    expect_reg(MNT_CTRL, 32'h0, "MNT_CTRL after reset in a command");
+
+    clear_model();
+    write_reg(PWR_CTRL, 32'h8000_0030);
+    idle(200);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    expect_reg(PWR_CTRL, 32'h0, "PWR_CTRL after reset in a power change");
+    expect_reg(PWR_STATUS, 32'h0, "PWR_STATUS after reset in a power change");
+    check(way_off == 16'h0 && way_sleep == 16'h0 && part_mask == {4{16'hFFFF}},
+          "way state after reset in a power change");
+    idle(40);
+    check(mnt_valid == '0, "operations after reset in a power change");
+  endtask
+
+
   initial begin
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -729,6 +1321,16 @@ module tb;
     test_error_log();
     test_injection();
     test_counters();
+    test_mnt_registers();
+    test_range_command();
+    test_range_slow_bank();
+    test_empty_commands();
+    test_set_way_command();
+    test_rejected();
+    test_writeback_tracking();
+    test_mnt_errors();
+    test_power();
+    test_reset_in_command();
     test_reset_again();
 
     if (errors != 0) $error("TEST FAILED: %0d errors", errors);
