@@ -920,6 +920,122 @@ unit with its poison flag set, so ``m_axi_wuser`` marks it in memory even when
 the tag had no poison bit. A partial write whose read finds a double-bit error
 writes nothing, answers SLVERR and queues a poison operation.
 
+Maintenance and power control
+=============================
+
+The register block (``hl_csr``) holds the maintenance and power registers and
+two units behind them. The command generator (``hl_csr_mnt``) turns a command
+into operations on the four maintenance channels and decides when it is
+complete. The way power sequencer (``hl_pwr_ways``) holds the way state and
+starts the generator for its sweeps. A software command and a power change
+never share the generator, because ``START`` of either is rejected while one
+runs.
+
+Command generator
+-----------------
+
+The command is registered in the cycle of the ``START`` access phase (cycle
+A below), together with the scope registers.
+
+For a range command a group register holds bits [31:2] of the superblock
+address of the current aligned group of four. Whenever the stage ahead of the
+queues is free, the group moves into it with its fold (the exclusive-or of the
+fifteen 2-bit fields of bits [31:2]) and the mask of its superblocks that lie
+in the range, and the group register increments. Bank ``b`` takes the
+superblock of lane ``b ^ fold`` from the stage. The stage moves on only when
+every bank it feeds has room, so each bank receives its superblocks in address
+order. The increment and the fold are both registered, and the range test
+needs only two equality compares, against the first and the last group.
+
+For a set and way command each bank in ``BANKS`` has its own walker, a set
+counter and the mask of ways left in that set. It queues one operation per
+cycle, the lowest way left first, and reloads the mask at the next set.
+
+Every bank has a four-entry queue whose head drives its channel. A bank that
+refuses operations holds back the other banks of a range command only when its
+queue is full, and never holds back a set and way command.
+
+.. list-table:: First operation of a command
+   :header-rows: 1
+
+   * - Cycle
+     - Range command
+     - Set and way command
+   * - A
+     - command and scope registered
+     - command and scope registered
+   * - A + 1
+     - first group in the stage
+     - first operation written to the queue
+   * - A + 2
+     - first operations written to the queues
+     - ``mnt_valid``
+   * - A + 3
+     - ``mnt_valid``
+     -
+
+An 8-bit counter per bank counts the operations handed over and not yet
+passed. When the walkers, the stage and the queues are empty and every counter
+is zero, the last ``mnt_passed`` lies at least one cycle back. The generator
+then copies ``wb_busy`` of both write-back units, less that cycle's
+``wb_freed``, into a pending vector, clears its bits on ``wb_freed`` and
+completes in the cycle the vector is empty. ``WB_SLOTS`` is
+``2 * VB_ENTRIES`` per write-back unit, so the vector is 64 bits at the full
+size.
+
+Way power sequencer
+-------------------
+
+``way_off`` and ``way_sleep`` go to all four banks. The effective partition
+mask of each port is ``PART_MASK[p]`` gated by the ways masked in the
+sequencer, after the registers, so a register write or a ``START`` reaches the
+tag pipeline in the next cycle. The read mux returns the register itself.
+
+.. list-table:: Sequencer states
+   :header-rows: 1
+
+   * - State
+     - Action
+     - Next
+   * - idle
+     - at ``START``, ways down are ``WAYS_OFF`` and not off, ways up are off
+       and not in ``WAYS_OFF``, and the masked ways become the ways off or in
+       ``WAYS_OFF``
+     - down request, up wake, or finish when nothing changes
+   * - down request
+     - starts a clean-and-invalidate of the ways down in every set of every
+       bank
+     - down sweep
+   * - down sweep
+     - at completion of the sweep sets ``way_off``
+     - down sleep
+   * - down sleep
+     - sets ``way_sleep``
+     - up wake or finish
+   * - up wake
+     - clears ``way_sleep`` of the ways up
+     - up request
+   * - up request
+     - starts a clear of the ways up in every set of every bank
+     - up clear
+   * - up clear
+     - at completion clears ``way_off`` and sets the masked ways to
+       ``WAYS_OFF``
+     - finish
+   * - finish
+     - ``PWR_DONE``
+     - idle
+
+The ways going down leave the masks before their sweep starts, because a fill
+admitted behind the sweep operation of its set must not place a line in them.
+``way_sleep`` is set one cycle after ``way_off``, so every lookup that can read
+a sleeping tag RAM already ignores the way. A sweep waits for its write-backs
+like a command, and the data of the last victim is then read out of the way
+before it sleeps.
+
+The RAM wrappers model no wake-up time. A macro that needs one must get a wait
+in the up wake state before the clears start.
+
 Not built
 =========
 

@@ -39,7 +39,12 @@ Unit tests
        memory errors, reset in traffic, master port rate
    * - ``csr_unit``
      - every register, PSLVERR, W1C and RC fields, error log and overflow,
-       injection, interrupt
+       injection, interrupt. Against behavioural banks: the operation sequence
+       of range commands across all banks and at the top of the address space,
+       with a slow bank and with random ready, empty commands, set and way
+       scope, ``REJECTED``, completion only after the tracked write-backs,
+       ``MNT_STATUS.ERROR``, power-down and power-up with the effective masks,
+       reset in a command and in a power change
    * - ``pwr_unit``
      - set dueling of all four banks at 1,024, 64 and 2 sets against a model
        of the rules in the testbench: directed epochs on both sides of the
