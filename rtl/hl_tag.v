@@ -32,10 +32,16 @@ module hl_tag #(
     input wire [WAY_W-1:0] adm_way,
     input wire [1:0] adm_macro,
     input wire [`HL_LINES_PER_SB-1:0] adm_lines,
+    input wire [1:0] adm_mnt_op,
+    input wire adm_mnt_range,
+    input wire adm_mnt_clear,
 
     input wire [`HL_NUM_PORTS*`HL_WAY_MASK_W-1:0] part_mask,
-    input wire [`HL_COMP_MODE_W-1:0] comp_mode,
     input wire zero_en,
+
+    // way power
+    input wire [NUM_WAYS-1:0] way_off,
+    input wire [NUM_WAYS-1:0] way_sleep,
 
     // data operations
     output wire dop_valid,
@@ -64,7 +70,7 @@ module hl_tag #(
     output wire [`HL_LINE_W-1:0] mq_wdata,
     output wire [`HL_MASK_W-1:0] mq_wmask,
     output reg mq_no_alloc,
-    output reg mq_comp,
+    output wire mq_comp,
     output reg mq_zdet,
     output reg mq_extract,
     output reg mq_extract_read,
@@ -90,6 +96,11 @@ module hl_tag #(
     output reg [WAY_W-1:0] dw_way,
     output reg [`HL_LINES_PER_SB-1:0] dw_lines,
 
+    // maintenance outcome, cycle 5
+    output reg mnt_done,
+    output reg mnt_tag_error,
+    output reg mnt_repeat,
+
     // tag errors, cycle 5
     output reg terr_valid,
     output reg terr_uncorrectable,
@@ -109,6 +120,24 @@ module hl_tag #(
     input wire [`HL_INJ_MASK_W-1:0] inj_mask,
     /* verilator lint_on UNUSEDSIGNAL */
     output reg inj_done,
+
+    // signature predictor, lookup in cycles 3 and 4, samples in cycle 5
+    output wire lk_valid,
+    output wire [`HL_SIG_W-1:0] lk_sig,
+    input wire [`HL_RRPV_W-1:0] lk_insert_rrpv,
+    input wire [`HL_RRPV_W-1:0] lk_promote_rrpv,
+    output reg pred_op_valid,
+    output reg pred_op_rsv,
+    output reg pred_op_access,
+    output reg pred_op_fill,
+    output reg pred_op_hit,
+    output reg [`HL_SIZE_W-1:0] pred_op_size,
+
+    // set dueling, cycle 5
+    output reg  duel_valid,
+    output reg  duel_hit,
+    output reg  duel_write,
+    input  wire duel_compress,
 
     // admission hold per half of the sets, bit 0 even
     output reg [1:0] wq_hold,
@@ -156,12 +185,14 @@ module hl_tag #(
   reg [WAY_W-1:0] way_reg[1:5];
   reg [1:0] macro_reg[1:5];
   reg [LINES-1:0] lines_reg[1:5];
+  reg [3:0] mnt_reg[1:4];
 
   // decision registered into cycle 5, also the forwarding source
   reg [NUM_WAYS-1:0] wr_ways_reg;
   reg [EN_W-1:0] wr_entry_reg;
   reg wr_row_en_reg;
   reg [ROW_W-1:0] wr_row_reg;
+  reg [ROW_W-1:0] row5;
 
   // rrpv write of the cycle before, for the read that overlapped it
   reg old_row_en_reg;
@@ -215,6 +246,10 @@ module hl_tag #(
     way_reg[1] <= adm_way;
     macro_reg[1] <= adm_macro;
     lines_reg[1] <= kept_lines[0];
+    mnt_reg[1] <= {adm_mnt_clear, adm_mnt_range, adm_mnt_op};
+    mnt_reg[2] <= mnt_reg[1];
+    mnt_reg[3] <= mnt_reg[2];
+    mnt_reg[4] <= mnt_reg[3];
     for (s = 2; s <= 5; s = s + 1) begin
       kind_reg[s] <= kind_reg[s-1];
       set_reg[s] <= set_reg[s-1];
@@ -405,7 +440,7 @@ module hl_tag #(
             )),
             .wdata(ram_wdata),
             .rdata(half_rdata[half]),
-            .sleep(1'b0)
+            .sleep(way_sleep[g])
         );
       end
 
@@ -438,7 +473,7 @@ module hl_tag #(
   wire [ROW_W-1:0] place_row;
   wire [NUM_WAYS-1:0] port_mask3 = part_mask[port_reg[3]*`HL_WAY_MASK_W+:NUM_WAYS];
   wire [NUM_WAYS-1:0] alloc_mask3 =
-      (valid_reg[3] && kind_reg[3] == `HL_OP_FILL) ? port_mask3 : {NUM_WAYS{1'b0}};
+      (valid_reg[3] && kind_reg[3] == `HL_OP_FILL) ? port_mask3 & ~way_off : {NUM_WAYS{1'b0}};
 
   hl_repl #(
       .NUM_SETS(NUM_SETS),
@@ -451,7 +486,7 @@ module hl_tag #(
       .rd_row(rd_row),
       .wr_en(!init_done_reg || wr_row_en_reg),
       .wr_set(!init_done_reg ? init_set_reg : set_reg[5]),
-      .wr_row(!init_done_reg ? {ROW_W{1'b0}} : wr_row_reg),
+      .wr_row(!init_done_reg ? {ROW_W{1'b0}} : row5),
       .score_entry(entry3),
       .score_row(row3),
       .score_tag(tag3),
@@ -475,7 +510,7 @@ module hl_tag #(
       old_row_en_reg <= wr_row_en_reg;
     end
     old_row_set_reg <= set_reg[5];
-    old_row_reg <= wr_row_reg;
+    old_row_reg <= row5;
   end
 
   // cycle 2: forward, keep codewords and syndromes
@@ -512,7 +547,10 @@ module hl_tag #(
   integer a;
   always @(posedge clk) begin
     for (a = 0; a < NUM_WAYS; a = a + 1) begin
-      if (fwd2 && wr_ways_reg[a]) begin
+      if (way_off[a]) begin
+        code3_reg[a*CODE_W+:CODE_W]  <= {CODE_W{1'b0}};
+        syn3_reg[a*CHECK_W+:CHECK_W] <= {CHECK_W{1'b0}};
+      end else if (fwd2 && wr_ways_reg[a]) begin
         code3_reg[a*CODE_W+:CODE_W]  <= {{CHECK_W{1'b0}}, wr_entry_reg[a*ENTRY_W+:ENTRY_W]};
         syn3_reg[a*CHECK_W+:CHECK_W] <= {CHECK_W{1'b0}};
       end else if (queue_fwd[a]) begin
@@ -524,7 +562,7 @@ module hl_tag #(
       end
     end
     if (fwd2 && wr_row_en_reg) begin
-      row3_reg <= wr_row_reg;
+      row3_reg <= row5;
     end else if (old_row_en_reg && old_row_set_reg == set_reg[2]) begin
       row3_reg <= old_row_reg;
     end else begin
@@ -568,7 +606,7 @@ module hl_tag #(
       end
       match3[c] = entry3[c*ENTRY_W+:TAG_W] == tag3;
     end
-    row3 = (fwd3 && wr_row_en_reg) ? wr_row_reg : row3_reg;
+    row3 = (fwd3 && wr_row_en_reg) ? row5 : row3_reg;
   end
 
   // A hit in cycle 3 is decided as the same hit in cycle 4 unless the operation ahead of it, of
@@ -637,7 +675,7 @@ module hl_tag #(
         unc4[d] = 1'b0;
       end
     end
-    row4 = (fwd4 && wr_row_en_reg) ? wr_row_reg : row4_reg;
+    row4 = (fwd4 && wr_row_en_reg) ? row5 : row4_reg;
   end
 
   wire [`HL_OP_W-1:0] kind4 = kind_reg[4];
@@ -687,6 +725,11 @@ module hl_tag #(
   wire n_terr;
   wire [`HL_SYNDROME_W-1:0] n_syndrome;
   wire [`HL_ADDR_W-1:0] n_terr_addr;
+  wire [`HL_LINE_ADDR_W-1:0] n_mnt_line;
+  wire [LINES-1:0] n_mnt_wb;
+  wire [LINES-1:0] n_mnt_drop;
+  wire n_mnt_repeat;
+  wire n_mnt_error;
 
   wire [LINES-1:0] lines4 = kept_lines[4];
 
@@ -709,6 +752,9 @@ module hl_tag #(
       .way(way_reg[4]),
       .macro(macro_reg[4]),
       .lines(lines4),
+      .mnt_op(mnt_reg[4][1:0]),
+      .mnt_range(mnt_reg[4][2]),
+      .mnt_clear(mnt_reg[4][3]),
       .entry(entry4),
       .match(match4),
       .corr(corr4),
@@ -765,8 +811,90 @@ module hl_tag #(
       .dec_hit_macros(n_hit_macros),
       .dec_terr(n_terr),
       .dec_syndrome(n_syndrome),
-      .dec_terr_addr(n_terr_addr)
+      .dec_terr_addr(n_terr_addr),
+      .dec_mnt_line(n_mnt_line),
+      .dec_mnt_wb(n_mnt_wb),
+      .dec_mnt_drop(n_mnt_drop),
+      .dec_mnt_repeat(n_mnt_repeat),
+      .dec_mnt_error(n_mnt_error)
   );
+
+  // predictor lookup and samples
+
+  function sampled_set;
+    input [SET_W-1:0] set;
+    reg [7:0] low;
+    integer i;
+    begin
+      low = 8'd0;
+      for (i = 0; i < 8; i = i + 1) begin
+        if (i < SET_W) low[i] = set[i];
+      end
+      sampled_set = low[3:0] == low[7:4];
+    end
+  endfunction
+
+  function [`HL_SIZE_W-1:0] line_size;
+    input [`HL_CLASS_W-1:0] line_class;
+    begin
+      case (line_class)
+        `HL_CLASS_64: line_size = 3'd4;
+        `HL_CLASS_32: line_size = 3'd2;
+        `HL_CLASS_16: line_size = 3'd1;
+        default: line_size = 3'd0;
+      endcase
+    end
+  endfunction
+
+  wire [`HL_OP_W-1:0] kind3 = kind_reg[3];
+  assign lk_valid = valid_reg[3]
+      && (kind3 == `HL_OP_READ || kind3 == `HL_OP_WRITE || kind3 == `HL_OP_FILL);
+  assign lk_sig = sig_reg[3];
+
+  // The predicted RRPV replaces the SRRIP value of the decision only in cycle 5, behind a
+  // registered select, so the lookup result stays off the cycle-4 placement minimum.
+  wire sample_kind4 = port_op4 || kind4 == `HL_OP_FILL;
+  wire access4 = port_op4 && (n_result == `HL_RESULT_HIT || n_result == `HL_RESULT_MISS);
+  wire [LINES-1:0] line_onehot4 = {{(LINES - 1) {1'b0}}, 1'b1} << line_reg[4][1:0];
+  wire [NUM_WAYS-1:0] way_onehot4 = {{(NUM_WAYS - 1) {1'b0}}, 1'b1} << n_way;
+
+  reg [NUM_WAYS*LINES-1:0] rrpv_field_reg;
+  reg [`HL_RRPV_W-1:0] rrpv_value_reg;
+  integer r;
+  integer o;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rrpv_field_reg <= {NUM_WAYS * LINES{1'b0}};
+      pred_op_valid <= 1'b0;
+      duel_valid <= 1'b0;
+    end else begin
+      for (r = 0; r < NUM_WAYS * LINES; r = r + 1) begin
+        rrpv_field_reg[r] <= valid_reg[4] && n_row_en && sample_kind4 && way_onehot4[r/LINES]
+            && line_onehot4[r%LINES];
+      end
+      pred_op_valid <= valid_reg[4];
+      duel_valid <= valid_reg[4] && access4;
+    end
+    rrpv_value_reg <= kind4 == `HL_OP_FILL ? lk_insert_rrpv : lk_promote_rrpv;
+    pred_op_rsv <= sample_kind4 && sampled_set(set_reg[4]);
+    pred_op_access <= sample_kind4 && sampled_set(set_reg[4]) && access4;
+    pred_op_fill <= kind4 == `HL_OP_FILL && sampled_set(set_reg[4]) && n_placed;
+    pred_op_hit <= n_result == `HL_RESULT_HIT;
+    pred_op_size <= line_size(n_class);
+    duel_hit <= n_result == `HL_RESULT_HIT;
+    duel_write <= kind4 == `HL_OP_WRITE;
+  end
+
+  always @* begin
+    row5 = wr_row_reg;
+    for (o = 0; o < NUM_WAYS * LINES; o = o + 1) begin
+      if (rrpv_field_reg[o]) row5[o*`HL_RRPV_W+:`HL_RRPV_W] = rrpv_value_reg;
+    end
+  end
+
+  assign mq_comp = duel_compress;
+
   // cycle 5
 
   reg dop_a_reg;
@@ -802,14 +930,23 @@ module hl_tag #(
   reg log_fill_zdet;
   reg [63:0] log_wmask;
   reg [511:0] log_wdata;
+  reg [2:0] log_mnt;
+  reg [`HL_SET_LOG_W-1:0] log_set;
+  reg [3:0] log_wb;
+  reg [3:0] log_drop;
+  reg log_repeat;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire decide = valid_reg[4];
+  wire maint4 = kind4 == `HL_OP_MAINT;
 
   reg [3:0] wide_way;
   reg [15:0] wide_alloc;
   reg [15:0] wide_invalidate;
+  reg [`HL_SET_LOG_W-1:0] wide_set;
   always @* begin
+    wide_set = {`HL_SET_LOG_W{1'b0}};
+    wide_set[SET_W-1:0] = set_reg[4];
     wide_way = 4'd0;
     wide_way[WAY_W-1:0] = n_way;
     wide_alloc = 16'd0;
@@ -836,6 +973,9 @@ module hl_tag #(
       ev_pulse <= {`HL_EV_W{1'b0}};
       ev_hit_macros <= {`HL_HIT_MACROS_W{1'b0}};
       log_valid <= 1'b0;
+      mnt_done <= 1'b0;
+      mnt_tag_error <= 1'b0;
+      mnt_repeat <= 1'b0;
     end else begin
       wr_ways_reg <= decide ? n_wr_ways : {NUM_WAYS{1'b0}};
       wr_row_en_reg <= decide && n_row_en;
@@ -853,13 +993,15 @@ module hl_tag #(
       ev_pulse <= decide ? n_ev : {`HL_EV_W{1'b0}};
       ev_hit_macros <= decide ? n_hit_macros : {`HL_HIT_MACROS_W{1'b0}};
       log_valid <= decide;
+      mnt_done <= decide && maint4;
+      mnt_tag_error <= decide && maint4 && n_mnt_error;
+      mnt_repeat <= decide && maint4 && n_mnt_repeat;
     end
     wr_entry_reg <= n_wr_entry;
     wr_row_reg <= n_row;
     dop_a_data_reg <= n_dop_a_data;
     dop_b_data_reg <= n_dop_b_data;
     mq_no_alloc <= port_mask4 == {NUM_WAYS{1'b0}};
-    mq_comp <= comp_mode != `HL_COMP_MODE_OFF && comp_mode != `HL_COMP_MODE_OFF_ALSO;
     mq_zdet <= zero_en;
     mq_extract <= n_extract;
     mq_extract_read <= n_extract_read;
@@ -877,7 +1019,7 @@ module hl_tag #(
     terr_addr_valid <= !n_uncorrectable;
 
     log_op <= kind4;
-    log_line_addr <= line_reg[4];
+    log_line_addr <= maint4 ? n_mnt_line : line_reg[4];
     log_port <= (port_op4 || kind4 == `HL_OP_FILL) ? port_reg[4] : {`HL_PORT_W{1'b0}};
     log_index <= port_op4 ? index_reg[4] : {`HL_IDX_W{1'b0}};
     log_result <= n_result;
@@ -901,6 +1043,11 @@ module hl_tag #(
     log_fill_zdet <= kind4 == `HL_OP_FILL && fill_zdet_reg[4];
     log_wmask <= kind4 == `HL_OP_WRITE ? wmask_reg[4] : {`HL_MASK_W{1'b0}};
     log_wdata <= kind4 == `HL_OP_WRITE ? wdata_reg[4] : {`HL_LINE_W{1'b0}};
+    log_mnt <= mnt_reg[4][3] ? 3'd4 : {1'b0, mnt_reg[4][1:0]};
+    log_set <= wide_set;
+    log_wb <= n_mnt_wb;
+    log_drop <= n_mnt_drop;
+    log_repeat <= n_mnt_repeat;
   end
 
   assign res_set = set_reg[5];

@@ -319,8 +319,57 @@ module hl_top #(
   wire [NUM_BANKS-1:0] vb_release;
   wire [NUM_BANKS-1:0] ev_writeback;
 
+  // set dueling, one engine per bank
+  localparam SET_W = $clog2(NUM_SETS);
+  localparam DUEL_COUNT_W = 13;
+  localparam DUEL_MACRO_COUNT_W = 15;
+  wire [NUM_BANKS-1:0] duel_valid;
+  wire [NUM_BANKS*SET_W-1:0] duel_set;
+  wire [NUM_BANKS-1:0] duel_hit;
+  wire [NUM_BANKS-1:0] duel_write;
+  wire [NUM_BANKS*`HL_HIT_MACROS_W-1:0] duel_macros;
+  wire [NUM_BANKS-1:0] duel_compress;
+
+  // the state and the decisions are read by the bound operation log only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_BANKS-1:0] duel_comp;
+  wire [NUM_BANKS-1:0] duel_log_valid;
+  wire [NUM_BANKS-1:0] duel_log_comp;
+  wire [NUM_BANKS*DUEL_COUNT_W-1:0] duel_log_miss_c;
+  wire [NUM_BANKS*DUEL_COUNT_W-1:0] duel_log_miss_n;
+  wire [NUM_BANKS*DUEL_COUNT_W-1:0] duel_log_hit_c;
+  wire [NUM_BANKS*DUEL_COUNT_W-1:0] duel_log_hit_n;
+  wire [NUM_BANKS*DUEL_MACRO_COUNT_W-1:0] duel_log_macro_c;
+  wire [NUM_BANKS*DUEL_MACRO_COUNT_W-1:0] duel_log_macro_n;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hl_pwr #(
+      .NUM_SETS(NUM_SETS),
+      .SET_W(SET_W),
+      .COUNT_W(DUEL_COUNT_W),
+      .MACRO_COUNT_W(DUEL_MACRO_COUNT_W)
+  ) u_pwr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .comp_mode(comp_mode),
+      .duel_valid(duel_valid),
+      .duel_set(duel_set),
+      .duel_hit(duel_hit),
+      .duel_write(duel_write),
+      .duel_macros(duel_macros),
+      .duel_compress(duel_compress),
+      .duel_comp(duel_comp),
+      .duel_log_valid(duel_log_valid),
+      .duel_log_comp(duel_log_comp),
+      .duel_log_miss_c(duel_log_miss_c),
+      .duel_log_miss_n(duel_log_miss_n),
+      .duel_log_hit_c(duel_log_hit_c),
+      .duel_log_hit_n(duel_log_hit_n),
+      .duel_log_macro_c(duel_log_macro_c),
+      .duel_log_macro_n(duel_log_macro_n)
+  );
+
   // maintenance channels and write-back tracking
-  localparam MNT_SET_W = $clog2(NUM_SETS);
   localparam MNT_WAY_W = $clog2(NUM_WAYS);
   localparam WB_SLOTS = 2 * VB_ENTRIES;
   wire [NUM_BANKS-1:0] mnt_valid;
@@ -329,27 +378,18 @@ module hl_top #(
   wire [NUM_BANKS-1:0] mnt_range;
   wire [NUM_BANKS-1:0] mnt_clear;
   wire [NUM_BANKS*LINE_ADDR_W-1:0] mnt_line_addr;
-  wire [NUM_BANKS*MNT_SET_W-1:0] mnt_set;
+  wire [NUM_BANKS*SET_W-1:0] mnt_set;
   wire [NUM_BANKS*MNT_WAY_W-1:0] mnt_way;
   wire [NUM_BANKS-1:0] mnt_passed;
   wire [NUM_BANKS-1:0] mnt_error;
   wire [NUM_MASTERS*WB_SLOTS-1:0] wb_busy;
   wire [NUM_MASTERS*WB_SLOTS-1:0] wb_freed;
 
-  // way power, one vector for every bank
-  wire [NUM_WAYS-1:0] way_off;
-  wire [NUM_WAYS-1:0] way_sleep;
-
-  // The banks and write-back units do not take these ports yet, so the
-  // register block sees banks that never accept an operation.
-  assign mnt_ready = {NUM_BANKS{1'b0}};
-  assign mnt_passed = {NUM_BANKS{1'b0}};
-  assign mnt_error = {NUM_BANKS{1'b0}};
-  assign wb_busy = {(NUM_MASTERS * WB_SLOTS) {1'b0}};
-  assign wb_freed = {(NUM_MASTERS * WB_SLOTS) {1'b0}};
-  wire unused_mnt = ^{
-    mnt_valid, mnt_op, mnt_range, mnt_clear, mnt_line_addr, mnt_set, mnt_way, way_off, way_sleep
-  };
+  // way power, the same ways in every bank
+  wire [NUM_WAYS-1:0] csr_way_off;
+  wire [NUM_WAYS-1:0] csr_way_sleep;
+  wire [NUM_BANKS*NUM_WAYS-1:0] way_off = {NUM_BANKS{csr_way_off}};
+  wire [NUM_BANKS*NUM_WAYS-1:0] way_sleep = {NUM_BANKS{csr_way_sleep}};
 
   // banks
   generate
@@ -405,9 +445,21 @@ module hl_top #(
           .wbq_data(wbq_data[b*LINE_W+:LINE_W]),
           .wbq_poison(wbq_poison[b]),
           .vb_release(vb_release[b]),
+          .mnt_valid(mnt_valid[b]),
+          .mnt_ready(mnt_ready[b]),
+          .mnt_op(mnt_op[b*2+:2]),
+          .mnt_range(mnt_range[b]),
+          .mnt_clear(mnt_clear[b]),
+          .mnt_line_addr(mnt_line_addr[b*LINE_ADDR_W+:LINE_ADDR_W]),
+          .mnt_set(mnt_set[b*SET_W+:SET_W]),
+          .mnt_way(mnt_way[b*MNT_WAY_W+:MNT_WAY_W]),
+          .mnt_passed(mnt_passed[b]),
+          .mnt_error(mnt_error[b]),
+          .way_off(way_off[b*NUM_WAYS+:NUM_WAYS]),
+          .way_sleep(way_sleep[b*NUM_WAYS+:NUM_WAYS]),
           .part_mask(part_mask),
-          .comp_mode(comp_mode),
           .zero_en(zero_en),
+          .pred_en(pred_en),
           .inj_arm(inj_arm[b]),
           .inj_target_data(inj_target_data),
           .inj_mask(inj_mask),
@@ -422,7 +474,13 @@ module hl_top #(
           .err_macro(bank_err_macro[b*2+:2]),
           .err_syndrome(bank_err_syndrome[b*`HL_SYNDROME_W+:`HL_SYNDROME_W]),
           .err_addr(bank_err_addr[b*`HL_ADDR_W+:`HL_ADDR_W]),
-          .err_addr_valid(bank_err_addr_valid[b])
+          .err_addr_valid(bank_err_addr_valid[b]),
+          .duel_valid(duel_valid[b]),
+          .duel_set(duel_set[b*SET_W+:SET_W]),
+          .duel_hit(duel_hit[b]),
+          .duel_write(duel_write[b]),
+          .duel_macros(duel_macros[b*`HL_HIT_MACROS_W+:`HL_HIT_MACROS_W]),
+          .duel_compress(duel_compress[b])
       );
 
       // dirty write-backs counted by the pair's write-back unit
@@ -463,6 +521,8 @@ module hl_top #(
           .wbq_poison(wbq_poison[2*m+:2]),
           .vb_release(vb_release[2*m+:2]),
           .ev_writeback(ev_writeback[2*m+:2]),
+          .wb_busy(wb_busy[m*WB_SLOTS+:WB_SLOTS]),
+          .wb_freed(wb_freed[m*WB_SLOTS+:WB_SLOTS]),
           .err_valid(wb_err_valid[m]),
           .err_type(wb_err_type[m*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W]),
           .err_addr(wb_err_addr[m*`HL_ADDR_W+:`HL_ADDR_W]),
@@ -510,7 +570,7 @@ module hl_top #(
       .NUM_WAYS (NUM_WAYS),
       .NUM_MSHRS(NUM_MSHRS),
       .WB_SLOTS (WB_SLOTS),
-      .SET_W    (MNT_SET_W),
+      .SET_W    (SET_W),
       .WAY_W    (MNT_WAY_W)
   ) u_csr (
       .clk(clk),
@@ -561,12 +621,8 @@ module hl_top #(
       .mnt_error(mnt_error),
       .wb_busy(wb_busy),
       .wb_freed(wb_freed),
-      .way_off(way_off),
-      .way_sleep(way_sleep)
+      .way_off(csr_way_off),
+      .way_sleep(csr_way_sleep)
   );
-
-  // Compression, zero detection and the predictor are not built, so the
-  // control fields have no load yet.
-  wire unused_ctrl = pred_en;
 
 endmodule
