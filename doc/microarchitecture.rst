@@ -1340,9 +1340,6 @@ before it sleeps.
 The RAM wrappers model no wake-up time. A macro that needs one must get a wait
 in the up wake state before the clears start.
 
-Not built
-=========
-
 The following parts are specified in the architecture and are not part of this
 build. Their rules are kept here so that the units built now leave room for
 them.
@@ -1356,3 +1353,4 @@ pipeline and every victim-buffer entry that was occupied when its last operation
 passed has its B response. Without the first rule a write merged into an MSHR
 before the command would reach memory only after the command reported
 completion.
+=======

@@ -385,9 +385,11 @@ module hl_top #(
   wire [NUM_MASTERS*WB_SLOTS-1:0] wb_busy;
   wire [NUM_MASTERS*WB_SLOTS-1:0] wb_freed;
 
-  // way power, one vector for every bank
-  wire [NUM_WAYS-1:0] way_off;
-  wire [NUM_WAYS-1:0] way_sleep;
+  // way power, the same ways in every bank
+  wire [NUM_WAYS-1:0] csr_way_off;
+  wire [NUM_WAYS-1:0] csr_way_sleep;
+  wire [NUM_BANKS*NUM_WAYS-1:0] way_off = {NUM_BANKS{csr_way_off}};
+  wire [NUM_BANKS*NUM_WAYS-1:0] way_sleep = {NUM_BANKS{csr_way_sleep}};
 
   // banks
   generate
@@ -453,8 +455,8 @@ module hl_top #(
           .mnt_way(mnt_way[b*MNT_WAY_W+:MNT_WAY_W]),
           .mnt_passed(mnt_passed[b]),
           .mnt_error(mnt_error[b]),
-          .way_off(way_off),
-          .way_sleep(way_sleep),
+          .way_off(way_off[b*NUM_WAYS+:NUM_WAYS]),
+          .way_sleep(way_sleep[b*NUM_WAYS+:NUM_WAYS]),
           .part_mask(part_mask),
           .zero_en(zero_en),
           .pred_en(pred_en),
@@ -619,8 +621,8 @@ module hl_top #(
       .mnt_error(mnt_error),
       .wb_busy(wb_busy),
       .wb_freed(wb_freed),
-      .way_off(way_off),
-      .way_sleep(way_sleep)
+      .way_off(csr_way_off),
+      .way_sleep(csr_way_sleep)
   );
 
 endmodule
