@@ -3,12 +3,12 @@
 import argparse
 import sys
 
+import hl_ref_pred
+
 NUM_BANKS = 4
 LINES_PER_SB = 4
 LINE_BYTES = 64
 RRPV_MAX = 7
-RRPV_INSERT = 6
-RRPV_HIT = 0
 FULL_MASK = (1 << LINE_BYTES) - 1
 
 CLASS_64 = 0
@@ -283,6 +283,8 @@ def parse_record(text, lineno, form=None):
     if kind == "reset":
         allowed = RESET_FIELDS | RESET_SIZE_FIELDS
         required = RESET_FIELDS
+    elif kind in hl_ref_pred.RECORD_FIELDS:
+        allowed = required = hl_ref_pred.RECORD_FIELDS[kind]
     elif kind == "op":
         op = parsed.get("op")
         result = parsed.get("result")
@@ -465,7 +467,7 @@ def merge_outcomes(outcomes):
 
 
 class Model:
-    def __init__(self, num_sets, num_ways, mix=None):
+    def __init__(self, num_sets, num_ways, mix=None, predictor=True):
         if num_sets < 2 or num_sets & (num_sets - 1):
             raise ValueError("sets must be a power of two from 2")
         if not 4 <= num_ways <= 16:
@@ -482,6 +484,7 @@ class Model:
                           fills_64=0, fills_32=0, fills_16=0, fills_zero=0,
                           class_unknown=0, extractions=0, evicted_lines=0,
                           zero_victims=0, multi_victims=0)
+        self.pred = hl_ref_pred.PredReplay(self, Mismatch, predictor)
 
     # line data
 
@@ -522,7 +525,10 @@ class Model:
     def apply(self, record):
         self.stats["records"] += 1
         try:
-            if record.kind == "reset":
+            self.pred.check_late(record["cycle"])
+            if record.kind in hl_ref_pred.RECORD_FIELDS:
+                self.pred.apply_record(record)
+            elif record.kind == "reset":
                 self.apply_reset(record)
             else:
                 self.apply_op(record)
@@ -540,6 +546,7 @@ class Model:
                                % (key, record[key], size))
         self.stats["resets"] += 1
         bank = self.banks[record["bank"]]
+        self.pred.reset(bank.bank_id)
         for line_addr in list(self.data):
             if bank_of(line_addr >> 2) == bank.bank_id:
                 self.forget(line_addr)
@@ -554,6 +561,7 @@ class Model:
 
         if op == "maint":
             raise LogError("line %d: maintenance operations are not built" % record.lineno)
+        self.pred.take_request(record)
 
         if record.get("inval", 0) and result != "tag_error":
             raise Mismatch("ways invalidated without a tag error")
@@ -643,7 +651,7 @@ class Model:
             if (record["class"], record["slot"]) != expected:
                 raise Mismatch("hit on class %d slot %d, model has class %d slot %d"
                                % ((record["class"], record["slot"]) + expected))
-            bank.rrpv[set_index][resident][line] = RRPV_HIT
+            bank.rrpv[set_index][resident][line] = self.pred.promotion(bank)
             if write:
                 extract = expected[0] in (CLASS_32, CLASS_16, CLASS_ZERO)
                 if record["extract"] != extract:
@@ -663,6 +671,7 @@ class Model:
             self.add_miss(bank, record, line_addr)
         else:
             raise Mismatch("%s gives result %s" % (record["op"], result))
+        self.pred.sample_access(bank, record, line_addr, record.get("class", 0))
 
         if write:
             self.write_data(line_addr, record["wdata"], record["wmask"])
@@ -685,6 +694,7 @@ class Model:
         if not allocates:
             self.stats["no_alloc_misses"] += 1
         new = fill_outcome(write, wmask) if allocates else NO_FILL
+        self.pred.miss(bank, record, line_addr, line_addr in bank.pending)
 
         # the miss joins the outstanding MSHR of the line, or finds it gone and takes a new one
         outcomes = bank.pending.get(line_addr)
@@ -716,6 +726,7 @@ class Model:
         dirty = bool(record["dirty"])
         if dirty not in fills:
             raise Mismatch("fill dirty %d, model expects %d" % (dirty, not dirty))
+        self.pred.take_fill(bank, record, line_addr)
         del bank.pending[line_addr]
         if record["poison"]:
             self.forget(line_addr, keep=fills[dirty][2])
@@ -869,8 +880,9 @@ class Model:
             way.slot[line] = slot
         way.dirty |= record["dirty"] << line
         way.poison |= record["poison"] << line
-        rrpv[choice][line] = RRPV_INSERT
+        rrpv[choice][line] = self.pred.insertion(bank)
         bank.resident[line_addr] = choice
+        self.pred.sample_fill(bank, record, line_addr, line_class)
 
     def check_victim(self, record, old, evicted):
         if not record["victim"]:
@@ -927,11 +939,14 @@ class Model:
         return compared, skipped
 
 
-def run(log_path, num_sets, num_ways, shadow_path=None, out=None, mix=None):
-    model = Model(num_sets, num_ways, mix)
+def run(log_path, num_sets, num_ways, shadow_path=None, out=None, mix=None, predictor=True):
+    model = Model(num_sets, num_ways, mix, predictor)
     form = LogForm()
-    for record in read_log(log_path, form):
+    records = read_log(log_path, form)
+    model.pred.compression_logged = bool(form.compressed)
+    for record in records:
         model.apply(record)
+    model.pred.finish()
     model.compression_fields = bool(form.compressed)
     summary = " ".join("%s=%d" % item for item in model.stats.items())
     summary += " compression_fields=%d" % model.compression_fields
@@ -949,10 +964,13 @@ def main(argv=None):
     parser.add_argument("--sets", type=int, required=True)
     parser.add_argument("--ways", type=int, required=True)
     parser.add_argument("--mix", help="memory contents mix R,H,Q,Z in percent")
+    parser.add_argument("--no-predictor", action="store_true",
+                        help="log of a build without the signature predictor and set dueling")
     args = parser.parse_args(argv)
     try:
         mix = parse_mix(args.mix) if args.mix is not None else None
-        run(args.log, args.sets, args.ways, args.shadow, mix=mix)
+        run(args.log, args.sets, args.ways, args.shadow, mix=mix,
+            predictor=not args.no_predictor)
     except (Mismatch, LogError, ValueError, OSError) as error:
         print("refmodel FAIL: %s" % error, file=sys.stderr)
         return 1

@@ -7,7 +7,9 @@ import unittest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import hl_ref_pred as pred
 import hl_refmodel as ref
+from hl_pred_model import signature_entry as predictor_entry
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 CASE_LOGS = ("refmodel_placement.oplog", "refmodel_dirty.oplog", "refmodel_errors.oplog",
@@ -35,10 +37,11 @@ class LogFiles(unittest.TestCase):
             handle.write(text)
         return path
 
-    def replay(self, text, sets=2, ways=4, shadow=None, mix=None):
+    def replay(self, text, sets=2, ways=4, shadow=None, mix=None, predictor=False):
         path = self.write("test.log", text)
         shadow_path = self.write("test.shadow", shadow) if shadow is not None else None
-        return ref.run(path, sets, ways, shadow_path, out=io.StringIO(), mix=mix)
+        return ref.run(path, sets, ways, shadow_path, out=io.StringIO(), mix=mix,
+                       predictor=predictor)
 
     def replace_line(self, text, old, new):
         self.assertEqual(text.count(old), 1, old)
@@ -667,7 +670,7 @@ class RandomTraffic(unittest.TestCase):
 
     def setUp(self):
         self.generator = random.Random(11)
-        self.model = ref.Model(2, 4)
+        self.model = ref.Model(2, 4, predictor=False)
         self.form = ref.LogForm()
         self.cycle = 0
 
@@ -907,7 +910,7 @@ class Parsing(LogFiles):
             self.replay(text)
 
     def test_unknown_record(self):
-        self.expect_log_error("pred cycle=1 bank=0 entry=3 value=2\n", "unknown record")
+        self.expect_log_error("trace cycle=1 bank=0 entry=3 value=2\n", "unknown record")
 
     def test_unknown_field(self):
         self.expect_log_error(
@@ -1009,6 +1012,345 @@ class Shadow(LogFiles):
             self.replay(case_text("refmodel_errors.oplog"), shadow=self.shadow_text(lines))
 
 
+def lines_in(bank, set_index, count, sets, first=1):
+    """Lines with index 0 of distinct superblocks of one bank and set, by rising tag."""
+    found = []
+    tag = first
+    set_bits = sets.bit_length() - 1
+    while len(found) < count:
+        sb_addr = ((tag << set_bits) | set_index) << 2
+        for low in range(4):
+            if ref.bank_of(sb_addr | low) == bank:
+                found.append((sb_addr | low) << 2)
+                break
+        tag += 1
+    return found
+
+
+class PredictorReplay(LogFiles):
+    SETS = 2
+
+    def setUp(self):
+        super().setUp()
+        self.cycle = 0
+        self.text = ""
+
+    def next_cycle(self, step=1):
+        self.cycle += step
+        return self.cycle
+
+    def op(self, line, op="read", result="miss", port=0, way=0, line_class=0):
+        text = ("op cycle=%d bank=%d op=%s line=0x%09x port=%d index=0x00 result=%s way=%d"
+                % (self.next_cycle(), ref.bank_of(line >> 2), op, line, port, result, way))
+        if result == "hit":
+            text += " class=%d slot=0" % line_class
+        text += " alloc=0xffff"
+        if op == "write":
+            text += " wmask=0x0 wdata=0x0"
+        self.text += text + "\n"
+
+    def fill(self, line, way, comp=1, zdet=1, port=0):
+        self.text += ("op cycle=%d bank=%d op=fill line=0x%09x port=%d index=0x00 result=none "
+                      "way=%d placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=%d zdet=%d "
+                      "class=0 slot=0 zero=0\n"
+                      % (self.next_cycle(), ref.bank_of(line >> 2), line, port, way, comp, zdet))
+
+    def record(self, text, step=1):
+        self.text += "%s cycle=%d %s\n" % (text.split()[0], self.next_cycle(step),
+                                          " ".join(text.split()[1:]))
+
+    def reg(self, address, data):
+        self.record("reg bank=0 addr=0x%03x data=0x%08x" % (address, data))
+
+    def run_log(self, sets=None):
+        return self.replay(self.text, sets=sets or self.SETS, predictor=True)
+
+    def expect_mismatch(self, pattern, sets=None):
+        with self.assertRaisesRegex(ref.Mismatch, pattern):
+            self.run_log(sets)
+
+
+class PredictorRules(unittest.TestCase):
+    def test_signature(self):
+        model = ref.Model(16, 4)
+        self.assertEqual(model.pred.signature(0, 0x3_0000_0001, 0, 0x55), 0x0300)
+        self.assertEqual(model.pred.signature(3, 0x1_FF00_0000, 5, 0),
+                         (3 << 14) | (5 << 10) | 0x1FF)
+        model.pred.sig_src = 0x4
+        self.assertEqual(model.pred.signature(2, 0x3_0001_2345, 2, 0x2300), 0x2300)
+        self.assertEqual(model.pred.signature(1, 0x3_0001_2345, 1, 0x2300),
+                         (1 << 14) | (1 << 10) | 0x300)
+
+    def test_leaders(self):
+        leaders = [pred.leader(s, 1024) for s in range(1024)]
+        self.assertEqual(leaders.count(pred.LEADER_COMP), 32)
+        self.assertEqual(leaders.count(pred.LEADER_PLAIN), 32)
+        self.assertEqual(leaders[33], pred.LEADER_COMP)
+        self.assertEqual(leaders[33 ^ 512], pred.LEADER_PLAIN)
+        self.assertEqual([pred.leader(s, 16) for s in (0, 8, 1)],
+                         [pred.LEADER_COMP, pred.LEADER_PLAIN, pred.LEADER_NONE])
+        self.assertEqual([pred.leader(s, 2) for s in (0, 1)],
+                         [pred.LEADER_COMP, pred.LEADER_PLAIN])
+        self.assertEqual([pred.leader(s, 64) for s in range(64)].count(pred.LEADER_COMP), 2)
+
+    def test_decision(self):
+        self.assertEqual(pred.decide((100, 200, 0, 0, 0, 0)), 1)
+        self.assertEqual(pred.decide((200, 100, 5, 5, 20, 20)), 0)
+        # within the margin of (100 + 110) >> 3 = 26 the macros decide
+        self.assertEqual(pred.decide((100, 110, 10, 10, 20, 40)), 1)
+        self.assertEqual(pred.decide((100, 110, 10, 10, 40, 40)), 0)
+        self.assertEqual(pred.decide((100, 110, 0, 10, 0, 40)), 0)
+        self.assertEqual(pred.decide((0, 0, 10, 10, 37, 40)), 1)
+        self.assertEqual(pred.decide((0, 0, 10, 10, 38, 40)), 0)
+        # exactly a quarter macro fewer per read hit sets comp
+        self.assertEqual(pred.decide((0, 0, 4, 4, 15, 16)), 1)
+        self.assertEqual(pred.decide((0, 0, 4, 4, 16, 16)), 0)
+
+
+class CounterWrites(PredictorReplay):
+    def train_up(self, count):
+        # a line reused at once fits, so its signature (entry 0) trains up on every hit
+        line = lines_in(0, 0, 1, self.SETS)[0]
+        self.op(line)
+        self.fill(line, 0)
+        for value in range(4, 4 + count):
+            self.op(line, result="hit")
+            self.record("pred bank=0 entry=0x000 value=%d" % min(value, 7), step=6)
+        return line
+
+    def test_train_up(self):
+        self.train_up(5)
+        model = self.run_log()
+        self.assertEqual(model.stats["counter_writes"], 5)
+        self.assertEqual(model.stats["samples"], 6)
+        self.assertEqual(model.pred.banks[0].lookup[0], 7)
+
+    def test_wrong_value(self):
+        self.train_up(2)
+        self.text = self.text.replace("value=5", "value=4")
+        self.expect_mismatch("entry 0x000 value 4, the model expects entry 0x000 value 5")
+
+    def test_unexpected_write(self):
+        self.train_up(1)
+        self.record("pred bank=0 entry=0x010 value=2")
+        self.expect_mismatch("expects none")
+
+    def test_missing_write(self):
+        line = self.train_up(1)
+        self.op(line, result="hit")
+        self.next_cycle(pred.WRITE_LIMIT)
+        self.op(line, result="hit")
+        self.expect_mismatch("no counter write of entry 0x000 value 5")
+
+    def test_unlogged_at_end(self):
+        line = self.train_up(1)
+        self.op(line, result="hit")
+        self.assertEqual(self.run_log().stats["counter_writes_unlogged"], 1)
+
+    def test_insertion_and_promotion(self):
+        line = self.train_up(1)
+        other, plain = lines_in(0, 0, 2, self.SETS, first=100)
+        # counter 4 inserts at 2; port 1 has its own untrained signature and inserts at 6
+        self.op(other)
+        self.fill(other, 1)
+        self.op(plain, port=1)
+        self.fill(plain, 2, port=1)
+        model = self.run_log()
+        self.assertEqual(model.banks[0].rrpv[0][1][0], 2)
+        self.assertEqual(model.banks[0].rrpv[0][2][0], 6)
+        self.assertEqual(model.banks[0].rrpv[0][0][0], 0)
+
+    def test_trained_down_inserts_last(self):
+        # 66 distinct lines overflow the history twice and train entry 0 down to 1
+        lines = lines_in(0, 0, 66, self.SETS)
+        for number, line in enumerate(lines):
+            self.op(line)
+            if number >= 64:
+                self.record("pred bank=0 entry=0x000 value=%d" % (66 - number), step=4)
+        line = lines[0]
+        self.fill(line, 0)
+        model = self.run_log()
+        self.assertEqual(model.pred.banks[0].lookup[0], 1)
+        self.assertEqual(model.banks[0].rrpv[0][0][0], 7)
+
+    def test_insertion_changes_the_victim(self):
+        # with a trained signature, its line sits at RRPV 2 and the plain line at 6 is evicted
+        self.train_up(1)
+        lines = lines_in(0, 0, 4, self.SETS, first=100)
+        self.op(lines[0])
+        self.fill(lines[0], 1)
+        for way, line in enumerate(lines[1:3], 2):
+            self.op(line, port=1)
+            self.fill(line, way, port=1)
+        self.run_log()
+        self.op(lines[3], port=1)
+        self.text += ("op cycle=%d bank=0 op=fill line=0x%09x port=1 index=0x00 result=none way=2 "
+                      "placed=1 alloc=0xffff dirty=0 poison=0 victim=1 comp=1 zdet=1 class=0 "
+                      "slot=0 zero=0 victim_sb=0x%08x victim_lines=0x1 victim_dirty=0x0 "
+                      "victim_zero=0x0 victim_slots=0x00\n"
+                      % (self.next_cycle(), lines[3], lines[1] >> 2))
+        self.run_log()
+        self.text = self.text.replace("result=none way=2 placed=1 alloc=0xffff dirty=0 poison=0 "
+                                      "victim=1", "result=none way=1 placed=1 alloc=0xffff "
+                                      "dirty=0 poison=0 victim=1")
+        self.expect_mismatch("model chooses way 2")
+
+    def test_pred_en_clear(self):
+        self.reg(pred.REG_CTRL, 0x4)
+        line = lines_in(0, 0, 1, self.SETS)[0]
+        self.op(line)
+        self.fill(line, 0)
+        self.op(line, result="hit")
+        model = self.run_log()
+        self.assertEqual(model.stats["samples"], 0)
+        self.reg(pred.REG_CTRL, 0xC)
+        self.op(line, result="hit")
+        self.op(line, result="hit")
+        self.record("pred bank=0 entry=0x000 value=4", step=6)
+        self.assertEqual(self.run_log().stats["samples"], 2)
+
+    def test_reset_clears_counters(self):
+        self.train_up(3)
+        self.record("reset bank=0 sets=2 ways=4")
+        line = lines_in(0, 0, 1, self.SETS, first=200)[0]
+        self.op(line)
+        self.fill(line, 0)
+        model = self.run_log()
+        self.assertEqual(model.pred.banks[0].lookup[0], 3)
+        self.assertEqual(model.banks[0].rrpv[0][0][0], 6)
+
+
+class LineRequests(PredictorReplay):
+    def request(self, line, port, user, write=0):
+        self.record("lreq bank=0 port=%d write=%d line=0x%09x region=%d user=0x%04x"
+                    % (port, write, line, port, user))
+
+    def test_user_signature(self):
+        # entry of user 0x1234 is 0x234 ^ (0x02 << 6)
+        line = lines_in(0, 0, 1, self.SETS)[0]
+        self.reg(pred.REG_SIG_SRC, 0x4)
+        self.request(line, 2, 0x1234)
+        self.request(line, 2, 0x1234)
+        self.op(line, port=2)
+        self.fill(line, 0, port=2)
+        self.op(line, result="hit", port=2)
+        self.record("pred bank=0 entry=0x2b4 value=4", step=6)
+        self.assertEqual(self.run_log().stats["counter_writes"], 1)
+
+    def test_region_signature(self):
+        # with SIG_SRC clear the entry is {port, region, A[39:30]} hashed
+        line = lines_in(0, 0, 1, self.SETS)[0]
+        self.record("lreq bank=0 port=1 write=0 line=0x%09x region=3 user=0x1234" % line)
+        self.record("lreq bank=0 port=1 write=0 line=0x%09x region=3 user=0x1234" % line)
+        self.op(line, port=1)
+        self.fill(line, 0, port=1)
+        self.op(line, result="hit", port=1)
+        entry = predictor_entry((1 << 14) | (3 << 10))
+        self.record("pred bank=0 entry=0x%03x value=4" % entry, step=6)
+        self.assertEqual(self.run_log().stats["counter_writes"], 1)
+
+    def test_request_missing(self):
+        lines = lines_in(0, 1, 2, self.SETS)
+        self.request(lines[0], 0, 0)
+        self.op(lines[0])
+        self.op(lines[1])
+        self.expect_mismatch("sent no such line request")
+
+    def test_request_kind(self):
+        line = lines_in(0, 1, 1, self.SETS)[0]
+        self.request(line, 0, 0, write=1)
+        self.op(line)
+        self.expect_mismatch("read of line .* from port 0, the testbench sent no such")
+
+
+class Dueling(PredictorReplay):
+    SETS = 4
+
+    def misses(self, comp_count, plain_count, follower_count=0):
+        # distinct lines that all miss, in the compressing leader 0, plain leader 2 and set 1
+        for set_index, count in ((0, comp_count), (2, plain_count), (1, follower_count)):
+            for line in lines_in(0, set_index, count, self.SETS, first=1000):
+                self.op(line)
+
+    def decision(self, comp, counts, delay=pred.DECISION_DELAY):
+        self.record("duel bank=0 comp=%d miss_c=%d miss_n=%d hit_c=%d hit_n=%d macro_c=%d "
+                    "macro_n=%d" % ((comp,) + counts), step=delay)
+
+    def follower_fill(self, comp):
+        self.followers = getattr(self, "followers", 0) + 1
+        line = lines_in(0, 1, 1, self.SETS, first=50000 + 10 * self.followers)[0]
+        self.op(line)
+        self.fill(line, self.followers - 1, comp=comp)
+
+    def test_switch_off_and_on(self):
+        self.reg(pred.REG_CTRL, 0x4)
+        self.follower_fill(1)
+        self.misses(1000, 900, 2195)
+        self.decision(0, (1000, 900, 0, 0, 0, 0))
+        self.follower_fill(0)
+        model = self.run_log()
+        self.assertEqual(model.stats["duel_decisions"], 1)
+        self.assertEqual(model.pred.banks[0].comp, 0)
+
+    def test_decision_cycle(self):
+        self.reg(pred.REG_CTRL, 0x4)
+        self.misses(1000, 900, 2196)
+        self.decision(0, (1000, 900, 0, 0, 0, 0), delay=pred.DECISION_DELAY + 1)
+        self.expect_mismatch("no dueling decision logged")
+
+    def test_wrong_decision(self):
+        self.reg(pred.REG_CTRL, 0x4)
+        self.misses(1000, 900, 2196)
+        self.decision(1, (1000, 900, 0, 0, 0, 0))
+        self.expect_mismatch("the model expects cycle")
+
+    def test_early_decision(self):
+        self.reg(pred.REG_CTRL, 0x4)
+        self.misses(1000, 900, 2195)
+        self.decision(0, (1000, 900, 0, 0, 0, 0))
+        self.expect_mismatch("no epoch completed")
+
+    def test_follower_follows_comp(self):
+        self.reg(pred.REG_CTRL, 0x4)
+        self.follower_fill(0)
+        self.expect_mismatch("fill comp=0 zdet=1, the model chose comp=1 zdet=1")
+
+    def test_plain_leader(self):
+        line = lines_in(0, 2, 1, self.SETS)[0]
+        self.op(line)
+        self.fill(line, 0, comp=1)
+        self.expect_mismatch("plain leader")
+
+    def test_forced_modes(self):
+        self.reg(pred.REG_CTRL, 0x6)
+        line = lines_in(0, 2, 1, self.SETS)[0]
+        self.op(line)
+        self.fill(line, 0, comp=1)
+        self.misses(2000, 2000, 200)
+        self.reg(pred.REG_CTRL, 0x5)
+        self.follower_fill(0)
+        model = self.run_log()
+        self.assertEqual(model.pred.banks[0].epoch, 0)
+        self.assertEqual(model.stats["duel_decisions"], 0)
+        self.assertEqual(model.pred.banks[0].comp, 1)
+
+    def test_reset_restarts_epoch(self):
+        self.reg(pred.REG_CTRL, 0x4)
+        self.misses(1000, 1000)
+        self.record("reset bank=0 sets=4 ways=4")
+        self.reg(pred.REG_CTRL, 0x4)
+        self.misses(1000, 900, 2196)
+        self.decision(0, (1000, 900, 0, 0, 0, 0))
+        self.assertEqual(self.run_log().stats["duel_decisions"], 1)
+
+    def test_reset_restores_registers(self):
+        self.reg(pred.REG_CTRL, 0x1)
+        self.reg(pred.REG_SIG_SRC, 0xF)
+        self.record("reset bank=0 sets=4 ways=4")
+        model = self.run_log()
+        self.assertEqual((model.pred.ctrl, model.pred.sig_src), (0xC, 0))
+
+
 class CommandLine(LogFiles):
     def test_exit_codes(self):
         good = os.path.join(CASES, "refmodel_placement.oplog")
@@ -1017,8 +1359,9 @@ class CommandLine(LogFiles):
         stdout, stderr = sys.stdout, sys.stderr
         sys.stdout = sys.stderr = io.StringIO()
         try:
-            self.assertEqual(ref.main(["--log", good, "--sets", "2", "--ways", "4"]), 0)
-            self.assertEqual(ref.main(["--log", bad, "--sets", "2", "--ways", "4"]), 1)
+            legacy = ["--sets", "2", "--ways", "4", "--no-predictor"]
+            self.assertEqual(ref.main(["--log", good] + legacy), 0)
+            self.assertEqual(ref.main(["--log", bad] + legacy), 1)
             self.assertEqual(ref.main(["--log", good, "--sets", "3", "--ways", "4"]), 1)
         finally:
             sys.stdout, sys.stderr = stdout, stderr
