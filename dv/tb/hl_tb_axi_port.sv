@@ -91,6 +91,7 @@ module hl_tb_axi_port #(
       if (ar_current != null && arvalid && arready) begin
         ar_current.issue_time = cycle;
         read_open[PORT][ar_current.id].push_back(ar_current);
+        hl_tb_log::line_requests(ar_current);
         open_read_issue[ar_current.uid] = cycle;
         reads_outstanding[PORT]++;
         ar_current = null;
@@ -125,6 +126,7 @@ module hl_tb_axi_port #(
       if (aw_current != null && awvalid && awready) begin
         aw_current.issue_time = cycle;
         write_open[PORT][aw_current.id].push_back(aw_current);
+        hl_tb_log::line_requests(aw_current);
         writes_outstanding[PORT]++;
         sb_write_issue(aw_current);
         aw_current = null;

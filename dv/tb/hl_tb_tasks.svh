@@ -56,6 +56,7 @@ task automatic reg_write(input bit [11:0] address, input bit [31:0] data);
   bit error;
   u_apb.write(address, data, error);
   if (error) fail($sformatf("PSLVERR on write of %03h", address));
+  else hl_tb_log::register_write(address, data);
 endtask
 
 task automatic reg_expect(input bit [11:0] address, input bit [31:0] expected,

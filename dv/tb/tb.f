@@ -4,13 +4,14 @@
 +incdir+dv/tb
 +incdir+dv/tests
 dv/tb/hl_tb_pkg.sv
+dv/checkers/hl_oplog.sv
+dv/tb/hl_tb_log.sv
 dv/tb/hl_tb_axi_port.sv
 dv/tb/hl_tb_mem.sv
 dv/tb/hl_tb_apb.sv
 dv/tb/tb.sv
 dv/checkers/hl_axi_chk.sv
 dv/checkers/hl_apb_chk.sv
-dv/checkers/hl_oplog.sv
 dv/checkers/hl_oplog_bind.sv
 dv/checkers/hl_port_chk.sv
 dv/checkers/hl_csr_chk.sv
