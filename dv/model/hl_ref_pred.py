@@ -97,6 +97,8 @@ class PredReplay:
         self.requests_logged = False
         self.request_signature = None
         self.last_cycle = 0
+        # (cycle, bank, "insert" or "promote", counter entry, RRPV) for the directed tests
+        self.rrpv_events = []
         for key in STATS:
             model.stats[key] = 0
 
@@ -221,11 +223,16 @@ class PredReplay:
         return predictor_model.RRPV_BY_COUNTER[bank.lookup[entry]]
 
     def promotion(self, bank):
-        return self.rrpvs(self.banks[bank.bank_id], self.request_signature)[1]
+        return self.rrpv_event(bank, "promote", self.request_signature)
 
     def insertion(self, bank):
-        state = self.banks[bank.bank_id]
-        return self.rrpvs(state, state.fill_choice.signature)[0]
+        return self.rrpv_event(bank, "insert", self.banks[bank.bank_id].fill_choice.signature)
+
+    def rrpv_event(self, bank, kind, signature):
+        value = self.rrpvs(self.banks[bank.bank_id], signature)[kind == "promote"]
+        self.rrpv_events.append((self.last_cycle, bank.bank_id, kind,
+                                 predictor_model.signature_entry(signature), value))
+        return value
 
     def compress(self, set_index, comp):
         mode = self.mode()

@@ -1803,6 +1803,7 @@ endtask
 
 `include "hl_tests_records.svh"
 `include "hl_tests_cmp.svh"
+`include "hl_tests_pred.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1856,6 +1857,14 @@ task automatic run_test(string name);
     "cmp-mem-error": test_cmp_mem_error();
     "cmp-hit-latency": test_cmp_hit_latency();
     "hit-macros": test_hit_macros();
+    "pred-train-up": test_pred_train_up();
+    "pred-train-down": test_pred_train_down();
+    "pred-sample-queue": test_pred_sample_queue();
+    "pred-duel-off": test_pred_duel_off();
+    "pred-duel-on": test_pred_duel_on();
+    "pred-modes": test_pred_modes();
+    "pred-disable": test_pred_disable();
+    "pred-reset": test_pred_reset();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
