@@ -193,6 +193,37 @@ Top-level tests
    * - ``top_hit_macros``
      - data macros enabled per read hit over 1024 hits of 256 lines on the
        mix, from ``CNT[b][0]`` and ``CNT[b][6]``, failing above 2.5
+   * - ``top_pred_train_up``, ``top_pred_train_down``
+     - a loop of three lines of port 0 in the sampled set of every bank, which
+       trains the port's counter up, and a stream of 72 lines of port 1, which
+       overflows the history and trains its counter down. The counter writes
+       must rise to 7 or fall to 0 without a step back, and the model's
+       insertion RRPV of the signature must go from 6 to 0 or to 7
+   * - ``top_pred_sample_queue``
+     - four ports reading the four lines of bank 0's sampled set back to back.
+       The model must take one sample for every request, every counter write
+       must be logged, and the busiest 128 cycles must hold at least three
+       quarters of the sampler's rate of one sample every four cycles and no
+       more than that rate plus the 8 places of the queue
+   * - ``top_pred_duel_off``, ``top_pred_duel_on``, ``top_pred_duel_macros``
+     - epochs of leader traffic padded with follower hits to exactly 4,096
+       requests per bank, on 4x lines that spill over the plain leader, on raw
+       lines, and on 4x lines that fit both leaders. Every bank must decide
+       comp 1 then 0, 0 then 1, and 0 then 1 by the macro count, and a 4x line
+       missed in a follower after each epoch must enable 1 or 4 data macros
+   * - ``top_pred_modes``
+     - ``COMP_MODE`` 2 and then 1 for 3,000 requests per bank after 1,000 in
+       mode 0, with a plain leader, a compressing leader and a follower taking
+       the mode, then exactly one decision per bank, 4,096 requests after the
+       return to mode 0
+   * - ``top_pred_disable``
+     - ``PRED_EN`` cleared once port 1 is trained down to 0. No counter write,
+       insertion 6 and promotion 0 while it is clear, and 7 and 7 once it is
+       set again
+   * - ``top_pred_reset``
+     - a reset after 2,000 requests per bank and a counter trained up, then
+       insertion 6 for the same signature and exactly one decision per bank,
+       4,096 requests after the reset
    * - ``top_verilator``, ``top_verilator_assert``
      - the same testbench built in Verilator, with assertions
 
@@ -207,6 +238,14 @@ combinations occur, and no superblock in memory has more than two 4x lines or
 more than one zero line. The directed tests therefore make the other lines of
 a 4x way by full-line writes, and the random runs reach fuller ways only
 through writes.
+
+The tests named ``top_pred_*`` run at 16 sets and 4 ways, where set 0 of each
+bank is sampled and is the compressing leader and set 8 is the plain leader.
+Their requests are single 32 B beats, so that every port makes a line request
+each cycle, and the testbench counts them per bank to end each epoch exactly.
+The dueling tests run on the memory mix with ``PRED_EN`` clear. After the
+reference model, ``dv/model/hl_pred_goals.py`` checks the goal of each test
+from the log and the model's replay.
 
 Placement can keep a way indefinitely. When one line of a two-line way sits at
 RRPV 7 and its sibling lower, the way costs more than a freshly placed line,
@@ -236,7 +275,3 @@ the landing that builds its part.
        while that port streams misses to the range
    * - predictor
      - reference-model replay of random traffic concentrated on sampled sets
-   * - dueling
-     - a working set that fits with or without compression, where the macro
-       count must keep compression on, and all-incompressible traffic, where
-       it must turn compression off within 65,536 accesses

@@ -202,18 +202,50 @@ features that are not built add these fields:
      - a record ``sleep`` with ``cycle``, ``bank`` and ``ways`` whenever the
        sleeping ways change
 
+Testbench records
+-----------------
+
+The top-level testbench adds two kinds of record to the same file, through the
+logger's package, so that they keep the cycle order. They carry ``bank=0`` and
+apply to the whole block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Written
+     - Fields
+   * - ``reg``
+     - for every APB write that completes without ``PSLVERR``, in the cycle
+       the write task returns
+     - ``cycle``, ``bank``, ``addr`` (three hexadecimal digits) and ``data``
+       (eight)
+   * - ``lreq``
+     - for every line request of a burst, in the cycle of its AR or AW
+       handshake and in the order of the burst
+     - ``cycle``, ``bank``, ``port``, ``write`` (0 or 1), ``line``, and the
+       burst's AxREGION and AxUSER as ``region`` and ``user``
+
+A burst makes one line request for each run of consecutive beats in one line
+(interface specification, Bursts), so a WRAP burst that returns to its first
+line names it twice. For example::
+
+   reg cycle=75 bank=0 addr=0x008 data=0x00000004
+   lreq cycle=80 bank=0 port=1 write=0 line=0x000012914 region=1 user=0x2914
+
 Reference model
 ===============
 
 ``dv/model/hl_refmodel.py`` replays an operation log and needs Python 3 and
 its standard library only::
 
-   python3 dv/model/hl_refmodel.py --log PATH [--shadow SHADOW] [--mix R,H,Q,Z] --sets N --ways N
+   python3 dv/model/hl_refmodel.py --log PATH [--shadow SHADOW] [--mix R,H,Q,Z] [--no-predictor] --sets N --ways N
 
 It keeps, for every bank, set and way, the superblock, the class of the data
 lines, the valid, zero, dirty and poison bits and the slot of each line and
-the RRPV of each line, and for every line its outstanding miss and its data.
-Each bank is replayed in log order. The model exits 0 and prints one summary
+the RRPV of each line, for every line its outstanding miss and its data, and
+for every bank the predictor and dueling state. Each bank is replayed in log
+order. The model exits 0 and prints one summary
 line (``refmodel pass: ...``) when the log agrees, and exits 1 with the first
 mismatch, its line number and the record otherwise. A log it cannot read fails the same way.
 
@@ -250,7 +282,8 @@ specification. It checks the following.
    * - tag error
      - ``inval`` appears only with ``result=tag_error``
 
-A read or write hit sets the line's RRPV to 0, a write hit sets its dirty bit
+A read or write hit sets the line's RRPV to the promotion value of its
+signature (see Predictor and dueling), a write hit sets its dirty bit
 even when no strobe is set, and a full-line write clears its poison bit. A tag
 error is taken from the log as it stands: the operation is not performed and
 the ways in ``inval`` are emptied. A fill that meets a tag error ends its miss
@@ -264,9 +297,9 @@ Compressed placement
 The model predicts the class of every placed fill with its own compressor
 (see Compressor below) over its image of the line, which is the memory
 contents with every write of the log merged in log order. Whether the line is
-compressed and whether zero detection applies are taken from the fill's
-``comp`` and ``zdet`` fields, because the model does not see the register
-writes. When any byte of the line is unknown the logged class is taken, and it
+compressed and whether zero detection applies are the model's own choice at
+the miss (see Predictor and dueling), which the fill's ``comp`` and ``zdet``
+must equal. When any byte of the line is unknown the logged class is taken, and it
 must still agree with ``comp`` and ``zdet``. Such fills are counted in the
 summary as ``class_unknown``.
 
@@ -275,7 +308,8 @@ allocation mask in the order of the microarchitecture specification (Placement
 and replacement), takes the lowest cost, then the lowest way, then the earliest
 candidate, and compares the way and slot with the log. A candidate that evicts
 lines gives the expected victim fields, and the aging that follows uses the
-highest RRPV of the set before the fill. A way whose valid lines have all left
+highest RRPV of the set before the fill. The placed line then takes the
+insertion value of the signature of its miss. A way whose valid lines have all left
 has class 3 whatever its tag held before, and a way without a resident line is
 free.
 
@@ -302,6 +336,59 @@ The model keeps both outcomes, accepts a fill and its ``dirty`` flag when
 either allows them, and refuses a fill when no miss that allocates can be
 outstanding. The ``dirty`` check stays exact for a line whose misses all
 allocate.
+
+Predictor and dueling
+---------------------
+
+The model keeps ``CTRL`` and ``SIG_SRC`` from the ``reg`` records and returns
+them to their reset values at every ``reset`` record. A read or write takes the
+oldest unmatched ``lreq`` record of its port, direction and line, and its
+signature follows the interface specification (Signature) from the request's
+AxREGION and AxUSER. When the log has ``lreq`` records, a read or write without
+one is a mismatch. A log without them, such as the hand-made logs, is taken to
+have AxREGION equal to the port and AxUSER equal to bits [15:0] of the line
+address, which the testbench drives for the first line of every burst.
+
+A miss or extraction chooses, as the microarchitecture specification (Set
+dueling) says, whether its fill is compressed, from ``COMP_MODE``, the leader
+group of its set and the bank's dueling state, and takes ``zdet`` from
+``ZERO_EN``. The choice and the request's signature stay with the miss, and
+the fill must carry the ``comp`` and ``zdet`` of a miss of its line from the
+logged port. When a later miss may have taken a new MSHR (see Misses), the
+fill may match the choice of either miss.
+
+Each bank has its own copy of the predictor model ``dv/model/hl_pred_model.py``.
+While ``PRED_EN`` is set, every read or write with a hit or miss result in a
+sampled set is trained in log order, and every counter write it makes is
+queued. Each ``pred`` record must equal the oldest queued write, entry and
+value, and a ``pred`` record with none queued is a mismatch. A queued write
+without its record within 256 cycles of the operation is a mismatch too,
+because the sample queue holds 8 samples and the sampler takes one every two
+to four cycles. Writes still queued when the log ends are counted as
+``counter_writes_unlogged``. A fill that is placed in a sampled set records the
+size of its line. The counters that give the RRPVs change only at the ``pred``
+records, so every fill and hit uses exactly the writes logged before it. With
+``PRED_EN`` clear the RRPVs are 6 and 0.
+
+Each bank also has the dueling counters and epoch count. In mode 0 every read
+or write with a hit or miss result is counted, and the 4,096th of an epoch in
+cycle ``T`` makes a decision, which the next ``duel`` record of the bank must
+carry in cycle ``T + 17``, with the same ``comp`` and six counts. A ``duel``
+record without a completed epoch, or none by that cycle, is a mismatch. The new
+state applies to the records after it. A ``CTRL`` write or a request with mode
+1, 2 or 3 clears the counters and the epoch count, and a reset also sets the
+state and drops a decision in flight.
+
+The summary adds ``samples``, ``sampled_fills``, ``counter_writes``,
+``counter_writes_unlogged``, ``duel_decisions``, ``duel_switches``,
+``comp_fills``, ``plain_fills`` and ``reg_writes``. ``--no-predictor`` replays
+a log of a build without the predictor and set dueling, with SRRIP values and
+the choices taken from the fills, and refuses ``pred`` and ``duel`` records.
+
+A ``reg`` record is written when the APB write task returns, a few cycles
+after the register changes, so the model can give a request decided in those
+cycles the old value. The tests therefore write ``CTRL`` and ``SIG_SRC`` only
+while no request is in flight, as the specification asks for ``PRED_EN``.
 
 Data
 ----
@@ -415,8 +502,8 @@ The log holds decisions, not responses, so the model does not check:
   memory read failed is written back poisoned, but the model keeps the bytes
   known, so a shadow comparison of such a line can fail,
 * the error log, counters, latency and admission order,
-* whether ``comp`` and ``zdet`` agree with ``CTRL`` at the decision of the
-  miss or extraction, which the log does not show,
+* the cycle of a counter write, beyond its order and the bound of 256
+  cycles,
 * the stored payload of a compressed line, which reaches the testbench only
   as read data.
 
@@ -465,6 +552,15 @@ placement rules and written as comments in the log.
    * - ``refmodel_mix.oplog``
      - lines of all four kinds of the memory mix ``30,40,20,10`` read from
        memory, and a clean zero line evicted with its way
+
+The predictor and dueling cases build their logs in the test. They cover
+training up by reuse and down by history overflow, a wrong, unexpected or
+missing counter write, the insertion and promotion values and a victim that
+they change, ``PRED_EN``, the signature from ``lreq`` records with ``SIG_SRC``
+set and clear, a read without its line request, the leader, follower and
+forced-mode choices, a decision at the 4,096th request and in the wrong cycle,
+and reset in mid-epoch. The hand-made logs are replayed as logs of
+a build without the predictor.
 
 The compressed cases also check that a changed class, slot, extraction flag,
 victim slot or victim zero mask is caught. A random run of 20,000 requests and

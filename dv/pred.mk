@@ -1,6 +1,6 @@
 PRED_GOALS := dv/model/hl_pred_goals.py
 PRED_TOP_TESTS := top_pred_train_up top_pred_train_down top_pred_sample_queue top_pred_duel_off \
-	top_pred_duel_on top_pred_modes top_pred_disable top_pred_reset
+	top_pred_duel_on top_pred_duel_macros top_pred_modes top_pred_disable top_pred_reset
 
 TESTS += $(PRED_TOP_TESTS)
 
@@ -25,6 +25,9 @@ test-top_pred_duel_off:
 
 test-top_pred_duel_on:
 	@$(call pred_top_test,top_pred_duel_on,pred-duel-on,duel-on,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
+
+test-top_pred_duel_macros:
+	@$(call pred_top_test,top_pred_duel_macros,pred-duel-macros,duel-macros,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
 
 test-top_pred_modes:
 	@$(call pred_top_test,top_pred_modes,pred-modes,modes,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))

@@ -17,7 +17,7 @@ SAMPLE_PLACES = 8
 # samples of one sampled set leave the queue at most every four cycles
 SAMPLE_SPACING = 4
 
-DUEL_COMPS = {"duel-off": [1, 0], "duel-on": [0, 1]}
+DUEL_COMPS = {"duel-off": [1, 0], "duel-on": [0, 1], "duel-macros": [0, 1]}
 
 
 class GoalFailed(Exception):

@@ -1862,6 +1862,7 @@ task automatic run_test(string name);
     "pred-sample-queue": test_pred_sample_queue();
     "pred-duel-off": test_pred_duel_off();
     "pred-duel-on": test_pred_duel_on();
+    "pred-duel-macros": test_pred_duel_macros();
     "pred-modes": test_pred_modes();
     "pred-disable": test_pred_disable();
     "pred-reset": test_pred_reset();

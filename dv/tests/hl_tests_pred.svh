@@ -17,6 +17,11 @@ localparam int PRED_PROBE_TAG = 7000;
 localparam int PRED_PROBE_SET = 5;
 localparam int PRED_QUEUE_DEPTH = 32;
 
+// leader traffic of a dueling epoch
+localparam int PRED_RAW = 0;
+localparam int PRED_4X_SPILL = 1;
+localparam int PRED_4X_FIT = 2;
+
 typedef addr_t pred_lines_t[$];
 
 // line requests per bank since the last reset, which the dueling epoch counts
@@ -108,18 +113,20 @@ task automatic pred_end_epoch();
   tick(100);
 endtask
 
-// Eight 4x lines, two from each of four superblocks, or four raw lines from four
-// superblocks, so that each superblock takes its own way. No superblock of the memory mix has
-// more than two 4x lines.
-function automatic pred_lines_t pred_kind_lines(int bank, int set, bit compressible);
+// Four raw lines of four superblocks, or 4x lines two from each superblock, eight of them to
+// spill over the plain leader or four to fit both leaders. Each superblock takes its own way,
+// and no superblock of the memory mix has more than two 4x lines.
+function automatic pred_lines_t pred_kind_lines(int bank, int set, int traffic);
   pred_lines_t lines;
   int kind;
   int per;
+  int count;
   int tag;
-  kind = compressible ? KIND_4X : KIND_RAW;
-  per  = compressible ? 2 : 1;
-  tag  = compressible ? PRED_4X_TAG : PRED_RAW_TAG;
-  while (lines.size() < 4 * per) begin
+  kind  = traffic == PRED_RAW ? KIND_RAW : KIND_4X;
+  per   = traffic == PRED_RAW ? 1 : 2;
+  count = traffic == PRED_4X_FIT ? 4 : 4 * per;
+  tag   = traffic == PRED_RAW ? PRED_RAW_TAG : PRED_4X_TAG;
+  while (lines.size() < count) begin
     pred_lines_t found;
     for (int line = 0; line < 4; line++) begin
       addr_t address;
@@ -134,19 +141,31 @@ function automatic pred_lines_t pred_kind_lines(int bank, int set, bit compressi
   return lines;
 endfunction
 
-// Leader traffic of one epoch. With compressible traffic the compressing leader holds its
-// eight 4x lines, two in each way, and the plain leader thrashes on them. Four raw lines fit both
-// leaders alike, or fit the plain leader better while the compressing leader still protects
-// its 4x lines.
-task automatic pred_duel_phase(bit compressible);
+// Leader traffic of one epoch. The compressing leader holds eight 4x lines, two in each way,
+// and the plain leader thrashes on them, so the misses set comp. Four 4x lines fit both
+// leaders, so only the macros of their hits set comp. Four raw lines fit both leaders alike,
+// or fit the plain leader better while the compressing leader still protects earlier 4x
+// lines, and clear comp.
+task automatic pred_duel_phase(int traffic);
   pred_lines_t lines[BANKS][2];
   int port;
   for (int bank = 0; bank < BANKS; bank++) begin
-    lines[bank][0] = pred_kind_lines(bank, 0, compressible);
-    lines[bank][1] = pred_kind_lines(bank, PRED_PLAIN_LEADER, compressible);
+    lines[bank][0] = pred_kind_lines(bank, 0, traffic);
+    lines[bank][1] = pred_kind_lines(bank, PRED_PLAIN_LEADER, traffic);
   end
 
+  // one miss per line first, so that no read of the loop meets a miss still in flight
   port = 0;
+  for (int bank = 0; bank < BANKS; bank++) begin
+    for (int group = 0; group < 2; group++) begin
+      foreach (lines[bank][group][line]) begin
+        void'(pred_read(port, lines[bank][group][line]));
+        port = (port + 1) % PORTS;
+      end
+    end
+  end
+  wait_idle();
+
   for (int read = 0; read < PRED_DUEL_READS; read++) begin
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int group = 0; group < 2; group++) begin
@@ -218,9 +237,9 @@ task automatic test_pred_duel_off();
   need_mix();
   pred_start();
   reg_write(REG_CTRL, CTRL_ZERO_EN);
-  pred_duel_phase(1);
+  pred_duel_phase(PRED_4X_SPILL);
   pred_probe(PRED_PROBE_SET, 1, "follower after a compressible epoch");
-  pred_duel_phase(0);
+  pred_duel_phase(PRED_RAW);
   pred_probe(PRED_PROBE_SET, 0, "follower after an incompressible epoch");
   final_readback();
 endtask
@@ -230,10 +249,23 @@ task automatic test_pred_duel_on();
   need_mix();
   pred_start();
   reg_write(REG_CTRL, CTRL_ZERO_EN);
-  pred_duel_phase(0);
+  pred_duel_phase(PRED_RAW);
   pred_probe(PRED_PROBE_SET, 0, "follower after an incompressible epoch");
-  pred_duel_phase(1);
+  pred_duel_phase(PRED_4X_SPILL);
   pred_probe(PRED_PROBE_SET, 1, "follower after a compressible epoch");
+  final_readback();
+endtask
+
+// incompressible traffic, then 4x lines that fit with or without compression: the misses are
+// within the margin and the macro count sets comp again
+task automatic test_pred_duel_macros();
+  need_mix();
+  pred_start();
+  reg_write(REG_CTRL, CTRL_ZERO_EN);
+  pred_duel_phase(PRED_RAW);
+  pred_probe(PRED_PROBE_SET, 0, "follower after an incompressible epoch");
+  pred_duel_phase(PRED_4X_FIT);
+  pred_probe(PRED_PROBE_SET, 1, "follower after an epoch that fits either way");
   final_readback();
 endtask
 
