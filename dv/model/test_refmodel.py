@@ -7,6 +7,7 @@ import unittest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import hl_pred_goals as goals
 import hl_ref_pred as pred
 import hl_refmodel as ref
 from hl_pred_model import signature_entry as predictor_entry
@@ -1069,6 +1070,16 @@ class PredictorReplay(LogFiles):
         with self.assertRaisesRegex(ref.Mismatch, pattern):
             self.run_log(sets)
 
+    def train_up(self, count):
+        # a line reused at once fits, so its signature (entry 0) trains up on every hit
+        line = lines_in(0, 0, 1, self.SETS)[0]
+        self.op(line)
+        self.fill(line, 0)
+        for value in range(4, 4 + count):
+            self.op(line, result="hit")
+            self.record("pred bank=0 entry=0x000 value=%d" % min(value, 7), step=6)
+        return line
+
 
 class PredictorRules(unittest.TestCase):
     def test_signature(self):
@@ -1108,16 +1119,6 @@ class PredictorRules(unittest.TestCase):
 
 
 class CounterWrites(PredictorReplay):
-    def train_up(self, count):
-        # a line reused at once fits, so its signature (entry 0) trains up on every hit
-        line = lines_in(0, 0, 1, self.SETS)[0]
-        self.op(line)
-        self.fill(line, 0)
-        for value in range(4, 4 + count):
-            self.op(line, result="hit")
-            self.record("pred bank=0 entry=0x000 value=%d" % min(value, 7), step=6)
-        return line
-
     def test_train_up(self):
         self.train_up(5)
         model = self.run_log()
@@ -1349,6 +1350,43 @@ class Dueling(PredictorReplay):
         self.record("reset bank=0 sets=4 ways=4")
         model = self.run_log()
         self.assertEqual((model.pred.ctrl, model.pred.sig_src), (0xC, 0))
+
+
+class PredictorGoals(PredictorReplay):
+    def goal(self, name, sim_text=""):
+        log = self.write("goal.log", self.text)
+        sim_log = self.write("sim.log", sim_text)
+        out = io.StringIO()
+        stdout, stderr = sys.stdout, sys.stderr
+        sys.stdout = sys.stderr = out
+        try:
+            status = goals.main(["--goal", name, "--log", log, "--sim-log", sim_log,
+                                 "--sets", "2", "--ways", "4"])
+        finally:
+            sys.stdout, sys.stderr = stdout, stderr
+        return status, out.getvalue()
+
+    def test_train_up_needs_every_bank(self):
+        self.train_up(4)
+        status, text = self.goal("train-up")
+        self.assertEqual(status, 1)
+        self.assertIn("bank 0: insertion RRPVs of entry 0x000 are [6]", text)
+
+    def test_sample_count(self):
+        self.train_up(2)
+        self.assertEqual(self.goal("sample-queue", "MEASURE pred_sampled_requests 3\n")[0], 1)
+        status, text = self.goal("sample-queue")
+        self.assertIn("no MEASURE pred_sampled_requests", text)
+
+    def test_unknown_goal(self):
+        self.train_up(1)
+        self.assertIn("unknown goal", self.goal("train-sideways")[1])
+
+    def test_decisions(self):
+        self.train_up(1)
+        status, text = self.goal("duel-off")
+        self.assertEqual(status, 1)
+        self.assertIn("bank 0: decisions [], expected [1, 0]", text)
 
 
 class CommandLine(LogFiles):
