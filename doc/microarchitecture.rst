@@ -113,7 +113,8 @@ the module ports.
    * - ``hl_mshr``
      - ``hl_bank``
      - ``mp_rsp_*`` responses in cycle 5, ``sv_rsp_*`` served targets,
-       ``fill_*`` fills, ``probe_hit``, ``mshr_free``, ``target_free``
+       ``fill_*`` fills, ``probe_hit``, ``mnt_probe_hit``, ``mshr_free``,
+       ``target_free``
      - event, valid and ready, valid and take, combinational, registered counts
    * - ``hl_mshr``
      - ``hl_wb``
@@ -274,6 +275,63 @@ that operation's RRPV write would change costs the fill has already used. A
 request whose line is in the fill buffer is held, and so is any later request
 to that line, so the hold is age-ordered.
 
+Maintenance admission
+---------------------
+
+The register block sends each bank its maintenance operations over
+``mnt_valid`` and ``mnt_ready``. The bank keeps one waiting operation in a
+register and raises ``mnt_ready`` only while that register is empty. A range
+operation names its superblock by line 0 in ``mnt_line_addr``. A set and way
+operation and a clear name ``mnt_set`` and ``mnt_way``.
+
+A waiting operation is admissible when no port request in cycles 1 to 5, no
+MSHR and no fill-buffer entry holds a line of its superblock (range) or of its
+set (set and way, clear). It also needs room in the tag write queue of its half
+(``wq_hold``), four victim-buffer entries and one data operation, which it
+reserves as a fill reserves them for its victims, and the decision returns the
+entries it does not use. Without the first condition a write merged into an
+MSHR before a clean would reach memory only after the command completed.
+
+From the cycle in which an operation waits, port requests to its superblock or
+set are not eligible. A port shows the bank only the head of its request queue
+for that bank, so the requests behind a held head wait as well and each port
+keeps its order. Fills and poison and scrub operations are never held, because
+they are what empties the MSHRs and the fill buffer. A held request cannot
+merge into an MSHR of the superblock either, so an MSHR that a port with an
+empty allocation mask would otherwise keep alive drains.
+
+The compare of the waiting operation against 32 MSHRs, 8 fill-buffer entries
+and the port requests in cycles 1 to 5 is registered (``block_reg`` in
+``hl_bank_mnt``), and admission uses the result of the cycle before. This is
+exact because the operation's address does not change while it waits. A line
+held in cycle t was either held in cycle t-1, and then seen by the registered
+compare, or belongs to the request admitted in cycle t-1. Such a request was
+not held, so it is of another superblock or set, provided the operation already
+waited in cycle t-1. The first compare of an operation is therefore made in the
+cycle after its handshake and used in the cycle after that, so an operation is
+admitted two cycles after its handshake at the earliest, and a bank takes at
+most one operation every three cycles. A request in cycle 5 takes its MSHR in
+the next cycle and is seen meanwhile as a request in cycle 5, and an MSHR
+becomes a fill-buffer entry at a single clock edge, so neither step opens a gap.
+
+A range clean or clean-and-invalidate can need several passes
+(``mnt_repeat``, see Maintenance operations). Such an operation stays in the
+register with its holds until a pass ends in cycle 5 without ``mnt_repeat``.
+After a repeat it waits again under the same rules, and the compare, which went
+on during the pass, is already current. Every other operation leaves the
+register when it is admitted.
+
+Maintenance operations rank below fills. A counter of the cycles in which the
+waiting operation was admissible but not admitted raises it above fills after
+seven such cycles, so it is admitted in its eighth admissible cycle at the
+latest unless a poison or scrub operation takes that cycle. The counter
+restarts with each pass. A maintenance operation is an operation on its
+set for the rule that no fill follows one in the next cycle. Each operation
+raises ``mnt_passed`` in cycle 5 of its last pass, the cycle of its tag write,
+together with ``mnt_error`` when any of its passes met a tag error. The bank
+passes ``way_off`` and ``way_sleep`` to the tag unit and ``way_sleep`` to the
+data arrays unchanged.
+
 Miss path
 =========
 
@@ -292,6 +350,143 @@ seven cycles after its move at the earliest. When the offered fill is taken,
 the next ready entry is loaded in the same cycle, so fills can be admitted
 back to back. The fill-buffer entry is freed when the fill makes its tag
 write.
+
+Maintenance operations
+======================
+
+A maintenance operation passes the tag pipeline like every other operation. Its
+set is read in cycle 1, checked in cycles 2 and 3, decided in cycle 4 and
+written in cycle 5. The bank gives it a command, a scope and a clear flag with
+``adm_kind`` set to ``HL_OP_MAINT``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``adm_mnt_op``
+     - in, cycle 0
+     - 1 clean, 2 invalidate, 3 clean-and-invalidate
+   * - ``adm_mnt_range``
+     - in, cycle 0
+     - 1 for a range operation on the superblock of ``adm_line_addr``, whose
+       line index is 0, and 0 for a set-and-way operation on way ``adm_way``
+       of set ``adm_set``
+   * - ``adm_mnt_clear``
+     - in, cycle 0
+     - clear of way ``adm_way`` of set ``adm_set`` for power-up, where
+       ``adm_mnt_op`` is ignored
+   * - ``mnt_done``
+     - out, cycle 5
+     - the operation made its decision and its tag write
+   * - ``mnt_tag_error``
+     - out, cycle 5
+     - with ``mnt_done``, the operation met an uncorrectable tag error
+   * - ``mnt_repeat``
+     - out, cycle 5
+     - with ``mnt_done``, the bank must admit the same operation again
+   * - ``way_off``
+     - in, level
+     - ways that lookups ignore
+   * - ``way_sleep``
+     - in, level
+     - sleep pins of the ways' tag RAMs
+
+A set-and-way operation acts on way ``adm_way`` whatever superblock it holds. A
+range operation acts on the ways that hold its superblock S, found by the tag
+compare of a request, where one resident line of any index is enough. Because a
+way holds one 64 B line, or several lines of one class, the lines of S can be
+spread over up to four ways of the set.
+
+Clean writes back every dirty resident line of the way and clears its dirty
+bit, and the line stays resident with its poison bit and its RRPV. Invalidate
+drops every resident line without a write-back. Clean-and-invalidate writes
+back the dirty lines and drops every resident line. A way that is left without
+a resident line is written as the empty entry.
+
+Write-backs leave as the victims of an evicting fill do. One victim operation
+(``HL_DOP_VICTIM``) reads the way with the macros of its dirty data lines
+enabled and carries the victim list in ``dop_victims``, the data lines in slot
+order and then the dirty zero lines. A dirty zero line leaves as 64 zero bytes
+without a macro read, and a poisoned line carries its poison flag, which sets
+``m_axi_wuser``. The victim addresses are given on ``vic_alloc_*`` in cycle 5
+in list order. The operation reserves four victim-buffer entries and one data
+operation at admission, and ``res_vb_return`` gives back the entries it did
+not use. It takes no MSHR, read target, response place or error record.
+
+Since one victim operation reads one way, a pass of a range operation writes
+back the dirty lines of one way only. That way, W, is the lowest way holding S
+that has a dirty resident line.
+
+.. list-table:: Effect of one pass of a range operation
+   :header-rows: 1
+
+   * - Command
+     - Written back
+     - Dropped
+   * - clean
+     - dirty resident lines of W
+     - none
+   * - invalidate
+     - none
+     - every resident line of every way holding S
+   * - clean-and-invalidate
+     - dirty resident lines of W
+     - every resident line of W and of each way holding S without a dirty
+       line
+
+When a clean or clean-and-invalidate finds dirty lines of S in two or more
+ways, ``mnt_repeat`` is asserted with ``mnt_done``. The bank then admits the
+same operation again, and it has passed the pipeline only with a pass that
+ends without ``mnt_repeat``. Every pass cleans one more way, so a superblock
+takes at most four passes. A set-and-way operation and a clear never repeat.
+
+A maintenance operation writes no RRPV. A dropped line keeps its RRPV, which
+has no effect, because placement and aging count resident lines only and a
+fill sets the RRPV of the line it places.
+
+The maintenance decision is formed in cycle 4 beside the request decision, from
+the same forwarded entries and compare results, and the two meet in the final
+selection by operation kind. The victim list of W uses the ranking that
+``hl_repl`` applies to an emptied way. The tag write is forwarded to younger
+operations of the set as every tag write is (Tag pipeline).
+
+Tag errors
+----------
+
+A correctable error is corrected, and the corrected entry is used and reported
+as for a request. An uncorrectable error in any way of the set is reported as
+for a request, the record gets ``result=tag_error``, and ``mnt_tag_error`` is
+asserted with ``mnt_done``. The operation writes the empty entry to every
+faulty way, whose lines are lost, dirty ones included, and acts on the other
+ways as above. A faulty way takes no part in the tag compare, so when it held
+lines of S a range operation cannot tell, and acts on the readable ways of S
+alone. A set-and-way operation on a faulty way only empties it.
+
+Clear
+-----
+
+A clear writes the empty entry to way ``adm_way`` of ``adm_set`` without using
+what the RAM returned. It reports no tag error of any way of the set, changes
+no other way, writes nothing back and returns all four victim-buffer entries.
+The RRPVs of the cleared way keep their values, which count again only once a
+fill places a line there and sets its RRPV.
+
+Way power
+---------
+
+A way set in ``way_off`` is read as empty. Its codeword and syndrome are
+replaced by zeros when they are registered in cycle 2, so it gives no hit, no
+superblock match and no tag error. It is also removed from the allocation mask
+of every fill in cycle 3, even when ``part_mask`` still holds it. The tag
+unit never decides a write to an off way, apart from a clear, which writes the
+empty entry that the masked read already shows.
+
+``way_sleep`` drives the sleep pin of both tag RAMs of the way. A sleeping RAM
+neither reads nor writes and loses its content, so a way leaves ``way_off``
+only after it has been cleared in every set. The RRPV row holds every way of a
+set in one word and stays awake.
 
 Tag entry
 =========
@@ -372,9 +567,7 @@ compressed Belady over a few sampled sets of the bank, in the bank's operation
 order, and trains a table of 2,048 3-bit signature counters with the outcome.
 The counter of an operation's signature gives the RRPV of every fill (the
 insertion value) and of every hit (the promotion value). Set dueling, in
-``hl_pwr``, decides per bank whether followers compress their fills. The
-predictor and set dueling are built as units and are not yet connected to the
-tag pipeline.
+``hl_pwr``, decides per bank whether followers compress their fills.
 
 Sampled sets
 ------------
@@ -386,9 +579,10 @@ them, or set 0 alone at 16 sets or fewer. The sampler row of set ``s`` is
 both sampled and a leader.
 
 An access to a sampled set is a read or a write from a port whose result is a
-hit or a miss. A fill to a sampled set is passed to the sampler too, to record
-the size of the filled line. Scrub, poison and maintenance operations and
-requests that end with a tag error are not sampled.
+hit or a miss. A fill that places its line in a sampled set is passed to the
+sampler too, to record the size of the filled line. A fill that is not placed,
+scrub, poison and maintenance operations and requests that end with a tag
+error are not sampled.
 
 History
 -------
@@ -557,7 +751,101 @@ write in P3, so reads and writes fall in cycles of opposite parity. The counter
 table is kept twice in 1R1W RAMs of 128 rows of 16 counters. Both copies take
 every write, one copy serves lookups and the other serves training. Rows and
 counters are cleared to their reset values one row per cycle after reset, in
-128 cycles, and ``init_done`` is then asserted.
+128 cycles, and ``init_done`` is then asserted. Samples are queued during the
+sweep and leave the queue only after it, so no counter is trained before
+``init_done`` and every counter holds its reset value until then. A lookup
+during the sweep therefore returns the RRPVs of counter value 3 without using
+the table. This lets the banks open after the tag sweep alone, which at set
+counts below 128 is the shorter one.
+
+Pipeline hooks
+--------------
+
+The predictor and set dueling meet the tag pipeline at the cycles below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Hook
+   * - 0
+     - admission
+     - ``rsv_valid`` for a read, write or fill admitted to a sampled set, and
+       the hold of such operations while ``sq_full`` is set
+   * - 3
+     - check
+     - ``lk_valid`` for every read, write and fill, with ``lk_sig`` the
+       signature of the request, or for a fill the signature of the request
+       that allocated its MSHR
+   * - 4
+     - decide
+     - both RRPVs arrive and are registered with the decision, together with
+       the field of the RRPV row that the decision sets
+   * - 5
+     - write
+     - the field takes the predicted value, samples go to ``hl_pred``,
+       requests go to ``hl_pwr``, and a miss or extraction takes
+       ``duel_compress`` as its compression choice
+
+The decision of cycle 4 writes the SRRIP constants into the RRPV row as
+before. For a fill that places its line, and for a read hit or a write hit
+performed in place, it also registers a one-hot select of the line's field.
+In cycle 5 that field of the row is replaced by the insertion RRPV for a fill
+or the promotion RRPV for a hit, through one 2:1 multiplexer per field whose
+select comes from a flop. The replaced row is the one written to the RRPV
+array and the one forwarded to the operations in cycles 2 to 4. An extraction,
+a miss and every other operation set no field.
+
+The placement costs of cycle 3 and the minimum of cycle 4 use the keep values
+of resident lines only, and the new line is not resident before its tag write,
+so the lookup result is used at the cycle-5 write alone. The counter RAM output
+of cycle 4 therefore never enters the placement path, and the cycle-5 path adds
+one multiplexer in front of the RRPV write and the forwarding.
+
+The cycle-5 signals to ``hl_pred`` are set as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Value
+   * - ``op_valid``
+     - any operation in cycle 5
+   * - ``op_rsv``
+     - a read, write or fill of a sampled set, the operations that took a
+       place at admission
+   * - ``op_access``
+     - ``op_rsv``, a read or a write, result hit or miss
+   * - ``op_fill``
+     - ``op_rsv``, a fill that placed its line
+   * - ``op_hit``
+     - result hit
+   * - ``op_set``, ``op_line_addr``, ``op_sig``
+     - set, line address and signature of the operation
+   * - ``op_size``
+     - 4, 2, 1 or 0 from the class of the hit or placed line
+
+A request with a tag error and a fill that is not placed (empty allocation
+mask or tag error) therefore give their place back. ``hl_pwr`` receives
+``duel_valid`` for every read or write with a hit or miss result, with its set,
+``duel_hit``, ``duel_write`` and, for a read hit, the number of data macros the
+hit enables (``duel_macros``, the same count as the hit-macro counter).
+
+Operations to sampled sets are held at admission while ``sq_full`` is set.
+Each port offers only its oldest request to a bank, so holding it also holds
+every younger request of that port, and the hold keeps age order as the fill
+buffer hold does. The offered fill is not taken either, and the fill buffer
+offers no other entry until it is. This cannot deadlock, because the sample
+queue drains without admission: the sampler takes a queued sample every two
+to four cycles, and every place reserved by an operation in the pipeline comes
+back or enters the queue by its cycle 5. Nothing in the sampler waits for the
+fill buffer, an MSHR or a port, so ``sq_full`` falls within about 40 cycles,
+and the fill, which is served ahead of port requests, takes the next place.
+
+``CTRL.PRED_EN`` reaches every bank unchanged. Admission and
+``STATUS.INIT_DONE`` wait for the tag sweep only (see "Lookup and sampler
+timing" for the predictor sweep).
 
 Counter-write record
 --------------------
@@ -588,8 +876,11 @@ other set is a follower.
 A miss in a compressing leader compresses its fill and a miss in a
 non-compressing leader does not. A miss in a follower compresses when the
 bank's dueling state ``comp`` is set. The choice is taken when the miss
-reaches the MSHR stage in cycle 5, and travels with the MSHR to the fill.
-``CTRL.ZERO_EN`` applies to every set alike.
+reaches the MSHR stage in cycle 5, and travels with the MSHR to the fill. An
+extraction takes its choice in the same way, from the set it leaves.
+``CTRL.ZERO_EN`` applies to every set alike. ``duel_compress`` is combinational
+from the bank's cycle-5 set, so it is valid in the cycle it is used, at the
+cost of a route from each bank to ``hl_pwr`` and back.
 
 The epoch is 4,096 requests of the bank, counting every read and write with a
 hit or a miss result. It is the same at reduced set counts, where the leaders
@@ -676,7 +967,7 @@ Cycles are those of the tag pipeline.
      - out
      - 1
      - level
-     - rows cleared after reset
+     - rows cleared after reset, lookups and samples are accepted before
    * - ``rsv_valid``
      - in
      - 1
@@ -858,6 +1149,19 @@ victim is decompressed when it is chosen for the master port. The unit's
 ``hl_dcmp`` holds one line at a time, so while a line is in it or waits for the
 W channel, other compressed victims wait and uncompressed ones still leave.
 
+Each write-back unit has ``2 * VB_ENTRIES`` (32) victim-buffer entries, and
+entry e of local bank k is slot ``VB_ENTRIES * k + e``, as in the low bits of
+``m_axi_awid``. A whole-line write-back from the fill buffer takes an entry as
+a victim does. For the completion of maintenance commands the unit reports two
+vectors of one bit per slot to the register block. ``wb_busy`` is high from the
+cycle after the slot is taken, by ``vic_alloc_*`` or by a ``wbq_*`` handshake,
+until the cycle after its B handshake. ``wb_freed`` is high for one cycle, the
+first cycle in which ``wb_busy`` of that slot is low again, so every slot that
+is busy in some cycle gets a ``wb_freed`` pulse in a later cycle. A slot is
+taken again at the earliest in its ``wb_freed`` cycle. Write-backs of
+maintenance operations count as dirty write-backs when they leave for the
+master port, as every other write-back does.
+
 Read hits and extraction
 ------------------------
 
@@ -919,20 +1223,3 @@ A victim read that finds a double-bit error sends the line to the write-back
 unit with its poison flag set, so ``m_axi_wuser`` marks it in memory even when
 the tag had no poison bit. A partial write whose read finds a double-bit error
 writes nothing, answers SLVERR and queues a poison operation.
-
-Not built
-=========
-
-The following parts are specified in the architecture and are not part of this
-build. Their rules are kept here so that the units built now leave room for
-them.
-
-Maintenance operations enter admission below fills. An operation for a
-superblock (range commands) or a set (set and way commands) is admitted only when
-no request in the tag pipeline, no MSHR and no fill-buffer entry remains for that
-superblock or set, and new port requests to it are held from the moment the
-operation waits. A command completes when all its operations have passed the
-pipeline and every victim-buffer entry that was occupied when its last operation
-passed has its B response. Without the first rule a write merged into an MSHR
-before the command would reach memory only after the command reported
-completion.

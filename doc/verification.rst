@@ -31,7 +31,7 @@ shown exactly once, in tag-pipeline order.
    * - ``log_line_addr``
      - 34
      - line of the request or fill, for scrub and poison a line whose set is
-       the set concerned
+       the set concerned, for maintenance as the ``line`` field below
    * - ``log_port``, ``log_index``
      - 2, 7
      - port request, or for a fill the port whose partition mask applies
@@ -65,6 +65,20 @@ shown exactly once, in tag-pipeline order.
    * - ``log_wmask``, ``log_wdata``
      - 64, 512
      - byte mask and data of a write, 0 otherwise
+   * - ``log_mnt``
+     - 3
+     - maintenance command, 1 clean, 2 invalidate, 3 clean-and-invalidate, 4
+       clear
+   * - ``log_set``
+     - 10
+     - set of a maintenance operation
+   * - ``log_wb``, ``log_drop``
+     - 4, 4
+     - lines of the superblock written back and lines removed from the tags by
+       a maintenance operation
+   * - ``log_repeat``
+     - 1
+     - ``mnt_repeat`` of a maintenance operation
 
 The checker ``hl_oplog`` is bound into every ``hl_tag`` instance by
 ``dv/checkers/hl_oplog_bind.sv``. It writes the log of all banks into the file
@@ -80,7 +94,8 @@ fields written as ``key=value`` and separated by single spaces. A number is
 decimal, or hexadecimal with a ``0x`` prefix and as many digits as its signal
 needs. Records appear in cycle order, and the records of one cycle in bank
 order. The cycle count starts at 0 at the first clock edge of the simulation
-and is not reset.
+and is not reset. ``pred`` and ``duel`` records are replayed in log order,
+each applying to the later ``op`` records of its bank.
 
 .. list-table::
    :header-rows: 1
@@ -94,6 +109,16 @@ and is not reset.
    * - ``op``
      - for every cycle with ``log_valid`` set outside reset
      - see below
+   * - ``pred``
+     - for every predictor counter write, ahead of the ``op`` record of the
+       same bank and cycle
+     - ``cycle``, ``bank``, ``entry`` (three hexadecimal digits) and ``value``
+       (decimal)
+   * - ``duel``
+     - for every dueling decision, after the ``op`` record of the same bank
+       and cycle
+     - ``cycle``, ``bank``, ``comp``, ``miss_c``, ``miss_n``, ``hit_c``,
+       ``hit_n``, ``macro_c`` and ``macro_n``, all decimal
 
 .. list-table:: Fields of an ``op`` record
    :header-rows: 1
@@ -129,9 +154,9 @@ and is not reset.
        ``log_fill_poison``, ``log_victim_valid``
    * - ``comp``, ``zdet``
      - fills
-     - 1 when the line is compressed (``CTRL.COMP_MODE`` other than 1) and
-       when zero detection applies (``CTRL.ZERO_EN``), as sampled at the
-       decision of its miss or extraction
+     - 1 when the line is compressed (``CTRL.COMP_MODE`` 2, or mode 0 with
+       the set's dueling choice) and when zero detection applies
+       (``CTRL.ZERO_EN``), as taken at the decision of its miss or extraction
    * - ``class``, ``slot``
      - fills with ``placed=1``, reads and writes with ``result=hit``
      - class of the placed or hit line (0 64 B, 1 32 B, 2 16 B, 3 zero line)
@@ -159,6 +184,16 @@ and is not reset.
      - writes
      - hexadecimal, byte 0 in the least significant bits, bytes outside the
        mask written as 0
+   * - ``mnt``, ``set``
+     - maintenance
+     - ``clean``, ``inv``, ``cinv`` or ``clear``, and the set, decimal
+   * - ``wb``, ``drop``
+     - maintenance
+     - one hexadecimal digit each, the lines of the superblock in ``line``
+       written back and the lines removed from the tags
+   * - ``repeat``
+     - maintenance
+     - 1 when the bank must admit the operation again
 
 For example::
 
@@ -167,6 +202,24 @@ For example::
    op cycle=8 bank=0 op=read line=0x000000028 port=1 index=0x00 result=hit way=0 alloc=0xffff class=1 slot=0
    op cycle=9 bank=0 op=read line=0x000000046 port=0 index=0x00 result=tag_error way=0 alloc=0xffff inval=0x0002
    op cycle=40 bank=0 op=fill line=0x00000002a port=0 index=0x01 result=none way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=1 zdet=1 class=1 slot=1 zero=0
+   op cycle=52 bank=0 op=maint line=0x000000028 port=0 index=0x00 result=hit way=0 mnt=cinv set=0 wb=0x0 drop=0x5 repeat=0
+
+A maintenance record has ``port=0`` and ``index=0x00``. For a range operation
+``line`` is line 0 of its superblock, and ``result`` is ``hit`` when a readable
+way holds the superblock and ``miss`` otherwise. For a set-and-way operation
+``line`` is line 0 of the superblock its way held, or 0 when the way held no
+line or was faulty, and ``result`` is ``none``. ``way`` is the way of a
+set-and-way operation or clear, and for a range operation the way whose lines
+are written back, else the lowest way holding the superblock, else 0. An
+uncorrectable tag error gives ``result=tag_error`` with ``inval``. A clear has
+``line=0x000000000``, ``result=none``, ``wb=0x0`` and ``drop=0x0`` whatever the
+RAM held. The rules that give ``wb``, ``drop`` and ``repeat`` are those of
+"Maintenance operations" in the microarchitecture specification, and the model
+computes them from its own tag state.
+
+Way power has no record of its own. A way is emptied by a clean-and-invalidate
+of every set before it is switched off, and by a clear of every set before it
+is switched on, and both appear as ``maint`` records.
 
 ``victim`` is 1 when the fill evicts at least one line, either the line in
 the slot it takes or every resident line of the way it empties. A write hit
@@ -182,25 +235,7 @@ in some records and not in others. The model reports the form it read as
 
 A signal that is unknown in simulation is written with ``x`` or ``z`` digits,
 which makes the record unreadable. A reader must refuse a record kind, a field or a value it does not
-know, so that the log of a later build is never checked only in part. The
-features that are not built add these fields:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Feature
-     - Fields
-   * - signature predictor
-     - ``rrpv`` (insertion or promotion value) on fills and hits, and a record
-       ``pred`` with ``cycle``, ``bank``, ``entry`` and ``value`` for every
-       counter write, placed after the operation that caused it
-   * - maintenance
-     - ``op=maint`` with ``cmd`` (``clean``, ``invalidate`` or
-       ``clean_invalidate``), ``scope`` (``way`` or ``range``) and the victim
-       fields
-   * - way power-down
-     - a record ``sleep`` with ``cycle``, ``bank`` and ``ways`` whenever the
-       sleeping ways change
+know, so that the log of a later build is never checked only in part.
 
 Testbench records
 -----------------
@@ -815,7 +850,9 @@ Tag write queues
 
 The testbench keeps the count of queued writes of each half. The model knows
 which decisions write a tag entry: a placed fill, a write hit that sets the
-dirty bit or clears the poison bit, and a poison operation that marks a line.
+dirty bit or clears the poison bit, a poison operation that marks a line, and
+a maintenance operation that cleans, drops or clears a way or meets an
+uncorrectable entry.
 In each cycle a half whose queue is not empty pops one write when the
 operation in cycle 1 does not read that half, and a tag write in cycle 5
 joins the queue when the half is read or the queue is not empty. From these
@@ -829,6 +866,33 @@ half clean, some of them poisoned, and then write every line of one half in
 random order back to back, with reads of the written lines between, followed
 by more reads and writes of the same half. Cycle 1 then reads that half in
 almost every cycle, so its writes queue until the hold stops admission.
+
+Maintenance and way power
+-------------------------
+
+The model decides every pass of a maintenance operation by the rules of
+"Maintenance operations" in the microarchitecture specification, and the
+testbench compares the ``maint`` record fields, ``mnt_done``,
+``mnt_tag_error``, ``mnt_repeat``, the returned victim-buffer entries, the
+victim address and the victim operation with its poison flag. Every line is
+64 B in this test, so each way holds one line and a superblock spreads over
+several ways. The directed cases are:
+
+* a range clean of a superblock with dirty lines in two ways, passed three
+  times (a repeat, the second way, nothing left), then clean-and-invalidate,
+  invalidate of a dirty line and a range that finds no way,
+* set-and-way clean of every way, then invalidate or clean-and-invalidate of
+  every way, each right behind a write to the set,
+* a clear of a way that holds a dirty line,
+* an uncorrectable entry in the set during a range clean, a range whose
+  superblock sat in the faulty way, a corrected entry, a set-and-way operation
+  on a faulty way, and clears next to and on a faulty way,
+* a way switched off with ``way_off`` while it holds a dirty line, then read,
+  cleaned by range and by set and way and passed over by fills, put to sleep,
+  woken, cleared in every set and switched on again,
+* 600 random operations on one set with one in five a maintenance operation.
+
+The random phases also draw a maintenance operation for one operation in 25.
 
 Cover counts
 ------------
@@ -852,6 +916,9 @@ for the pipeline and one for the queues.
    * - tag write queues
      - cycles with the hold asserted in each half, cycles in which cycle 2
        takes a queued write of its set, tag writes that go straight to the RAM
+   * - maintenance
+     - range operations that find a way and that find none, repeats,
+       write-backs, passes that drop lines, uncorrectable tag errors, clears
 
 .. list-table:: Queue counts of ``make test-tag_unit``, seed 1
    :header-rows: 1
@@ -861,17 +928,53 @@ for the pipeline and one for the queues.
      - Most writes queued (even, odd)
      - Cycles forwarding from a queue
    * - 2 sets, 4 ways
-     - 31, 33
+     - 37, 37
      - 4, 4
-     - 1,792
+     - 1,932
    * - 16 sets, 4 ways
-     - 136, 135
+     - 156, 140
      - 4, 4
-     - 1,897
+     - 2,235
    * - 1,024 sets, 16 ways
-     - 204, 207
+     - 215, 214
      - 4, 5
-     - 1,497
+     - 1,887
+
+.. list-table:: Maintenance counts of ``make test-tag_unit``, seed 1
+   :header-rows: 1
+
+   * - Size
+     - Operations
+     - Range found, not found
+     - Repeats
+     - Write-backs
+     - Passes with drops
+     - Uncorrectable errors
+     - Clears
+   * - 2 sets, 4 ways
+     - 555
+     - 115, 135
+     - 7
+     - 101
+     - 178
+     - 3
+     - 70
+   * - 16 sets, 4 ways
+     - 567
+     - 121, 131
+     - 10
+     - 117
+     - 174
+     - 3
+     - 77
+   * - 1,024 sets, 16 ways
+     - 1,424
+     - 110, 76
+     - 42
+     - 91
+     - 115
+     - 3
+     - 1,062
 
 No run filled a queue to six. A queue grows only in a cycle in which cycle 1
 reads its half, that is, after an admission to the half one cycle earlier,
@@ -883,8 +986,12 @@ Not covered
 -----------
 
 The unit test drives no scrub operations and does not test the cancel of
-poison lines by a data write in flight (see Admission). Maintenance
-operations and compressed lines are not built.
+poison lines by a data write in flight (see Admission). It places no
+compressed or zero line, so a victim list of more than one line, a dirty zero
+line written back by maintenance and a way holding lines of one superblock in
+several slots are left to the top-level tests. The RAM models keep their
+content while asleep, so the test shows that a clear and ``way_off`` hide what
+a sleeping RAM held only where that content is still the old entry.
 
 Planted faults
 ==============

@@ -2,6 +2,7 @@
 rtl/hl_arb_rr.v
 rtl/hl_bank.v
 rtl/hl_bank_iq.v
+rtl/hl_bank_mnt.v
 rtl/hl_bank_mpq.v
 rtl/hl_clock_gate.v
 rtl/hl_cmp.v
@@ -31,6 +32,7 @@ rtl/hl_secded_dec.v
 rtl/hl_secded_enc.v
 rtl/hl_tag.v
 rtl/hl_tag_decide.v
+rtl/hl_tag_mnt.v
 rtl/hl_top.v
 rtl/hl_wb.v
 rtl/hl_xbar_rsp.v
