@@ -15,6 +15,8 @@ localparam int PRED_4X_TAG = 3000;
 localparam int PRED_RAW_TAG = 5000;
 localparam int PRED_PROBE_TAG = 7000;
 localparam int PRED_PROBE_SET = 5;
+localparam int PRED_COLD_TAG = 9000;
+localparam int PRED_COLD_LINES = 32;
 localparam int PRED_QUEUE_DEPTH = 32;
 
 // leader traffic of a dueling epoch
@@ -27,6 +29,7 @@ typedef addr_t pred_lines_t[$];
 // line requests per bank since the last reset, which the dueling epoch counts
 int pred_requests[BANKS];
 int pred_probe_tag = PRED_PROBE_TAG;
+int pred_cold_tag = PRED_COLD_TAG;
 
 task automatic pred_start();
   start();
@@ -154,8 +157,21 @@ task automatic pred_duel_phase(int traffic);
     lines[bank][1] = pred_kind_lines(bank, PRED_PLAIN_LEADER, traffic);
   end
 
-  // one miss per line first, so that no read of the loop meets a miss still in flight
+  // Both leaders first miss on the same number of lines read once. A difference of a few
+  // misses in the loop then stays within the margin, which is only (M_c + M_n) >> 3.
   port = 0;
+  for (int line = 0; line < PRED_COLD_LINES; line++) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      void'(pred_read(port, line_at(bank, 0, pred_cold_tag)));
+      void'(pred_read((port + 1) % PORTS, line_at(bank, PRED_PLAIN_LEADER, pred_cold_tag)));
+      port = (port + 2) % PORTS;
+    end
+    pred_cold_tag++;
+    pred_throttle();
+  end
+  wait_idle();
+
+  // one miss per line of the loop, so that none of its reads meets a miss still in flight
   for (int bank = 0; bank < BANKS; bank++) begin
     for (int group = 0; group < 2; group++) begin
       foreach (lines[bank][group][line]) begin
@@ -200,6 +216,7 @@ task automatic test_pred_train_up();
   pred_loop(8);
   tick(100);
   for (int bank = 0; bank < BANKS; bank++) pred_read_sync(0, line_at(bank, 1, PRED_FILL_TAG + 1));
+  wait_fills();
   final_readback();
 endtask
 
@@ -209,6 +226,7 @@ task automatic test_pred_train_down();
   pred_stream(PRED_STREAM_TAG, PRED_STREAM_LINES);
   tick(100);
   for (int bank = 0; bank < BANKS; bank++) pred_read_sync(1, line_at(bank, 1, PRED_FILL_TAG + 1));
+  wait_fills();
   final_readback();
 endtask
 
@@ -229,6 +247,7 @@ task automatic test_pred_sample_queue();
   wait_idle();
   tick(200);
   $display("MEASURE pred_sampled_requests %0d", pred_requests[0]);
+  wait_fills();
   final_readback();
 endtask
 
@@ -241,6 +260,7 @@ task automatic test_pred_duel_off();
   pred_probe(PRED_PROBE_SET, 1, "follower after a compressible epoch");
   pred_duel_phase(PRED_RAW);
   pred_probe(PRED_PROBE_SET, 0, "follower after an incompressible epoch");
+  wait_fills();
   final_readback();
 endtask
 
@@ -253,6 +273,7 @@ task automatic test_pred_duel_on();
   pred_probe(PRED_PROBE_SET, 0, "follower after an incompressible epoch");
   pred_duel_phase(PRED_4X_SPILL);
   pred_probe(PRED_PROBE_SET, 1, "follower after a compressible epoch");
+  wait_fills();
   final_readback();
 endtask
 
@@ -266,6 +287,7 @@ task automatic test_pred_duel_macros();
   pred_probe(PRED_PROBE_SET, 0, "follower after an incompressible epoch");
   pred_duel_phase(PRED_4X_FIT);
   pred_probe(PRED_PROBE_SET, 1, "follower after an epoch that fits either way");
+  wait_fills();
   final_readback();
 endtask
 
@@ -286,6 +308,7 @@ task automatic test_pred_modes();
   foreach (pred_requests[bank]) pred_requests[bank] = 0;
   pred_pad(PRED_EPOCH);
   tick(100);
+  wait_fills();
   final_readback();
 endtask
 
@@ -306,6 +329,7 @@ task automatic test_pred_disable();
   for (int bank = 0; bank < BANKS; bank++) pred_read_sync(1, line_at(bank, 1, PRED_FILL_TAG + 1));
   pred_stream(PRED_STREAM_TAG + 3 * PRED_STREAM_LINES, 8);
   tick(100);
+  wait_fills();
   final_readback();
 endtask
 
@@ -319,5 +343,6 @@ task automatic test_pred_reset();
   for (int bank = 0; bank < BANKS; bank++) pred_read_sync(0, line_at(bank, 1, PRED_FILL_TAG));
   pred_pad(PRED_EPOCH);
   tick(100);
+  wait_fills();
   final_readback();
 endtask
