@@ -3,6 +3,8 @@
 import argparse
 import sys
 
+from hl_ref_mnt import MAINT_FIELDS, Maintenance
+
 NUM_BANKS = 4
 LINES_PER_SB = 4
 LINE_BYTES = 64
@@ -273,7 +275,7 @@ def parse_record(text, lineno, form=None):
 
     parsed = {}
     for key, value in fields.items():
-        if key in ("op", "result"):
+        if key in ("op", "result", "mnt"):
             parsed[key] = value
         else:
             parsed[key] = parse_int(value, key, lineno)
@@ -301,6 +303,8 @@ def parse_record(text, lineno, form=None):
             required |= REQUEST_FIELDS
             if result == "hit":
                 required |= HIT_FIELDS
+        if op == "maint":
+            required |= MAINT_FIELDS
         if op == "write":
             required |= WRITE_FIELDS
             if result == "hit":
@@ -482,6 +486,7 @@ class Model:
                           fills_64=0, fills_32=0, fills_16=0, fills_zero=0,
                           class_unknown=0, extractions=0, evicted_lines=0,
                           zero_victims=0, multi_victims=0)
+        self.maintenance = Maintenance(self, Mismatch, LogError)
 
     # line data
 
@@ -553,7 +558,9 @@ class Model:
         result = record["result"]
 
         if op == "maint":
-            raise LogError("line %d: maintenance operations are not built" % record.lineno)
+            self.maintenance.apply(bank, record)
+            self.check_state(bank, record["set"])
+            return
 
         if record.get("inval", 0) and result != "tag_error":
             raise Mismatch("ways invalidated without a tag error")
@@ -628,6 +635,7 @@ class Model:
         write = record["op"] == "write"
 
         if write:
+            self.maintenance.before_write(bank, line_addr)
             if record["wmask"] >> LINE_BYTES or record["wdata"] >> (8 * LINE_BYTES):
                 raise LogError("line %d: write data out of range" % record.lineno)
 

@@ -927,10 +927,10 @@ class Parsing(LogFiles):
             "alloc=0xffff\n",
             "no number")
 
-    def test_maintenance_not_built(self):
+    def test_maintenance_fields(self):
         self.expect_log_error(
             "op cycle=1 bank=0 op=maint line=0x028 port=0 index=0x00 result=none way=0\n",
-            "not built")
+            "missing drop, mnt, set, wb")
 
     def test_cycle_order(self):
         self.expect_log_error(

@@ -1,0 +1,182 @@
+import io
+import os
+import sys
+import tempfile
+import unittest
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import hl_refmodel as ref
+
+CASE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases",
+                    "refmodel_maint.oplog")
+
+
+def case_text():
+    with open(CASE) as handle:
+        return handle.read()
+
+
+def record(cycle, line, result, way, mnt, wb=0, drop=0, set_index=0, extra=""):
+    return ("op cycle=%d bank=0 op=maint line=0x%09x port=0 index=0x00 result=%s way=%d%s "
+            "mnt=%s set=%d wb=0x%x drop=0x%x\n"
+            % (cycle, line, result, way, extra, mnt, set_index, wb, drop))
+
+
+class MaintenanceCase(unittest.TestCase):
+    def setUp(self):
+        self.folder = tempfile.TemporaryDirectory()
+
+    def tearDown(self):
+        self.folder.cleanup()
+
+    def replay(self, text, shadow=None):
+        path = os.path.join(self.folder.name, "test.log")
+        with open(path, "w") as handle:
+            handle.write(text)
+        shadow_path = None
+        if shadow is not None:
+            shadow_path = os.path.join(self.folder.name, "test.shadow")
+            with open(shadow_path, "w") as handle:
+                handle.write(shadow)
+        return ref.run(path, 2, 4, shadow_path, out=io.StringIO())
+
+    def changed(self, old, new, pattern):
+        text = case_text()
+        self.assertEqual(text.count(old), 1, old)
+        with self.assertRaisesRegex(ref.Mismatch, pattern):
+            self.replay(text.replace(old, new))
+
+    def log_error(self, text, pattern):
+        with self.assertRaisesRegex(ref.LogError, pattern):
+            self.replay(text)
+
+    # the hand-made log as it stands
+
+    def test_case_passes(self):
+        model = self.replay(case_text())
+        expected = dict(maint_ops=8, maint_hits=2, maint_writebacks=3, maint_drops=4,
+                        maint_dirty_drops=1, tag_errors=1)
+        for key, value in expected.items():
+            self.assertEqual(model.stats[key], value, key)
+
+    def test_invalidate_returns_memory_copy(self):
+        model = self.replay(case_text())
+        data, known = model.line_data(0x028)
+        written = 0x11
+        expected = (ref.memory_line(0x028) & ~ref.expand_mask(0xFF)) | written
+        self.assertEqual(known, ref.FULL_MASK)
+        self.assertEqual(data, expected)
+
+    def test_shadow_follows_invalidate(self):
+        expected = (ref.memory_line(0x028) & ~ref.expand_mask(0xFF)) | 0x11
+        self.replay(case_text(), shadow="line=0x000000028 data=0x%0128x\n" % expected)
+        lost = (expected & ~ref.expand_mask(0xF0)) | 0xAABBCCDD00000000
+        with self.assertRaisesRegex(ref.Mismatch, "shadow line 0x000000028 byte 4"):
+            self.replay(case_text(), shadow="line=0x000000028 data=0x%0128x\n" % lost)
+
+    def test_clean_and_invalidate_keeps_data(self):
+        model = self.replay(case_text())
+        data, known = model.line_data(0x06D)
+        self.assertEqual(known, ref.FULL_MASK)
+        self.assertEqual(data & 0xFFFFFFFFFFFFFFFF, 0x22)
+        self.assertNotIn(0x06D, model.banks[0].resident)
+
+    # wrong outcomes in the log
+
+    def test_clean_without_write_back(self):
+        self.changed("result=hit way=0 mnt=clean set=0 wb=0x1",
+                     "result=hit way=0 mnt=clean set=0 wb=0x0", "model expects wb=0x1")
+
+    def test_clean_drops_nothing(self):
+        self.changed("mnt=clean set=0 wb=0x1 drop=0x0\nop cycle=101",
+                     "mnt=clean set=0 wb=0x1 drop=0x1\nop cycle=101",
+                     "model expects wb=0x1 drop=0x0")
+
+    def test_range_acts_on_every_way(self):
+        self.changed("mnt=inv set=0 wb=0x0 drop=0x3", "mnt=inv set=0 wb=0x0 drop=0x2",
+                     "model expects wb=0x0 drop=0x3 from ways \\[0, 1\\]")
+
+    def test_invalidate_writes_nothing_back(self):
+        self.changed("mnt=inv set=0 wb=0x0 drop=0x3", "mnt=inv set=0 wb=0x1 drop=0x3",
+                     "model expects wb=0x0 drop=0x3")
+
+    def test_clean_after_clean_finds_nothing_dirty(self):
+        self.changed("result=none way=2 mnt=cinv set=0 wb=0x0 drop=0x1",
+                     "result=none way=2 mnt=cinv set=0 wb=0x1 drop=0x1", "model expects wb=0x0")
+
+    def test_hit_on_absent_superblock(self):
+        self.changed("result=miss way=0 mnt=cinv", "result=hit way=0 mnt=cinv",
+                     "logged hit, model holds superblock 0x0000001b nowhere")
+
+    def test_miss_on_resident_superblock(self):
+        self.changed("result=hit way=0 mnt=clean", "result=miss way=0 mnt=clean",
+                     "logged miss, model holds superblock 0x0000000a in way 0")
+
+    def test_wrong_way(self):
+        self.changed("result=hit way=1 mnt=inv", "result=hit way=2 mnt=inv",
+                     "operation on way 2, model acts on ways \\[0, 1\\]")
+
+    def test_set_and_way_on_empty_way(self):
+        self.changed("result=none way=3 mnt=inv set=0 wb=0x0 drop=0x0",
+                     "result=none way=3 mnt=inv set=0 wb=0x0 drop=0x1",
+                     "model expects wb=0x0 drop=0x0 from ways \\[\\]")
+
+    def test_set_and_way_line(self):
+        self.changed("line=0x000000044 port=0 index=0x00 result=none way=2 mnt=cinv",
+                     "line=0x000000048 port=0 index=0x00 result=none way=2 mnt=cinv",
+                     "way 2 holds superblock 0x00000011")
+
+    def test_tag_error_goes_on(self):
+        self.changed("inval=0x0001 mnt=cinv set=0 wb=0x2 drop=0x2",
+                     "inval=0x0001 mnt=cinv set=0 wb=0x0 drop=0x2", "model expects wb=0x2")
+
+    def test_admitted_over_a_miss(self):
+        text = case_text() + record(300, 0x028, "miss", 0, "clean")
+        with self.assertRaisesRegex(ref.Mismatch, "miss of line 0x000000028 is outstanding"):
+            self.replay(text)
+
+    def test_set_admitted_over_a_miss(self):
+        text = case_text() + record(300, 0x000, "none", 0, "clean")
+        with self.assertRaisesRegex(ref.Mismatch, "miss of line 0x000000028 is outstanding"):
+            self.replay(text)
+
+    def test_clear_of_a_held_way(self):
+        text = case_text().split("op cycle=200")[0]
+        text += record(200, 0, "none", 0, "clear")
+        with self.assertRaisesRegex(ref.Mismatch, "model expects wb=0x0 drop=0x1"):
+            self.replay(text)
+
+    def test_range_not_line_zero(self):
+        self.changed("line=0x00000006c port=0 index=0x00 result=miss",
+                     "line=0x00000006d port=0 index=0x00 result=miss", "not line 0")
+
+    def test_range_wrong_bank(self):
+        self.changed("line=0x00000006c port=0 index=0x00 result=miss",
+                     "line=0x000000070 port=0 index=0x00 result=miss", "folds to bank")
+
+    def test_range_wrong_set(self):
+        self.changed("result=miss way=0 mnt=cinv set=0", "result=miss way=0 mnt=cinv set=1",
+                     "is in set 0, logged set 1")
+
+    # records that cannot be read
+
+    def test_unknown_kind(self):
+        self.log_error(record(1, 0x028, "miss", 0, "flush"), "unknown maintenance kind")
+
+    def test_set_out_of_range(self):
+        self.log_error(record(1, 0x028, "miss", 0, "clean", set_index=2), "set 2 out of range")
+
+    def test_mask_too_wide(self):
+        self.log_error(record(1, 0x028, "miss", 0, "clean", wb=0x10), "wider than a superblock")
+
+    def test_tag_error_needs_inval(self):
+        self.log_error(record(1, 0x028, "tag_error", 0, "clean"), "missing inval")
+
+    def test_unexpected_field(self):
+        self.log_error(record(1, 0x028, "miss", 0, "clean", extra=" alloc=0xffff"),
+                       "unexpected alloc")
+
+
+if __name__ == "__main__":
+    unittest.main()
