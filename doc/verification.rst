@@ -331,6 +331,36 @@ clears the bytes the testbench cannot settle, such as racing writes from two
 ports, and a missing ``known`` means every byte. Lines in which no byte can be
 compared are counted in the summary as ``shadow_unknown``.
 
+Maintenance
+-----------
+
+``dv/model/hl_ref_mnt.py`` replays ``op=maint`` records by the rules of
+"Maintenance operations" in the microarchitecture specification. For each
+record it works out, from its own tag state, the way, ``wb``, ``drop`` and
+``repeat`` that the operation must log, and compares them with the record. A
+range operation must log ``hit`` exactly when a way of its set holds the
+superblock, and a set-and-way operation must log line 0 of the superblock its
+way holds, or 0 for an empty way. A record with ``result=tag_error`` does not
+say which kind of operation it was, so the model empties the ways in ``inval``
+and accepts the outcome of either kind. A clear must find the way empty in the
+model, because a way is emptied before it is powered down.
+
+When a range or set-and-way operation (not a clear) is logged, no miss that
+will still be filled may be outstanding for its superblock or set. The model
+checks this from the misses it has open, and skips lines whose miss may have
+ended without a fill (an empty mask or a failed memory read).
+
+Lines in ``wb`` become memory's contents. For every line that the cache holds
+dirty, the model keeps memory's copy, taken at the write that made the line
+dirty. An invalidate that drops a dirty line returns the line to that copy, so
+a later read and the shadow comparison expect memory's data, which is the
+outcome the interface specification gives. A clean of the same line keeps the
+written data. The model's own tests are in ``dv/model/test_ref_mnt.py`` and
+replay ``dv/tests/cases/refmodel_maint.oplog``, which holds range cleans that
+find one or two ways, an invalidate that drops a line written after a clean,
+repeated passes over a superblock dirty in two ways, set-and-way operations on
+held and empty ways, a clear and a tag error met by a clean-and-invalidate.
+
 Memory contents
 ---------------
 
@@ -420,8 +450,7 @@ The log holds decisions, not responses, so the model does not check:
 * the stored payload of a compressed line, which reaches the testbench only
   as read data.
 
-A log with maintenance operations or with fields of the features that are not
-built is refused.
+A log with fields of the features that are not built is refused.
 
 The model's own tests are ``dv/model/test_refmodel.py`` (``make
 test-refmodel_unit``). The compressor tests compare the payload of hand-made

@@ -1,6 +1,6 @@
 LINES_PER_SB = 4
 
-MAINT_FIELDS = {"mnt", "set", "wb", "drop"}
+MAINT_FIELDS = {"mnt", "set", "wb", "drop", "repeat"}
 MAINT_KINDS = ("clean", "inv", "cinv", "clear")
 WRITES_BACK = ("clean", "cinv")
 DROPS = ("inv", "cinv", "clear")
@@ -14,7 +14,7 @@ class Maintenance:
         # memory's copy of a line while the cache holds it dirty, taken at the write that dirtied it
         self.memory = {}
         model.stats.update(maint_ops=0, maint_hits=0, maint_writebacks=0, maint_drops=0,
-                           maint_dirty_drops=0)
+                           maint_dirty_drops=0, maint_repeats=0)
 
     # memory image
 
@@ -49,6 +49,8 @@ class Maintenance:
             raise self.log_error("line %d: way %d out of range" % (record.lineno, record["way"]))
         if record["line"] >> 34:
             raise self.log_error("line %d: line address wider than 34 bits" % record.lineno)
+        if record["repeat"] not in (0, 1):
+            raise self.log_error("line %d: repeat is not 0 or 1" % record.lineno)
         if record["wb"] >> LINES_PER_SB or record["drop"] >> LINES_PER_SB:
             raise self.log_error("line %d: wb or drop wider than a superblock" % record.lineno)
         if record["port"] != 0 or record["index"] != 0:
@@ -102,101 +104,118 @@ class Maintenance:
                         self.model.forget(line_addr)
             ways[way_index] = None
 
-    def targets(self, bank, record, sb_addr, skip):
-        """Ways the operation acts on: the logged way by set and way, every way holding the
-        superblock by range, as the lines of one superblock can sit in several ways."""
-        ways = bank.ways[record["set"]]
-        if sb_addr is None:
-            way_index = record["way"]
-            way = ways[way_index]
-            if (skip >> way_index) & 1 or way is None or way.resident() == 0:
-                return []
-            return [way_index]
-        return [way_index for way_index, way in enumerate(ways)
-                if not (skip >> way_index) & 1 and way is not None and way.holds(sb_addr)]
+    def range_effect(self, ways, kind, sb_addr, skip):
+        """(way, wb, drop, repeat, {way: lines dropped}) of one pass over superblock S, which can
+        sit in up to four ways. A pass writes back the dirty lines of one way only."""
+        holding = [way_index for way_index, way in enumerate(ways)
+                   if not (skip >> way_index) & 1 and way is not None and way.holds(sb_addr)]
+        dirty = [way_index for way_index in holding if ways[way_index].dirty]
+        written = dirty[0] if dirty and kind in WRITES_BACK else None
+        wb = ways[written].dirty if written is not None else 0
+        repeat = int(kind in WRITES_BACK and len(dirty) > 1)
+        dropped = {}
+        for way_index in holding:
+            if kind == "inv" or (kind == "cinv" and (way_index == written or
+                                                     way_index not in dirty)):
+                dropped[way_index] = ways[way_index].resident()
+        drop = 0
+        for lines in dropped.values():
+            drop |= lines
+        way = written if written is not None else (holding[0] if holding else 0)
+        return way, wb, drop, repeat, written, dropped, bool(holding)
+
+    def way_effect(self, ways, kind, way_index, skip):
+        way = ways[way_index]
+        if (skip >> way_index) & 1 or way is None or way.resident() == 0:
+            return way_index, 0, 0, 0, None, {}, False
+        written = way_index if kind in WRITES_BACK else None
+        wb = way.dirty if written is not None else 0
+        dropped = {way_index: way.resident()} if kind in DROPS else {}
+        drop = way.resident() if kind in DROPS else 0
+        return way_index, wb, drop, 0, written, dropped, True
 
     def apply(self, bank, record):
         self.check_fields(record)
         kind = record["mnt"]
         result = record["result"]
+        ways = bank.ways[record["set"]]
         self.model.stats["maint_ops"] += 1
+        logged = (record["way"], record["wb"], record["drop"], record["repeat"])
 
-        if kind == "clear" and result != "none":
-            raise self.mismatch("clear gives result %s, expected none" % result)
+        if kind == "clear":
+            self.clear(bank, record)
+            return
         if result in ("hit", "miss"):
             sb_addr = self.range_address(bank, record)
             self.check_admission(bank, record, sb_addr)
+            effects = [self.range_effect(ways, kind, sb_addr, 0)]
+            if effects[0][6] != (result == "hit"):
+                raise self.mismatch("range operation logged %s, model %s superblock 0x%08x"
+                                    % (result, "holds" if effects[0][6] else "does not hold",
+                                       sb_addr))
         elif result == "none":
-            sb_addr = None
-            if kind != "clear":
-                self.check_admission(bank, record, None)
+            self.check_admission(bank, record, None)
+            effects = [self.way_effect(ways, kind, record["way"], 0)]
         else:
-            # after a tag error the logged superblock is the one acted on, if a way still holds it
-            sb_addr = record["line"] >> 2
-
-        skip = 0
-        if result == "tag_error":
+            # the record does not say whether it was a range or a set-and-way operation
             self.model.stats["tag_errors"] += 1
             self.invalidate_ways(bank, record)
             skip = record["inval"]
-        found = self.targets(bank, record, sb_addr, skip)
+            effects = [self.way_effect(ways, kind, record["way"], skip)]
+            if record["line"] & 3 == 0:
+                effects.append(self.range_effect(ways, kind, record["line"] >> 2, skip))
 
-        if result == "hit" and not found:
-            raise self.mismatch("range operation logged hit, model holds superblock 0x%08x "
-                                "nowhere in set %d" % (sb_addr, record["set"]))
-        if result == "miss" and found:
-            raise self.mismatch("range operation logged miss, model holds superblock 0x%08x "
-                                "in way %d" % (sb_addr, found[0]))
+        matching = [effect for effect in effects if effect[:4] == logged]
+        if not matching:
+            expected = effects[-1]
+            raise self.mismatch("way=%d wb=0x%x drop=0x%x repeat=%d, model expects way=%d "
+                                "wb=0x%x drop=0x%x repeat=%d" % (logged + expected[:4]))
+        _, wb, drop, repeat, written, dropped, found = matching[0]
+        if result == "none":
+            held = ways[record["way"]]
+            line = held.sb_addr * LINES_PER_SB if found else 0
+            if record["line"] != line:
+                raise self.mismatch("logged line 0x%09x, model expects 0x%09x for way %d"
+                                    % (record["line"], line, record["way"]))
         if result == "hit":
             self.model.stats["maint_hits"] += 1
-        if found and record["way"] not in found:
-            raise self.mismatch("operation on way %d, model acts on ways %s"
-                                % (record["way"], found))
-        ways = bank.ways[record["set"]]
-        if found and kind != "clear" and record["line"] != ways[found[0]].sb_addr * LINES_PER_SB:
-            raise self.mismatch("logged line 0x%09x, way %d holds superblock 0x%08x"
-                                % (record["line"], found[0], ways[found[0]].sb_addr))
-
-        expected_wb = expected_drop = 0
-        for way_index in found:
-            way = ways[way_index]
-            if kind in WRITES_BACK:
-                expected_wb |= way.dirty
-            if kind in DROPS:
-                expected_drop |= way.resident()
-        if (record["wb"], record["drop"]) != (expected_wb, expected_drop):
-            raise self.mismatch("wb=0x%x drop=0x%x, model expects wb=0x%x drop=0x%x from ways %s"
-                                % (record["wb"], record["drop"], expected_wb, expected_drop,
-                                   found))
-        self.model.stats["maint_writebacks"] += bin(expected_wb).count("1")
-        self.model.stats["maint_drops"] += bin(expected_drop).count("1")
-        for way_index in found:
-            self.act(bank, record, way_index)
-
-    def act(self, bank, record, way_index):
-        kind = record["mnt"]
-        way = bank.ways[record["set"]][way_index]
-        resident = way.resident()
+        self.model.stats["maint_repeats"] += repeat
+        self.model.stats["maint_writebacks"] += bin(wb).count("1")
+        self.model.stats["maint_drops"] += bin(drop).count("1")
 
         # written-back lines are now memory's contents
-        if kind in WRITES_BACK:
+        if written is not None:
+            way = ways[written]
             for line in range(LINES_PER_SB):
                 if (way.dirty >> line) & 1:
                     self.memory.pop(way.sb_addr * LINES_PER_SB + line, None)
-        if kind == "clean":
             way.dirty = 0
-            return
+        for way_index in dropped:
+            self.drop(bank, record["set"], way_index)
 
+    def clear(self, bank, record):
+        if (record["result"], record["line"], record["wb"], record["drop"], record["repeat"]) != \
+                ("none", 0, 0, 0, 0):
+            raise self.mismatch("clear must give result=none line=0 wb=0x0 drop=0x0 repeat=0")
+        way = bank.ways[record["set"]][record["way"]]
+        if way is not None and way.resident():
+            raise self.mismatch("clear of way %d, which the model has holding superblock 0x%08x "
+                                "lines 0x%x dirty 0x%x" % (record["way"], way.sb_addr,
+                                                           way.resident(), way.dirty))
+        bank.ways[record["set"]][record["way"]] = None
+
+    def drop(self, bank, set_index, way_index):
         # a dropped dirty line that was not written back reads memory's copy again
+        way = bank.ways[set_index][way_index]
         for line in range(LINES_PER_SB):
-            if not (resident >> line) & 1:
+            if not (way.resident() >> line) & 1:
                 continue
             line_addr = way.sb_addr * LINES_PER_SB + line
-            if (way.dirty >> line) & 1 and kind != "cinv":
+            if (way.dirty >> line) & 1:
                 self.model.stats["maint_dirty_drops"] += 1
                 data, known = self.memory_data(line_addr)
                 self.model.data[line_addr] = data
                 self.model.known[line_addr] = known
             self.memory.pop(line_addr, None)
             del bank.resident[line_addr]
-        bank.ways[record["set"]][way_index] = None
+        bank.ways[set_index][way_index] = None

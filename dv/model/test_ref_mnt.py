@@ -17,10 +17,10 @@ def case_text():
         return handle.read()
 
 
-def record(cycle, line, result, way, mnt, wb=0, drop=0, set_index=0, extra=""):
+def record(cycle, line, result, way, mnt, wb=0, drop=0, set_index=0, repeat=0, extra=""):
     return ("op cycle=%d bank=0 op=maint line=0x%09x port=0 index=0x00 result=%s way=%d%s "
-            "mnt=%s set=%d wb=0x%x drop=0x%x\n"
-            % (cycle, line, result, way, extra, mnt, set_index, wb, drop))
+            "mnt=%s set=%d wb=0x%x drop=0x%x repeat=%d\n"
+            % (cycle, line, result, way, extra, mnt, set_index, wb, drop, repeat))
 
 
 class MaintenanceCase(unittest.TestCase):
@@ -55,8 +55,8 @@ class MaintenanceCase(unittest.TestCase):
 
     def test_case_passes(self):
         model = self.replay(case_text())
-        expected = dict(maint_ops=8, maint_hits=2, maint_writebacks=3, maint_drops=4,
-                        maint_dirty_drops=1, tag_errors=1)
+        expected = dict(maint_ops=12, maint_hits=6, maint_writebacks=7, maint_drops=6,
+                        maint_dirty_drops=1, maint_repeats=2, tag_errors=1)
         for key, value in expected.items():
             self.assertEqual(model.stats[key], value, key)
 
@@ -82,70 +82,99 @@ class MaintenanceCase(unittest.TestCase):
         self.assertEqual(data & 0xFFFFFFFFFFFFFFFF, 0x22)
         self.assertNotIn(0x06D, model.banks[0].resident)
 
+    def test_passes_keep_data(self):
+        model = self.replay(case_text())
+        self.assertEqual(model.line_data(0x088)[0] & 0xFFFF, 0x7744)
+        self.assertEqual(model.line_data(0x089)[0] & 0xFFFF, 0x6655)
+
     # wrong outcomes in the log
 
     def test_clean_without_write_back(self):
         self.changed("result=hit way=0 mnt=clean set=0 wb=0x1",
-                     "result=hit way=0 mnt=clean set=0 wb=0x0", "model expects wb=0x1")
+                     "result=hit way=0 mnt=clean set=0 wb=0x0", "model expects way=0 wb=0x1")
 
     def test_clean_drops_nothing(self):
-        self.changed("mnt=clean set=0 wb=0x1 drop=0x0\nop cycle=101",
-                     "mnt=clean set=0 wb=0x1 drop=0x1\nop cycle=101",
-                     "model expects wb=0x1 drop=0x0")
+        self.changed("mnt=clean set=0 wb=0x1 drop=0x0 repeat=0\nop cycle=101",
+                     "mnt=clean set=0 wb=0x1 drop=0x1 repeat=0\nop cycle=101",
+                     "model expects way=0 wb=0x1 drop=0x0")
 
-    def test_range_acts_on_every_way(self):
-        self.changed("mnt=inv set=0 wb=0x0 drop=0x3", "mnt=inv set=0 wb=0x0 drop=0x2",
-                     "model expects wb=0x0 drop=0x3 from ways \\[0, 1\\]")
+    def test_invalidate_drops_every_way(self):
+        self.changed("mnt=inv set=0 wb=0x0 drop=0x3", "mnt=inv set=0 wb=0x0 drop=0x1",
+                     "model expects way=0 wb=0x0 drop=0x3")
 
     def test_invalidate_writes_nothing_back(self):
         self.changed("mnt=inv set=0 wb=0x0 drop=0x3", "mnt=inv set=0 wb=0x1 drop=0x3",
-                     "model expects wb=0x0 drop=0x3")
+                     "model expects way=0 wb=0x0 drop=0x3")
+
+    def test_invalidate_logs_lowest_way(self):
+        self.changed("result=hit way=0 mnt=inv", "result=hit way=1 mnt=inv",
+                     "model expects way=0")
 
     def test_clean_after_clean_finds_nothing_dirty(self):
         self.changed("result=none way=2 mnt=cinv set=0 wb=0x0 drop=0x1",
-                     "result=none way=2 mnt=cinv set=0 wb=0x1 drop=0x1", "model expects wb=0x0")
+                     "result=none way=2 mnt=cinv set=0 wb=0x1 drop=0x1",
+                     "model expects way=2 wb=0x0")
 
     def test_hit_on_absent_superblock(self):
         self.changed("result=miss way=0 mnt=cinv", "result=hit way=0 mnt=cinv",
-                     "logged hit, model holds superblock 0x0000001b nowhere")
+                     "logged hit, model does not hold superblock 0x0000001b")
 
     def test_miss_on_resident_superblock(self):
         self.changed("result=hit way=0 mnt=clean", "result=miss way=0 mnt=clean",
-                     "logged miss, model holds superblock 0x0000000a in way 0")
-
-    def test_wrong_way(self):
-        self.changed("result=hit way=1 mnt=inv", "result=hit way=2 mnt=inv",
-                     "operation on way 2, model acts on ways \\[0, 1\\]")
+                     "logged miss, model holds superblock 0x0000000a")
 
     def test_set_and_way_on_empty_way(self):
         self.changed("result=none way=3 mnt=inv set=0 wb=0x0 drop=0x0",
                      "result=none way=3 mnt=inv set=0 wb=0x0 drop=0x1",
-                     "model expects wb=0x0 drop=0x0 from ways \\[\\]")
+                     "model expects way=3 wb=0x0 drop=0x0")
 
     def test_set_and_way_line(self):
         self.changed("line=0x000000044 port=0 index=0x00 result=none way=2 mnt=cinv",
                      "line=0x000000048 port=0 index=0x00 result=none way=2 mnt=cinv",
-                     "way 2 holds superblock 0x00000011")
+                     "model expects 0x000000044")
+
+    def test_empty_way_logs_line_zero(self):
+        self.changed("line=0x000000000 port=0 index=0x00 result=none way=3 mnt=inv",
+                     "line=0x000000028 port=0 index=0x00 result=none way=3 mnt=inv",
+                     "model expects 0x000000000")
 
     def test_tag_error_goes_on(self):
         self.changed("inval=0x0001 mnt=cinv set=0 wb=0x2 drop=0x2",
-                     "inval=0x0001 mnt=cinv set=0 wb=0x0 drop=0x2", "model expects wb=0x2")
+                     "inval=0x0001 mnt=cinv set=0 wb=0x0 drop=0x2", "model expects way=1 wb=0x2")
+
+    def test_one_way_per_pass(self):
+        self.changed("way=1 mnt=clean set=0 wb=0x1 drop=0x0 repeat=1",
+                     "way=1 mnt=clean set=0 wb=0x3 drop=0x0 repeat=0",
+                     "model expects way=1 wb=0x1 drop=0x0 repeat=1")
+
+    def test_repeat_missing(self):
+        self.changed("way=1 mnt=cinv set=0 wb=0x1 drop=0x1 repeat=1",
+                     "way=1 mnt=cinv set=0 wb=0x1 drop=0x1 repeat=0", "repeat=1")
+
+    def test_clean_and_invalidate_keeps_dirty_way(self):
+        self.changed("way=1 mnt=cinv set=0 wb=0x1 drop=0x1 repeat=1",
+                     "way=1 mnt=cinv set=0 wb=0x1 drop=0x3 repeat=1",
+                     "model expects way=1 wb=0x1 drop=0x1")
 
     def test_admitted_over_a_miss(self):
-        text = case_text() + record(300, 0x028, "miss", 0, "clean")
-        with self.assertRaisesRegex(ref.Mismatch, "miss of line 0x000000028 is outstanding"):
+        text = case_text() + record(400, 0x088, "miss", 0, "clean")
+        with self.assertRaisesRegex(ref.Mismatch, "miss of line 0x000000089 is outstanding"):
             self.replay(text)
 
     def test_set_admitted_over_a_miss(self):
-        text = case_text() + record(300, 0x000, "none", 0, "clean")
-        with self.assertRaisesRegex(ref.Mismatch, "miss of line 0x000000028 is outstanding"):
+        text = case_text() + record(400, 0x000, "none", 3, "clean")
+        with self.assertRaisesRegex(ref.Mismatch, "miss of line 0x000000089 is outstanding"):
             self.replay(text)
 
     def test_clear_of_a_held_way(self):
         text = case_text().split("op cycle=200")[0]
         text += record(200, 0, "none", 0, "clear")
-        with self.assertRaisesRegex(ref.Mismatch, "model expects wb=0x0 drop=0x1"):
+        with self.assertRaisesRegex(ref.Mismatch, "clear of way 0, which the model has holding"):
             self.replay(text)
+
+    def test_clear_logs_nothing(self):
+        self.changed("result=none way=3 mnt=clear set=0 wb=0x0 drop=0x0",
+                     "result=none way=3 mnt=clear set=0 wb=0x0 drop=0x1", "clear must give")
 
     def test_range_not_line_zero(self):
         self.changed("line=0x00000006c port=0 index=0x00 result=miss",
@@ -172,6 +201,9 @@ class MaintenanceCase(unittest.TestCase):
 
     def test_tag_error_needs_inval(self):
         self.log_error(record(1, 0x028, "tag_error", 0, "clean"), "missing inval")
+
+    def test_repeat_flag(self):
+        self.log_error(record(1, 0x028, "miss", 0, "clean", repeat=2), "repeat is not 0 or 1")
 
     def test_unexpected_field(self):
         self.log_error(record(1, 0x028, "miss", 0, "clean", extra=" alloc=0xffff"),

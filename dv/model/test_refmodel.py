@@ -930,7 +930,7 @@ class Parsing(LogFiles):
     def test_maintenance_fields(self):
         self.expect_log_error(
             "op cycle=1 bank=0 op=maint line=0x028 port=0 index=0x00 result=none way=0\n",
-            "missing drop, mnt, set, wb")
+            "missing drop, mnt, repeat, set, wb")
 
     def test_cycle_order(self):
         self.expect_log_error(
