@@ -1,3 +1,8 @@
+#!/usr/bin/env python3
+
+import argparse
+import sys
+
 LINES_PER_SB = 4
 
 MAINT_FIELDS = {"mnt", "set", "wb", "drop", "repeat"}
@@ -219,3 +224,75 @@ class Maintenance:
             self.memory.pop(line_addr, None)
             del bank.resident[line_addr]
         bank.ways[set_index][way_index] = None
+
+
+# admission share under load, from the log and the command windows the testbench reports
+
+SHARE_CYCLES = 8
+
+
+def read_windows(path):
+    windows = []
+    with open(path) as handle:
+        for text in handle:
+            tokens = text.split()
+            if len(tokens) < 2 or tokens[0] != "MEASURE" or tokens[1] != "mnt_window":
+                continue
+            fields = dict(token.split("=", 1) for token in tokens[2:] if "=" in token)
+            windows.append((int(fields["start"]), int(fields["end"])))
+    return windows
+
+
+def maint_cycles(path):
+    cycles = {}
+    with open(path) as handle:
+        for text in handle:
+            if " op=maint " not in text:
+                continue
+            fields = dict(token.split("=", 1) for token in text.split()[1:] if "=" in token)
+            cycles.setdefault(int(fields["bank"]), []).append(int(fields["cycle"]))
+    return cycles
+
+
+def admission_share(log_path, windows_path, out):
+    windows = read_windows(windows_path)
+    if not windows:
+        print("no mnt_window line in %s" % windows_path, file=out)
+        return False
+    cycles = maint_cycles(log_path)
+    passed = True
+    for index, (start, end) in enumerate(windows):
+        for bank in range(4):
+            inside = [cycle for cycle in cycles.get(bank, []) if start <= cycle <= end]
+            if len(inside) < 2:
+                print("window %d bank %d: %d maintenance records, too few to measure"
+                      % (index, bank, len(inside)), file=out)
+                passed = False
+                continue
+            span = inside[-1] - inside[0]
+            gap = max(later - earlier for earlier, later in zip(inside, inside[1:]))
+            share = (len(inside) - 1) * SHARE_CYCLES / span if span else float(SHARE_CYCLES)
+            print("MEASURE mnt_admission window=%d bank=%d ops=%d cycles=%d max_gap=%d "
+                  "per_%d_cycles=%.2f limit=1" % (index, bank, len(inside), span, gap,
+                                                  SHARE_CYCLES, share), file=out)
+            if share < 1:
+                passed = False
+    return passed
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Admission share of maintenance operations.")
+    parser.add_argument("--log", required=True)
+    parser.add_argument("--windows", required=True)
+    args = parser.parse_args(argv)
+    try:
+        passed = admission_share(args.log, args.windows, sys.stdout)
+    except (OSError, KeyError, ValueError) as error:
+        print("admission share FAIL: %s" % error, file=sys.stderr)
+        return 1
+    print("admission share %s" % ("pass" if passed else "FAIL"))
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -6,6 +6,7 @@ import unittest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import hl_ref_mnt as mnt
 import hl_refmodel as ref
 
 CASE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases",
@@ -208,6 +209,37 @@ class MaintenanceCase(unittest.TestCase):
     def test_unexpected_field(self):
         self.log_error(record(1, 0x028, "miss", 0, "clean", extra=" alloc=0xffff"),
                        "unexpected alloc")
+
+
+class AdmissionShare(unittest.TestCase):
+    def setUp(self):
+        self.folder = tempfile.TemporaryDirectory()
+
+    def tearDown(self):
+        self.folder.cleanup()
+
+    def measure(self, spacing):
+        log = os.path.join(self.folder.name, "test.log")
+        windows = os.path.join(self.folder.name, "measure.txt")
+        with open(log, "w") as handle:
+            for bank in range(4):
+                for count in range(5):
+                    cycle = 100 + bank + count * spacing[bank]
+                    handle.write(record(cycle, 0, "none", 0, "clean").replace(
+                        "bank=0", "bank=%d" % bank))
+        with open(windows, "w") as handle:
+            handle.write("MEASURE mnt_window start=90 end=400 ops_per_bank=5 cycles=310\n")
+        out = io.StringIO()
+        return mnt.admission_share(log, windows, out), out.getvalue()
+
+    def test_one_in_eight(self):
+        passed, text = self.measure([1, 8, 4, 2])
+        self.assertTrue(passed, text)
+        self.assertIn("bank=1 ops=5 cycles=32 max_gap=8 per_8_cycles=1.00", text)
+
+    def test_starved_bank(self):
+        passed, text = self.measure([1, 9, 4, 2])
+        self.assertFalse(passed, text)
 
 
 if __name__ == "__main__":

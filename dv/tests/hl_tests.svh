@@ -1803,6 +1803,7 @@ endtask
 
 `include "hl_tests_records.svh"
 `include "hl_tests_cmp.svh"
+`include "hl_tests_mnt.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1856,6 +1857,15 @@ task automatic run_test(string name);
     "cmp-mem-error": test_cmp_mem_error();
     "cmp-hit-latency": test_cmp_hit_latency();
     "hit-macros": test_hit_macros();
+    "mnt-use-case": test_mnt_use_case();
+    "mnt-mask-race": test_mnt_mask_race();
+    "mnt-merge-race": test_mnt_merge_race();
+    "mnt-load": test_mnt_load();
+    "mnt-range": test_mnt_range();
+    "mnt-set-way": test_mnt_set_way();
+    "mnt-power": test_mnt_power();
+    "mnt-reset": test_mnt_reset();
+    "mnt-ecc": test_mnt_ecc();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -1,0 +1,46 @@
+MNT_MODEL := dv/model/hl_ref_mnt.py
+
+MNT_TESTS := top_mnt_use_case_1 top_mnt_use_case_2 top_mnt_use_case_stress top_mnt_mask_race \
+	top_mnt_merge_race top_mnt_load top_mnt_range top_mnt_set_way top_mnt_power top_mnt_reset \
+	top_mnt_ecc
+
+TESTS += $(MNT_TESTS)
+
+.PHONY: $(addprefix test-,$(MNT_TESTS))
+
+test-top_mnt_use_case_1:
+	@$(call top_test,top_mnt_use_case_1,$(TOP_SMALL),mnt-use-case,16,4,+seed=1 +count=300)
+
+test-top_mnt_use_case_2:
+	@$(call top_test,top_mnt_use_case_2,$(TOP_SMALL),mnt-use-case,16,4,$(TOP_MIX_SIM) +kind_writes=50 +seed=2 +count=300,$(TOP_MIX_MODEL))
+
+test-top_mnt_use_case_stress:
+	@$(call top_test,top_mnt_use_case_stress,$(TOP_STRESS),mnt-use-case,2,4,+seed=3 +count=300)
+
+test-top_mnt_mask_race:
+	@$(call top_test,top_mnt_mask_race,$(TOP_SMALL),mnt-mask-race,16,4)
+
+test-top_mnt_merge_race:
+	@$(call top_test,top_mnt_merge_race,$(TOP_SMALL),mnt-merge-race,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
+
+# the admission share is measured from the log over the command windows the test reports
+test-top_mnt_load:
+	@$(call top_test,top_mnt_load,$(TOP_SMALL),mnt-load,16,4) && \
+		{ python3 $(MNT_MODEL) --log $(WORK)/top_mnt_load/oplog.txt \
+			--windows $(WORK)/top_mnt_load/measure.txt > $(WORK)/top_mnt_load/share.log; \
+		status=$$?; cat $(WORK)/top_mnt_load/share.log; exit $$status; }
+
+test-top_mnt_range:
+	@$(call top_test,top_mnt_range,$(TOP_SMALL),mnt-range,16,4)
+
+test-top_mnt_set_way:
+	@$(call top_test,top_mnt_set_way,$(TOP_SMALL),mnt-set-way,16,4)
+
+test-top_mnt_power:
+	@$(call top_test,top_mnt_power,$(TOP_SMALL),mnt-power,16,4)
+
+test-top_mnt_reset:
+	@$(call top_test,top_mnt_reset,$(TOP_SMALL),mnt-reset,16,4)
+
+test-top_mnt_ecc:
+	@$(call top_test,top_mnt_ecc,$(TOP_SMALL),mnt-ecc,16,4)

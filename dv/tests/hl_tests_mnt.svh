@@ -1,0 +1,849 @@
+// maintenance and power registers
+localparam bit [11:0] REG_MNT_CTRL = 12'h080;
+localparam bit [11:0] REG_MNT_STATUS = 12'h084;
+localparam bit [11:0] REG_MNT_SETS = 12'h088;
+localparam bit [11:0] REG_MNT_WAYS = 12'h08c;
+localparam bit [11:0] REG_MNT_BASE_LO = 12'h090;
+localparam bit [11:0] REG_MNT_BASE_HI = 12'h094;
+localparam bit [11:0] REG_MNT_LIMIT_LO = 12'h098;
+localparam bit [11:0] REG_MNT_LIMIT_HI = 12'h09c;
+localparam bit [11:0] REG_PWR_CTRL = 12'h0a0;
+localparam bit [11:0] REG_PWR_STATUS = 12'h0a4;
+
+localparam int MNT_CLEAN = 1;
+localparam int MNT_INVALIDATE = 2;
+localparam int MNT_CLEAN_INVALIDATE = 3;
+localparam bit [31:0] MNT_RANGE = 32'h4;
+localparam bit [31:0] MNT_START = 32'h8000_0000;
+localparam bit [31:0] MNT_STATUS_ERROR = 32'h1;
+localparam bit [31:0] MNT_STATUS_REJECTED = 32'h2;
+localparam int IRQ_MNT_DONE = 4;
+localparam int IRQ_PWR_DONE = 5;
+localparam bit [31:0] IRQ_DONE_BITS = (32'h1 << IRQ_MNT_DONE) | (32'h1 << IRQ_PWR_DONE);
+
+// cycles a command or power change may take before the test gives up on it
+int mnt_limit = 20000;
+
+// scope of the running command, for the memory check at its completion
+typedef struct {
+  bit by_range;
+  bit [31:0] first_sb;
+  bit [31:0] last_sb;
+  int first_set;
+  int last_set;
+  bit [3:0] banks;
+  bit everything;
+} mnt_scope_t;
+
+mnt_scope_t mnt_scope;
+longint mnt_start_cycle;
+longint mnt_done_cycle;
+int mnt_checked_bytes;
+byte unsigned mnt_allowed[addr_t][$];
+
+function automatic mnt_scope_t range_scope(addr_t first, addr_t last);
+  mnt_scope_t scope;
+  scope = '{default: 0};
+  scope.by_range = 1;
+  scope.first_sb = first[39:8];
+  scope.last_sb = last[39:8];
+  return scope;
+endfunction
+
+function automatic mnt_scope_t set_scope(int first_set, int last_set, bit [3:0] banks);
+  mnt_scope_t scope;
+  scope = '{default: 0};
+  scope.first_set = first_set;
+  scope.last_set = last_set;
+  scope.banks = banks;
+  return scope;
+endfunction
+
+function automatic mnt_scope_t all_scope();
+  mnt_scope_t scope;
+  scope = '{default: 0};
+  scope.everything = 1;
+  return scope;
+endfunction
+
+function automatic bit in_scope(mnt_scope_t scope, line_addr_t line_address);
+  addr_t address;
+  address = {line_address, 6'd0};
+  if (scope.everything) return 1;
+  if (scope.by_range) return address[39:8] >= scope.first_sb && address[39:8] <= scope.last_sb;
+  return scope.banks[bank_of(
+      address
+  )] && set_of(
+      address
+  ) >= scope.first_set && set_of(
+      address
+  ) <= scope.last_set;
+endfunction
+
+// A value may be in memory at completion unless a write whose OKAY B came before the start
+// replaced it.
+function automatic bit replaced_before(candidate_t entry, addr_t address, longint start_cycle);
+  for (int i = 0; i < shadow[address].size(); i++) begin
+    txn newer;
+    if (shadow[address][i].uid < 0 || shadow[address][i].uid == entry.uid) continue;
+    if (!writes_by_uid.exists(shadow[address][i].uid)) continue;
+    newer = writes_by_uid[shadow[address][i].uid];
+    if (newer.b_time < 0 || newer.b_time >= start_cycle || newer.bresp != RESP_OKAY) continue;
+    if (write_before(entry.uid, newer)) return 1;
+  end
+  return 0;
+endfunction
+
+// the values allowed are taken at the start too, because the shadow prunes old candidates
+function automatic void mnt_snapshot(mnt_scope_t scope);
+  mnt_scope = scope;
+  mnt_start_cycle = cycle;
+  mnt_allowed.delete();
+  foreach (written_lines[line_address]) begin
+    if (!in_scope(scope, line_address)) continue;
+    for (int i = 0; i < 64; i++) begin
+      addr_t address;
+      address = {line_address, 6'(i)};
+      if (!shadow.exists(address)) continue;
+      for (int j = 0; j < shadow[address].size(); j++)
+      if (!replaced_before(shadow[address][j], address, cycle))
+        mnt_allowed[address].push_back(shadow[address][j].value);
+    end
+  end
+endfunction
+
+// every write acknowledged before the start must be in memory when the command completes
+function automatic void mnt_check_memory(string what);
+  int bad;
+  bad = 0;
+  foreach (written_lines[line_address]) begin
+    line_t data;
+    if (!in_scope(mnt_scope, line_address)) continue;
+    data = mem_line(line_address);
+    for (int i = 0; i < 64; i++) begin
+      addr_t address;
+      byte unsigned value;
+      bit allowed;
+      address = {line_address, 6'(i)};
+      if (!shadow.exists(address)) continue;
+      if (unsettled.exists(line_address) && unsettled[line_address][i]) continue;
+      value   = data[8*i+:8];
+      allowed = 0;
+      if (mnt_allowed.exists(address))
+        for (int j = 0; j < mnt_allowed[address].size(); j++)
+        if (mnt_allowed[address][j] == value) allowed = 1;
+      for (int j = 0; j < shadow[address].size(); j++) begin
+        if (shadow[address][j].value == value && !replaced_before(
+                shadow[address][j], address, mnt_start_cycle
+            ))
+          allowed = 1;
+      end
+      mnt_checked_bytes++;
+      if (!allowed) begin
+        if (bad < 4)
+          fail($sformatf(
+               "%s started at %0d, done at %0d: memory byte %010h is %02x, candidates%s",
+               what,
+               mnt_start_cycle,
+               mnt_done_cycle,
+               address,
+               value,
+               candidate_text(
+                   address
+               )
+               ));
+        bad++;
+      end
+    end
+  end
+  if (bad > 0) fail($sformatf("%s: %0d memory bytes miss an acknowledged write", what, bad));
+endfunction
+
+// An invalidate drops dirty data, so the shadow of its scope becomes what memory holds. Only
+// for scopes that no traffic touches while the command runs.
+function automatic void settle_to_memory(mnt_scope_t scope);
+  foreach (written_lines[line_address]) begin
+    line_t data;
+    if (!in_scope(scope, line_address)) continue;
+    data = mem_line(line_address);
+    for (int i = 0; i < 64; i++) begin
+      addr_t address;
+      candidate_t entry;
+      address = {line_address, 6'(i)};
+      if (!shadow.exists(address)) continue;
+      entry.uid   = -1;
+      entry.value = data[8*i+:8];
+      entry.dead  = NEVER;
+      shadow[address].delete();
+      shadow[address].push_back(entry);
+    end
+  end
+endfunction
+
+// command sequences
+addr_t mnt_first;
+addr_t mnt_last;
+
+task automatic mnt_range_prepare(addr_t first, addr_t last);
+  reg_write(REG_MNT_BASE_LO, {first[31:8], 8'h00});
+  reg_write(REG_MNT_BASE_HI, 32'(first[39:32]));
+  reg_write(REG_MNT_LIMIT_LO, {last[31:8], 8'h00});
+  reg_write(REG_MNT_LIMIT_HI, 32'(last[39:32]));
+  mnt_first = first;
+  mnt_last  = last;
+endtask
+
+task automatic mnt_range_go(int op);
+  mnt_snapshot(range_scope(mnt_first, mnt_last));
+  reg_write(REG_MNT_CTRL, MNT_START | MNT_RANGE | 32'(op));
+endtask
+
+task automatic mnt_range_start(int op, addr_t first, addr_t last);
+  mnt_range_prepare(first, last);
+  mnt_range_go(op);
+endtask
+
+task automatic mnt_set_way_start(int op, int first_set, int last_set, bit [15:0] ways,
+                                 bit [3:0] banks);
+  reg_write(REG_MNT_SETS, 32'(first_set) | (32'(last_set) << 16));
+  reg_write(REG_MNT_WAYS, 32'(ways) | (32'(banks) << 16));
+  mnt_snapshot(set_scope(first_set, last_set, banks));
+  reg_write(REG_MNT_CTRL, MNT_START | 32'(op));
+endtask
+
+// Completion is taken from irq, so IRQ_ENABLE must hold only the done bits. The check runs in
+// the cycle irq rises, before later write-backs can land.
+task automatic wait_done(int status_bit, string what, bit check_memory);
+  bit [31:0] data;
+  longint waited;
+  waited = 0;
+  while (irq !== 1'b1 && waited < mnt_limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  mnt_done_cycle = cycle;
+  if (irq !== 1'b1) begin
+    fail($sformatf("%s started at %0d not done after %0d cycles", what, mnt_start_cycle, mnt_limit
+         ));
+    return;
+  end
+  if (check_memory) mnt_check_memory(what);
+  reg_read(REG_IRQ_STATUS, data);
+  if (!data[status_bit])
+    fail($sformatf("%s: irq high, IRQ_STATUS %08h without bit %0d", what, data, status_bit));
+  reg_read(status_bit == IRQ_MNT_DONE ? REG_MNT_CTRL : REG_PWR_CTRL, data);
+  if (data[31]) fail($sformatf("%s: START still reads 1 after completion", what));
+  reg_write(REG_IRQ_STATUS, 32'h1 << status_bit);
+  tick(2);
+  if (irq !== 1'b0) fail($sformatf("%s: irq still high after the done bit was cleared", what));
+endtask
+
+task automatic mnt_range_wait(int op, bit check_memory = 1);
+  wait_done(IRQ_MNT_DONE, $sformatf("range command %0d %010h-%010h", op, mnt_first, mnt_last),
+            check_memory && op != MNT_INVALIDATE);
+  if (op == MNT_INVALIDATE) settle_to_memory(mnt_scope);
+endtask
+
+task automatic mnt_range(int op, addr_t first, addr_t last, bit check_memory = 1);
+  mnt_range_start(op, first, last);
+  mnt_range_wait(op, check_memory);
+endtask
+
+task automatic mnt_set_way(int op, int first_set, int last_set, bit [15:0] ways, bit [3:0] banks,
+                           bit check_memory = 1);
+  bit all_ways;
+  all_ways = (ways & way_mask()) == way_mask();
+  mnt_set_way_start(op, first_set, last_set, ways, banks);
+  wait_done(IRQ_MNT_DONE, $sformatf(
+            "set and way command %0d sets %0d-%0d ways %04h banks %0h",
+            op,
+            first_set,
+            last_set,
+            ways,
+            banks
+            ), check_memory && all_ways && op != MNT_INVALIDATE);
+  if (op == MNT_INVALIDATE && all_ways) settle_to_memory(mnt_scope);
+endtask
+
+task automatic pwr_start(bit [15:0] ways_off);
+  mnt_snapshot(all_scope());
+  reg_write(REG_PWR_CTRL, MNT_START | 32'(ways_off));
+endtask
+
+// With every way powered down nothing stays in the cache, so all of memory is checked.
+task automatic pwr_change(bit [15:0] ways_off);
+  bit [31:0] data;
+  bit every_way;
+  every_way = (ways_off & way_mask()) == way_mask();
+  pwr_start(ways_off);
+  wait_done(IRQ_PWR_DONE, $sformatf("power change to ways off %04h", ways_off), every_way);
+  reg_read(REG_PWR_STATUS, data);
+  if (data[15:0] != (ways_off & way_mask()))
+    fail($sformatf("PWR_STATUS %04h after a change to %04h", data[15:0], ways_off));
+endtask
+
+task automatic mnt_expect_status(bit [31:0] expected, string what);
+  bit [31:0] data;
+  reg_read(REG_MNT_STATUS, data);
+  if (data[1:0] != expected[1:0])
+    fail($sformatf("%s: MNT_STATUS %08h, expected %08h", what, data, expected));
+  reg_write(REG_MNT_STATUS, 32'h3);
+endtask
+
+// every test checks memory at some completion, so a check that saw no byte ran on nothing
+function automatic void mnt_report();
+  note($sformatf("memory checked at completions: %0d bytes", mnt_checked_bytes));
+  if (mnt_checked_bytes == 0) fail("no memory byte was checked at a completion");
+endfunction
+
+task automatic mnt_begin();
+  start();
+  reg_write(REG_IRQ_ENABLE, IRQ_DONE_BITS);
+endtask
+
+function automatic addr_t sb_addr_of(addr_t address);
+  return {address[39:8], 8'h00};
+endfunction
+
+task automatic count_all(int counter, output longint total);
+  bit [31:0] value;
+  total = 0;
+  for (int b = 0; b < BANKS; b++) begin
+    read_counter(b, counter, value);
+    total += value;
+  end
+endtask
+
+// dirty lines with random strobes, from every port
+task automatic dirty_lines(addr_t lines[$]);
+  txn t;
+  foreach (lines[i]) begin
+    t = write_line(i % PORTS, lines[i], i % 3 == 0 ? 0 : 1);
+    wait_queue(i % PORTS, 8);
+  end
+  wait_idle();
+endtask
+
+// the fifth use case: commands, mask changes and power changes under four-port traffic
+task automatic test_mnt_use_case();
+  int count;
+  int lines;
+  addr_t base;
+  addr_t window_last;
+  if (!$value$plusargs("count=%d", count)) count = 300;
+  base = 40'h07_0000_0000;
+  lines = 8 * NUM_SETS * NUM_WAYS;
+  window_last = base + 40'(lines) * 64 - 1;
+  mnt_begin();
+  random_backpressure(50);
+  memory_backpressure(70);
+  fork
+    random_traffic(count, base, lines, 50, 16);
+    begin
+      for (int round = 0; round < 3; round++) begin
+        addr_t first;
+        addr_t last;
+        int port;
+        tick(200 + $urandom % 300);
+        first = base + 40'($urandom % (lines / 2)) * 64;
+        last  = first + 40'($urandom % (lines / 2)) * 64;
+        mnt_range(MNT_CLEAN, first, last);
+        port = $urandom % PORTS;
+        reg_write(REG_PART_MASK + 12'(4 * port), $urandom & way_mask());
+        mnt_range(MNT_CLEAN_INVALIDATE, base, window_last);
+        reg_write(REG_PART_MASK + 12'(4 * port), way_mask());
+        pwr_change(16'h1 << ($urandom % NUM_WAYS));
+        tick($urandom % 200);
+        pwr_change(16'h0);
+      end
+    end
+  join
+  mnt_expect_status(0, "use case");
+
+  // nothing acknowledged may be missing from memory after a clean of the whole window
+  mnt_range(MNT_CLEAN, base, window_last);
+  final_readback();
+  mnt_report();
+endtask
+
+// a range clean racing a partition change that empties the mask of a port streaming misses
+task automatic test_mnt_mask_race();
+  addr_t base;
+  mnt_begin();
+  memory_backpressure(80);
+  for (int delay = 0; delay < 8; delay++) begin
+    txn t;
+    addr_t first;
+    addr_t last;
+    base  = 40'h08_0000_0000 + 40'(delay) * 40'h10_0000;
+    first = base;
+    last  = base + 40'(32 * 256) - 1;
+    fork
+      for (int i = 0; i < 96; i++) begin
+        t = i % 3 == 2 ? read_line(1, base + 40'(i) * 64) :
+            write_line(1, base + 40'(i) * 64, i % 2);
+        t = write_line(2, base + 40'(4096 + i * 64), 1);
+        wait_queue(1, 6);
+      end
+      begin
+        tick(60 + 8 * delay);
+        mnt_range_start(MNT_CLEAN, first, last);
+        tick(delay);
+        reg_write(REG_PART_MASK + 12'h4, 32'h0);
+        wait_done(IRQ_MNT_DONE, $sformatf("range clean with mask change after %0d", delay), 1);
+        reg_write(REG_PART_MASK + 12'h4, way_mask());
+      end
+    join
+    wait_idle();
+    mnt_range(MNT_CLEAN, first, base + 40'h2000 + 40'(32 * 256) - 1);
+  end
+  mnt_expect_status(0, "mask race");
+  final_readback();
+  mnt_report();
+endtask
+
+// partial writes merged into an MSHR just before a clean of their set or range, and writes to
+// dirty compressed lines one cycle apart from a range clean
+task automatic test_mnt_merge_race();
+  mnt_begin();
+  mem_cfg[0].latency = 200;
+  mem_cfg[1].latency = 200;
+  for (int round = 0; round < 8; round++) begin
+    txn miss;
+    txn merged;
+    addr_t line;
+    int bank;
+    bank = round % BANKS;
+    line = line_at(bank, 3 + round % 4, 400 + round);
+    miss = read_line(0, line);
+    tick(4);
+    merged = write_burst(1, 8'h1, line + 40'(8 * round), 0, 3, BURST_INCR, 0);
+    wait_txn(merged);
+    if (!miss.done && round == 0) note("write acknowledged while its read miss is in flight");
+    if (round % 2 == 0) mnt_range(MNT_CLEAN, sb_addr_of(line), sb_addr_of(line));
+    else mnt_set_way(MNT_CLEAN, set_of(line), set_of(line), 16'hffff, 4'(1 << bank));
+    wait_idle();
+  end
+  mem_cfg[0].latency = 64;
+  mem_cfg[1].latency = 64;
+
+  // a write miss that is acknowledged at its merge, with no read in front of it
+  for (int round = 0; round < 4; round++) begin
+    txn t;
+    addr_t line;
+    line = line_at(round, 9, 420 + round);
+    t = write_burst(round, 8'h2, line + 40'h10, 1, 2, BURST_INCR, 1);
+    wait_txn(t);
+    mnt_range(MNT_CLEAN_INVALIDATE, sb_addr_of(line), sb_addr_of(line));
+  end
+
+  // dirty compressed lines written one cycle around a range clean
+  if (mix_on) begin
+    reg_write(REG_CTRL, CTRL_ZERO_EN | CTRL_COMP_ON);
+    for (int delay = 0; delay < 6; delay++) begin
+      txn t;
+      addr_t line;
+      int kinds[4];
+      int tag;
+      kinds = '{KIND_4X, -1, -1, -1};
+      tag = find_superblock(delay % BANKS, 6, kinds, 500 + 50 * delay);
+      line = line_at(delay % BANKS, 6, tag, 0);
+      t = write_line_data(0, line, kind_data($urandom, KIND_4X));
+      wait_txn(t);
+      wait_idle();
+      mnt_range_prepare(sb_addr_of(line), sb_addr_of(line));
+      fork
+        begin
+          tick(delay);
+          t = write_burst(2, 8'h3, line + 40'h4, 0, 2, BURST_INCR, 0);
+        end
+        begin
+          tick(3);
+          mnt_range_go(MNT_CLEAN);
+          mnt_range_wait(MNT_CLEAN);
+        end
+      join
+      wait_idle();
+      mnt_range(MNT_CLEAN, sb_addr_of(line), sb_addr_of(line));
+    end
+  end
+  mnt_expect_status(0, "merge race");
+  final_readback();
+  mnt_report();
+endtask
+
+// set and way commands keep going under full hit load, one admission in eight cycles per bank
+bit mnt_load_stop;
+
+task automatic hit_load(int port);
+  while (!mnt_load_stop) begin
+    txn t;
+    addr_t line;
+    line = line_at($urandom % BANKS, $urandom % NUM_SETS, $urandom % NUM_WAYS);
+    if ($urandom % 2) t = write_line(port, line);
+    else t = read_line(port, line);
+    wait_queue(port, 8);
+  end
+endtask
+
+task automatic test_mnt_load();
+  longint took;
+  mnt_begin();
+  reg_write(REG_CTRL, CTRL_COMP_OFF);
+
+  // one 64 B line in every way of every set
+  for (int b = 0; b < BANKS; b++)
+    for (int s = 0; s < NUM_SETS; s++)
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        txn t;
+        t = read_line(b, line_at(b, s, w));
+        wait_queue(b, 8);
+      end
+  wait_idle();
+
+  mnt_load_stop = 0;
+  fork
+    hit_load(0);
+    hit_load(1);
+    hit_load(2);
+    hit_load(3);
+    begin
+      tick(200);
+      mnt_set_way(MNT_CLEAN, 0, NUM_SETS - 1, 16'hffff, 4'hf);
+      took = mnt_done_cycle - mnt_start_cycle;
+      $display("MEASURE mnt_window start=%0d end=%0d ops_per_bank=%0d cycles=%0d", mnt_start_cycle,
+               mnt_done_cycle, NUM_SETS * NUM_WAYS, took);
+      tick(100);
+      mnt_range(MNT_CLEAN, sb_addr_of(line_at(0, 0, 0)), sb_addr_of(
+                line_at(0, NUM_SETS - 1, NUM_WAYS - 1)));
+      $display("MEASURE mnt_window start=%0d end=%0d range=1 cycles=%0d", mnt_start_cycle,
+               mnt_done_cycle, mnt_done_cycle - mnt_start_cycle);
+      tick(100);
+      mnt_load_stop = 1;
+    end
+  join
+  wait_idle();
+  mnt_expect_status(0, "load");
+  final_readback();
+  mnt_report();
+endtask
+
+// registers, empty commands, ranges over banks, rejections and the interrupt
+task automatic test_mnt_range();
+  addr_t lines[$];
+  addr_t first;
+  addr_t last;
+  longint hits_before;
+  longint hits_after;
+  bit [31:0] data;
+  mnt_begin();
+
+  // register fields
+  reg_write(REG_MNT_SETS, 32'hffff_ffff);
+  reg_expect(REG_MNT_SETS, (32'(NUM_SETS - 1) << 16) | 32'(NUM_SETS - 1));
+  reg_write(REG_MNT_WAYS, 32'hffff_ffff);
+  reg_expect(REG_MNT_WAYS, 32'h000f_0000 | way_mask());
+  reg_write(REG_MNT_BASE_LO, 32'hffff_ffff);
+  reg_expect(REG_MNT_BASE_LO, 32'hffff_ff00);
+  reg_write(REG_MNT_BASE_HI, 32'hffff_ffff);
+  reg_expect(REG_MNT_BASE_HI, 32'h0000_00ff);
+  reg_write(REG_MNT_LIMIT_LO, 32'h1234_56ff);
+  reg_expect(REG_MNT_LIMIT_LO, 32'h1234_5600);
+  reg_write(REG_MNT_LIMIT_HI, 32'h0000_0012);
+  reg_expect(REG_MNT_LIMIT_HI, 32'h0000_0012);
+  reg_expect(REG_MNT_STATUS, 32'h0);
+  reg_expect(REG_PWR_STATUS, 32'h0);
+
+  // empty commands complete at once
+  mnt_range(MNT_CLEAN, 40'h10_0000_1000, 40'h10_0000_0f00);
+  mnt_set_way(MNT_CLEAN, 3, 2, 16'hffff, 4'hf);
+  mnt_set_way(MNT_CLEAN, 0, NUM_SETS - 1, 16'h0, 4'hf);
+  mnt_set_way(MNT_CLEAN, 0, NUM_SETS - 1, 16'hffff, 4'h0);
+  mnt_range(MNT_CLEAN_INVALIDATE, 40'h10_0000_0000, 40'h10_0000_ff00);
+
+  // sixteen superblocks in a row cover all four banks
+  first = 40'h11_0000_0000;
+  last  = first + 40'(16 * 256) - 1;
+  for (int i = 0; i < 64; i++) lines.push_back(first + 40'(64 * i));
+  dirty_lines(lines);
+  mnt_range(MNT_CLEAN, first, last);
+
+  // cleaned lines stay resident
+  count_all(CNT_READ_HIT, hits_before);
+  foreach (lines[i]) read_line_sync(i % PORTS, lines[i]);
+  count_all(CNT_READ_HIT, hits_after);
+  if (hits_after - hits_before != 64)
+    fail($sformatf("%0d of 64 cleaned lines hit", hits_after - hits_before));
+
+  // part of a range, then the rest, with new writes between
+  dirty_lines(lines);
+  mnt_range(MNT_CLEAN_INVALIDATE, first, first + 40'(5 * 256) - 1);
+  dirty_lines(lines);
+  mnt_range(MNT_CLEAN, first + 40'(3 * 256), last);
+  mnt_expect_status(0, "range commands");
+
+  // a second START while a command runs, START with OP 0, and a power START are rejected
+  dirty_lines(lines);
+  memory_backpressure(20);
+  mnt_set_way_start(MNT_CLEAN, 0, NUM_SETS - 1, 16'hffff, 4'hf);
+  reg_write(REG_MNT_CTRL, MNT_START | MNT_RANGE | MNT_INVALIDATE);
+  reg_read(REG_MNT_CTRL, data);
+  if (!data[31]) fail("START reads 0 while a command runs");
+  reg_write(REG_PWR_CTRL, MNT_START | 32'h1);
+  wait_done(IRQ_MNT_DONE, "command with rejected starts", 1);
+  memory_backpressure(100);
+  reg_expect(REG_PWR_STATUS, 32'h0);
+  mnt_expect_status(MNT_STATUS_REJECTED, "second START");
+  reg_write(REG_MNT_CTRL, MNT_START);
+  mnt_expect_status(MNT_STATUS_REJECTED, "START with OP 0");
+  reg_read(REG_IRQ_STATUS, data);
+  if (data[IRQ_MNT_DONE] || data[IRQ_PWR_DONE])
+    fail($sformatf("rejected starts set IRQ_STATUS %08h", data));
+
+  // the done bit raises irq only when enabled
+  reg_write(REG_IRQ_ENABLE, 32'h0);
+  mnt_range_start(MNT_CLEAN, first, last);
+  tick(2000);
+  if (irq) fail("irq high with MNT_DONE disabled");
+  reg_expect(REG_IRQ_STATUS, 32'h1 << IRQ_MNT_DONE, 32'h1 << IRQ_MNT_DONE);
+  reg_expect(REG_MNT_CTRL, 32'h0, MNT_START);
+  reg_write(REG_IRQ_ENABLE, IRQ_DONE_BITS);
+  tick(2);
+  if (!irq) fail("irq low with MNT_DONE pending and enabled");
+  reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_MNT_DONE);
+  final_readback();
+  mnt_report();
+endtask
+
+// set and way commands, invalidate and clean-and-invalidate
+task automatic test_mnt_set_way();
+  addr_t lines[$];
+  longint misses_before;
+  longint misses_after;
+  mnt_begin();
+  for (int b = 0; b < BANKS; b++)
+    for (int s = 0; s < NUM_SETS; s++) lines.push_back(line_at(b, s, 600 + s % 3, s % 4));
+
+  // clean of some sets and ways, then of whole sets
+  dirty_lines(lines);
+  mnt_set_way(MNT_CLEAN, 2, 5, 16'h3, 4'b0101);
+  mnt_set_way(MNT_CLEAN, 0, NUM_SETS - 1, 16'hffff, 4'b0011);
+  mnt_set_way(MNT_CLEAN, 0, NUM_SETS / 2, 16'hffff, 4'b1100);
+
+  // invalidate drops the writes since the clean, and reads return memory's data
+  dirty_lines(lines);
+  mnt_set_way(MNT_INVALIDATE, 0, NUM_SETS - 1, 16'hffff, 4'hf);
+  count_all(CNT_READ_MISS, misses_before);
+  foreach (lines[i]) read_line_sync(i % PORTS, lines[i]);
+  count_all(CNT_READ_MISS, misses_after);
+  if (misses_after - misses_before != lines.size())
+    fail($sformatf("%0d of %0d invalidated lines missed", misses_after - misses_before, lines.size()
+         ));
+
+  // clean-and-invalidate keeps the data and empties the sets
+  dirty_lines(lines);
+  mnt_set_way(MNT_CLEAN_INVALIDATE, 0, NUM_SETS - 1, 16'hffff, 4'hf);
+  count_all(CNT_READ_MISS, misses_before);
+  foreach (lines[i]) read_line_sync(i % PORTS, lines[i]);
+  count_all(CNT_READ_MISS, misses_after);
+  if (misses_after - misses_before != lines.size())
+    fail($sformatf(
+         "%0d of %0d lines missed after clean-and-invalidate",
+         misses_after - misses_before,
+         lines.size()
+         ));
+
+  // invalidate by range of a line cleaned and written again keeps the first write only
+  dirty_lines(lines);
+  mnt_range(MNT_CLEAN, sb_addr_of(lines[0]), sb_addr_of(lines[7]));
+  dirty_lines(lines);
+  mnt_range(MNT_INVALIDATE, sb_addr_of(lines[0]), sb_addr_of(lines[7]));
+  foreach (lines[i]) read_line_sync(i % PORTS, lines[i]);
+  mnt_expect_status(0, "set and way commands");
+  final_readback();
+  mnt_report();
+endtask
+
+// power-down of every way of one port's mask, of every way, and power-up
+task automatic test_mnt_power();
+  longint misses_before;
+  longint misses_after;
+  addr_t line;
+  bit [31:0] data;
+  mnt_begin();
+  random_traffic(60, 40'h12_0000_0000, 4 * NUM_SETS * NUM_WAYS, 50, 8);
+
+  // port 1 keeps ways 0 and 1 only, and both go to sleep
+  reg_write(REG_PART_MASK + 12'h4, 32'h3);
+  pwr_change(16'h3);
+  line = line_at(2, 4, 700);
+  write_line_sync(1, line, 1);
+  read_line_sync(1, line);
+  count_all(CNT_READ_MISS, misses_before);
+  read_line_sync(1, line);
+  count_all(CNT_READ_MISS, misses_after);
+  if (misses_after != misses_before + 1) fail("port 1 placed a line with every way asleep");
+  random_traffic(60, 40'h12_0000_0000, 4 * NUM_SETS * NUM_WAYS, 50, 8);
+
+  // waking the ways gives port 1 its mask back
+  pwr_change(16'h0);
+  line = line_at(3, 5, 701);
+  read_line_sync(1, line);
+  count_all(CNT_READ_MISS, misses_before);
+  read_line_sync(1, line);
+  count_all(CNT_READ_MISS, misses_after);
+  if (misses_after != misses_before) fail("port 1 did not place a line after power-up");
+  reg_write(REG_PART_MASK + 12'h4, way_mask());
+
+  // every way under traffic, which then takes the no-allocate path
+  fork
+    random_traffic(120, 40'h12_0000_0000, 4 * NUM_SETS * NUM_WAYS, 50, 8);
+    begin
+      tick(150);
+      pwr_change(16'hffff);
+      tick(300);
+      pwr_change(16'h0);
+    end
+  join
+
+  // a change while another runs is rejected, and one that changes nothing completes
+  pwr_start(16'h6);
+  reg_write(REG_PWR_CTRL, MNT_START | 32'h1);
+  reg_write(REG_MNT_CTRL, MNT_START | MNT_CLEAN);
+  wait_done(IRQ_PWR_DONE, "power change with rejected starts", 0);
+  reg_expect(REG_PWR_STATUS, 32'h6);
+  mnt_expect_status(MNT_STATUS_REJECTED, "START during a power change");
+  pwr_change(16'h6);
+  pwr_change(16'h0);
+  reg_read(REG_PWR_CTRL, data);
+  if (data[15:0] != 0) fail($sformatf("PWR_CTRL.WAYS_OFF reads %04h", data[15:0]));
+  mnt_expect_status(0, "power");
+  final_readback();
+  mnt_report();
+endtask
+
+// reset in the middle of a command and of a power-down, and an access right after it
+task automatic mnt_reset_case(bit power);
+  txn reads[PORTS];
+  txn writes[PORTS];
+  bit [31:0] data;
+  addr_t lines[$];
+  for (int i = 0; i < 64; i++) lines.push_back(line_at(i % BANKS, i % NUM_SETS, 800 + i / 16));
+  dirty_lines(lines);
+  memory_backpressure(30);
+  if (power) pwr_start(16'h5);
+  else mnt_set_way_start(MNT_CLEAN_INVALIDATE, 0, NUM_SETS - 1, 16'hffff, 4'hf);
+  tick(20 + $urandom % 40);
+  reg_read(power ? REG_PWR_CTRL : REG_MNT_CTRL, data);
+  if (!data[31]) note("the change was over before the reset");
+
+  rst_n <= 1'b0;
+  @(posedge clk);
+  reset_traffic();
+  memory_backpressure(100);
+  tick(6);
+  for (int p = 0; p < PORTS; p++) begin
+    writes[p] = write_burst(p, 8'h1, lines[p], 1, 5, BURST_INCR, 1);
+    reads[p]  = read_burst(p, 8'h2, lines[p+4], 1, 5, BURST_INCR);
+  end
+  rst_n <= 1'b1;
+  release_cycle = cycle + 1;
+  wait_init();
+  wait_idle();
+  reg_expect(REG_MNT_CTRL, 32'h0, MNT_START);
+  reg_expect(REG_PWR_CTRL, 32'h0, MNT_START);
+  reg_expect(REG_PWR_STATUS, 32'h0);
+  reg_expect(REG_MNT_STATUS, 32'h0);
+  reg_write(REG_IRQ_ENABLE, IRQ_DONE_BITS);
+
+  // every way works again
+  for (int p = 0; p < PORTS; p++) read_line_sync(p, lines[p]);
+  random_traffic(40, 40'h13_0000_0000, 2 * NUM_SETS * NUM_WAYS, 50, 8);
+  mnt_range(MNT_CLEAN, 40'h13_0000_0000, 40'h13_0000_0000 + 40'(2 * NUM_SETS * NUM_WAYS * 64));
+endtask
+
+task automatic test_mnt_reset();
+  mnt_begin();
+  mnt_reset_case(0);
+  mnt_reset_case(1);
+  mnt_reset_case(0);
+  final_readback();
+  mnt_report();
+endtask
+
+// error-log entries for errors injected while traffic and a clean run
+task automatic wait_error_log(int error_type, int bank, int limit);
+  bit [31:0] info;
+  bit found;
+  reg_poll(REG_ERR_STATUS, 32'h1, 32'h1, limit, found);
+  if (!found) begin
+    fail($sformatf("no error log entry of type %0d within %0d cycles", error_type, limit));
+    return;
+  end
+  reg_read(REG_ERR_INFO, info);
+  if (info[3:0] != error_type || info[5:4] != bank)
+    fail($sformatf("ERR_INFO %08h, expected type %0d in bank %0d", info, error_type, bank));
+  reg_write(REG_ERR_STATUS, 32'h3);
+endtask
+
+task automatic test_mnt_ecc();
+  addr_t base;
+  addr_t line;
+  txn t;
+  bit slverr;
+  poison_allowed = 1;
+  mnt_begin();
+  base = 40'h14_0000_0000;
+
+  // corrected errors in a line read while traffic and a whole-cache clean run
+  for (int round = 0; round < 2; round++) begin
+    int bank;
+    bank = 1 + round;
+    line = line_at(bank, 5, 950 + round);
+    inject(round, bank, 64'h1 << (3 + round));
+    write_line_sync(0, line, 0);
+    wait_injected();
+    fork
+      random_traffic(150, base, 4 * NUM_SETS * NUM_WAYS, 50, 8);
+      begin
+        tick(100);
+        mnt_set_way_start(MNT_CLEAN, 0, NUM_SETS - 1, 16'hffff, 4'hf);
+        t = read_line(3, line);
+        wait_error_log(round == 0 ? ERR_TAG_CORRECTED : ERR_DATA_CORRECTED, bank, 4000);
+        wait_done(IRQ_MNT_DONE, "clean with a corrected error", 1);
+      end
+    join
+    reg_write(REG_MNT_STATUS, 32'h3);
+    clear_errors();
+  end
+
+  // an uncorrectable tag under a dirty line: the range clean loses it and reports ERROR
+  line = line_at(2, 7, 900);
+  inject(0, 2, 64'h3);
+  write_line_sync(0, line, 1);
+  mnt_range(MNT_CLEAN, sb_addr_of(line), sb_addr_of(line), 0);
+  mnt_expect_status(MNT_STATUS_ERROR, "clean over an uncorrectable tag");
+  expect_error_log(ERR_TAG_UNCORRECTABLE, 2, line, 0);
+  clear_errors();
+  settle_to_memory(range_scope(sb_addr_of(line), sb_addr_of(line)));
+  read_line_sync(1, line);
+
+  // an uncorrectable data error under a dirty line: written back poisoned, and ERROR
+  line = line_at(3, 8, 901);
+  inject(1, 3, 64'h3);
+  write_line_sync(0, line, 0);
+  wait_injected();
+  mnt_range(MNT_CLEAN, sb_addr_of(line), sb_addr_of(line), 0);
+  mnt_expect_status(MNT_STATUS_ERROR, "clean over an uncorrectable data error");
+  expect_error_log(ERR_DATA_UNCORRECTABLE, 3, line, 0);
+  if (count_write_backs(line[39:6], 1) == 0)
+    fail("dirty line with a data error not written back poisoned");
+  unsettle_from_memory(line[39:6]);
+  clear_errors();
+  read_maybe_poisoned(1, line, slverr);
+  if (!slverr) fail("read of the poisoned cleaned line answered OKAY");
+  t = write_line(2, line);
+  wait_txn(t);
+  final_readback();
+  mnt_report();
+endtask
