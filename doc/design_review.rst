@@ -24,7 +24,7 @@ targets (``make test-NAME``).
      - high
      - A maintenance command completes only when every victim-buffer entry
        occupied at its last operation has its B response.
-     - not written, maintenance is not built
+     - ``top_mnt_victim_wait``
    * - R2
      - A read finds a double-bit error in way A. A fill admitted before the
        poison operation empties way A and writes a new line there, which the
@@ -77,7 +77,7 @@ targets (``make test-NAME``).
      - medium
      - While a maintenance operation waits on a superblock, new port requests
        to it are held.
-     - not written, maintenance is not built
+     - ``top_mnt_mask_race``
    * - R9
      - A free 32 B slot costs nothing for a 16 B line, so 4x lines sit in 32 B
        slots. A way with only zero lines has no class.
@@ -110,7 +110,7 @@ targets (``make test-NAME``).
      - A maintenance operation is admitted only when no request in the
        pipeline, MSHR or fill-buffer entry remains for its superblock or set,
        and new requests to it are held meanwhile.
-     - not written, maintenance is not built
+     - ``top_mnt_merge_race``
    * - S2
      - A dirty line with an unread double-bit error is evicted. The victim read
        finds the error after the tag write, so nothing is poisoned and the bad

@@ -196,6 +196,84 @@ Top-level tests
    * - ``top_verilator``, ``top_verilator_assert``
      - the same testbench built in Verilator, with assertions
 
+Maintenance and way power
+=========================
+
+These tests run with the reference model, which checks the write-back and drop
+masks of every ``op=maint`` record against its own tag state. Each command and
+power change is waited for on ``irq`` with only ``MNT_DONE`` and ``PWR_DONE``
+enabled. In the cycle ``irq`` rises, memory is compared with the shadow over the
+command's scope: every byte of a written line must hold a value that no write
+with an OKAY B before the ``START`` write replaced. A set-and-way command is
+checked only when it names every way, and a power change only when it powers
+down every way. After an invalidate the shadow of its scope is set to what
+memory holds, which is the outcome the interface specification gives, and the
+model drops the same data from its own copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``top_mnt_use_case_1``, ``top_mnt_use_case_2``,
+       ``top_mnt_use_case_stress``
+     - the fifth use case of the requirements. Four-port random traffic with
+       writes, during which rounds of a range clean, a partition-mask change,
+       a clean-and-invalidate of the whole window and a power-down and
+       power-up of one way run. A final clean of the window checks every
+       acknowledged write in memory. At 16 and 2 sets, and on the mix with
+       compressible writes
+   * - ``top_mnt_mask_race``
+     - design-review case R8 and a range clean racing a partition change: port
+       1 streams misses into the range and its mask is emptied zero to seven
+       cycles after ``START``, while port 2 writes to the same range
+   * - ``top_mnt_merge_race``
+     - design-review case S1. A partial write merged into the MSHR of a read
+       miss with a 200-cycle memory, acknowledged, then a range or set-and-way
+       clean of it. Partial write misses before a clean-and-invalidate. A write
+       to a dirty 4x line issued from three cycles before to two cycles after
+       the ``START`` of a range clean of it, followed by a second clean
+   * - ``top_mnt_load``
+     - four ports keep every way of every set hit with reads and full-line
+       writes while a set-and-way clean of the whole cache and a range clean of
+       all its lines run. The admission share is taken from the log over each
+       command's window, per bank, and fails below one operation in eight
+       cycles (``MEASURE mnt_admission``)
+   * - ``top_mnt_victim_wait``
+     - design-review case R1. A dirty line is evicted while the W channel of
+       its master port is stalled, and a range clean of its superblock, which
+       finds nothing in the tags, must not complete within 600 cycles. Once W
+       is released the clean completes with the line in memory, in all four
+       banks
+   * - ``top_mnt_range``
+     - maintenance register fields, empty commands (limit below base, first set
+       above last, no way, no bank), a range of sixteen superblocks over all
+       four banks whose cleaned lines must hit afterwards, partial ranges,
+       ``REJECTED`` for a second ``START``, for ``OP`` 0 and for a power
+       ``START`` during a command, and ``MNT_DONE`` with ``irq`` disabled and
+       enabled
+   * - ``top_mnt_set_way``
+     - set-and-way clean of some ways and banks, then of whole sets, an
+       invalidate whose lines must then miss and return memory's data, a
+       clean-and-invalidate whose lines must miss with their data, and a range
+       invalidate of lines written again after a clean
+   * - ``top_mnt_power``
+     - power-down of both ways of port 1's mask, after which its reads miss
+       every time, power-up, power-down of every way under traffic with the
+       full memory check, a power ``START`` and a command ``START`` rejected
+       during a change, and a change that changes nothing
+   * - ``top_mnt_reset``
+     - reset in the middle of a whole-cache clean-and-invalidate and of a
+       power-down, with accesses on all ports in the first cycle after reset,
+       ``START``, ``PWR_STATUS`` and ``MNT_STATUS`` reading 0, and traffic and a
+       clean afterwards
+   * - ``top_mnt_ecc``
+     - a corrected tag error and a corrected data error in a line read while
+       random traffic and a whole-cache clean run, with their log entries. An
+       uncorrectable tag under a dirty line, which the range clean loses, and
+       an uncorrectable data error under a dirty line, which is written back
+       with ``m_axi_wuser`` set, both setting ``MNT_STATUS.ERROR``
+
 The tests named ``top_cmp_*`` and ``top_hit_macros`` run on memory contents
 with 30% raw, 40% 2x, 20% 4x and 10% zero lines (plusarg ``+mix``, model
 option ``--mix``). ``top_cmp_modes``, ``top_hit_macros`` and the runs with
@@ -225,15 +303,6 @@ the landing that builds its part.
 
    * - Part
      - Case
-   * - maintenance
-     - a clean of the whole cache by set and way while a partial write miss is
-       merged in an MSHR, checking memory at completion
-   * - maintenance
-     - a range clean with the master W channel stalled over an evicted dirty
-       line, checking memory at completion
-   * - maintenance
-     - a range clean racing a partition change that empties one port's mask
-       while that port streams misses to the range
    * - predictor
      - reference-model replay of random traffic concentrated on sampled sets
    * - dueling

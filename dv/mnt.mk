@@ -1,7 +1,7 @@
 MNT_MODEL := dv/model/hl_ref_mnt.py
 
 MNT_TESTS := top_mnt_use_case_1 top_mnt_use_case_2 top_mnt_use_case_stress top_mnt_mask_race \
-	top_mnt_merge_race top_mnt_load top_mnt_range top_mnt_set_way top_mnt_power top_mnt_reset \
+	top_mnt_merge_race top_mnt_load top_mnt_victim_wait top_mnt_range top_mnt_set_way top_mnt_power top_mnt_reset \
 	top_mnt_ecc
 
 TESTS += $(MNT_TESTS)
@@ -29,6 +29,9 @@ test-top_mnt_load:
 		{ python3 $(MNT_MODEL) --log $(WORK)/top_mnt_load/oplog.txt \
 			--windows $(WORK)/top_mnt_load/measure.txt > $(WORK)/top_mnt_load/share.log; \
 		status=$$?; cat $(WORK)/top_mnt_load/share.log; exit $$status; }
+
+test-top_mnt_victim_wait:
+	@$(call top_test,top_mnt_victim_wait,$(TOP_SMALL),mnt-victim-wait,16,4)
 
 test-top_mnt_range:
 	@$(call top_test,top_mnt_range,$(TOP_SMALL),mnt-range,16,4)

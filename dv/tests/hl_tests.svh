@@ -1861,6 +1861,7 @@ task automatic run_test(string name);
     "mnt-mask-race": test_mnt_mask_race();
     "mnt-merge-race": test_mnt_merge_race();
     "mnt-load": test_mnt_load();
+    "mnt-victim-wait": test_mnt_victim_wait();
     "mnt-range": test_mnt_range();
     "mnt-set-way": test_mnt_set_way();
     "mnt-power": test_mnt_power();

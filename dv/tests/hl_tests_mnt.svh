@@ -528,6 +528,43 @@ task automatic test_mnt_load();
   mnt_report();
 endtask
 
+// a dirty victim waits for the W channel while a range clean of its superblock finds nothing in
+// the tags, and the clean must wait for its B
+task automatic test_mnt_victim_wait();
+  mnt_begin();
+  for (int round = 0; round < 4; round++) begin
+    addr_t line;
+    int master;
+    int waited;
+    line   = line_at(round, 2 + round, 1000 + round);
+    master = round / 2;
+    write_line_sync(round, line, 1);
+    wait_idle();
+    tick(200);
+
+    // fills of other superblocks evict it while W is stalled
+    mem_cfg[master].w_ready_pct = 0;
+    waited = 0;
+    for (int i = 0; i < 3 * NUM_WAYS && mem_writes_open[master] == 0; i++)
+    read_line_sync(round, line_at(round, 2 + round, 1100 + 16 * round + i));
+    while (mem_writes_open[master] == 0 && waited < 400) begin
+      tick(1);
+      waited++;
+    end
+    if (mem_writes_open[master] == 0) fail($sformatf("line %010h was not evicted", line));
+
+    mnt_range_start(MNT_CLEAN, sb_addr_of(line), sb_addr_of(line));
+    tick(600);
+    if (irq) fail($sformatf("range clean of %010h done while its write-back waits for W", line));
+    mem_cfg[master].w_ready_pct = 100;
+    mnt_range_wait(MNT_CLEAN);
+    if (count_write_backs(line[39:6]) == 0) fail($sformatf("line %010h never written back", line));
+  end
+  mnt_expect_status(0, "victim wait");
+  final_readback();
+  mnt_report();
+endtask
+
 // registers, empty commands, ranges over banks, rejections and the interrupt
 task automatic test_mnt_range();
   addr_t lines[$];
