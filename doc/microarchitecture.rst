@@ -113,7 +113,8 @@ the module ports.
    * - ``hl_mshr``
      - ``hl_bank``
      - ``mp_rsp_*`` responses in cycle 5, ``sv_rsp_*`` served targets,
-       ``fill_*`` fills, ``probe_hit``, ``mshr_free``, ``target_free``
+       ``fill_*`` fills, ``probe_hit``, ``mnt_probe_hit``, ``mshr_free``,
+       ``target_free``
      - event, valid and ready, valid and take, combinational, registered counts
    * - ``hl_mshr``
      - ``hl_wb``
@@ -274,6 +275,54 @@ that operation's RRPV write would change costs the fill has already used. A
 request whose line is in the fill buffer is held, and so is any later request
 to that line, so the hold is age-ordered.
 
+Maintenance admission
+---------------------
+
+The register block sends each bank its maintenance operations over
+``mnt_valid`` and ``mnt_ready``. The bank keeps one waiting operation in a
+register and raises ``mnt_ready`` only while that register is empty. A range
+operation names its superblock by line 0 in ``mnt_line_addr``. A set and way
+operation and a clear name ``mnt_set`` and ``mnt_way``.
+
+A waiting operation is admissible when no port request in cycles 1 to 5, no
+MSHR and no fill-buffer entry holds a line of its superblock (range) or of its
+set (set and way, clear). It also needs room in the tag write queue of its half
+(``wq_hold``), four victim-buffer entries and one data operation, which it
+reserves as a fill reserves them for its victims, and the decision returns the
+entries it does not use. Without the first condition a write merged into an
+MSHR before a clean would reach memory only after the command completed.
+
+From the cycle in which an operation waits, port requests to its superblock or
+set are not eligible. A port shows the bank only the head of its request queue
+for that bank, so the requests behind a held head wait as well and each port
+keeps its order. Fills and poison and scrub operations are never held, because
+they are what empties the MSHRs and the fill buffer. A held request cannot
+merge into an MSHR of the superblock either, so an MSHR that a port with an
+empty allocation mask would otherwise keep alive drains.
+
+The compare of the waiting operation against 32 MSHRs, 8 fill-buffer entries
+and the port requests in cycles 1 to 5 is registered (``block_reg`` in
+``hl_bank_mnt``), and admission uses the result of the cycle before. This is
+exact because the operation's address does not change while it waits. A line
+held in cycle t was either held in cycle t-1, and then seen by the registered
+compare, or belongs to the request admitted in cycle t-1. Such a request was
+not held, so it is of another superblock or set, provided the operation already
+waited in cycle t-1. The first compare of an operation is therefore made in the
+cycle after its handshake and used in the cycle after that, so an operation is
+admitted two cycles after its handshake at the earliest, and a bank takes at
+most one operation every three cycles. A request in cycle 5 takes its MSHR in
+the next cycle and is seen meanwhile as a request in cycle 5, and an MSHR
+becomes a fill-buffer entry at a single clock edge, so neither step opens a gap.
+
+Maintenance operations rank below fills. A counter of the cycles in which the
+waiting operation was admissible but not admitted raises it above fills after
+seven such cycles, so it is admitted in its eighth admissible cycle at the
+latest unless a poison or scrub operation takes that cycle. The counter
+restarts with each operation. A maintenance operation is an operation on its
+set for the rule that no fill follows one in the next cycle. Each operation
+raises ``mnt_passed`` in cycle 5, the cycle of its tag write, together with
+``mnt_error`` when it met a tag error.
+
 Miss path
 =========
 
@@ -292,6 +341,143 @@ seven cycles after its move at the earliest. When the offered fill is taken,
 the next ready entry is loaded in the same cycle, so fills can be admitted
 back to back. The fill-buffer entry is freed when the fill makes its tag
 write.
+
+Maintenance operations
+======================
+
+A maintenance operation passes the tag pipeline like every other operation. Its
+set is read in cycle 1, checked in cycles 2 and 3, decided in cycle 4 and
+written in cycle 5. The bank gives it a command, a scope and a clear flag with
+``adm_kind`` set to ``HL_OP_MAINT``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``adm_mnt_op``
+     - in, cycle 0
+     - 1 clean, 2 invalidate, 3 clean-and-invalidate
+   * - ``adm_mnt_range``
+     - in, cycle 0
+     - 1 for a range operation on the superblock of ``adm_line_addr``, whose
+       line index is 0, and 0 for a set-and-way operation on way ``adm_way``
+       of set ``adm_set``
+   * - ``adm_mnt_clear``
+     - in, cycle 0
+     - clear of way ``adm_way`` of set ``adm_set`` for power-up, where
+       ``adm_mnt_op`` is ignored
+   * - ``mnt_done``
+     - out, cycle 5
+     - the operation made its decision and its tag write
+   * - ``mnt_tag_error``
+     - out, cycle 5
+     - with ``mnt_done``, the operation met an uncorrectable tag error
+   * - ``mnt_repeat``
+     - out, cycle 5
+     - with ``mnt_done``, the bank must admit the same operation again
+   * - ``way_off``
+     - in, level
+     - ways that lookups ignore
+   * - ``way_sleep``
+     - in, level
+     - sleep pins of the ways' tag RAMs
+
+A set-and-way operation acts on way ``adm_way`` whatever superblock it holds. A
+range operation acts on the ways that hold its superblock S, found by the tag
+compare of a request, where one resident line of any index is enough. Because a
+way holds one 64 B line, or several lines of one class, the lines of S can be
+spread over up to four ways of the set.
+
+Clean writes back every dirty resident line of the way and clears its dirty
+bit, and the line stays resident with its poison bit and its RRPV. Invalidate
+drops every resident line without a write-back. Clean-and-invalidate writes
+back the dirty lines and drops every resident line. A way that is left without
+a resident line is written as the empty entry.
+
+Write-backs leave as the victims of an evicting fill do. One victim operation
+(``HL_DOP_VICTIM``) reads the way with the macros of its dirty data lines
+enabled and carries the victim list in ``dop_victims``, the data lines in slot
+order and then the dirty zero lines. A dirty zero line leaves as 64 zero bytes
+without a macro read, and a poisoned line carries its poison flag, which sets
+``m_axi_wuser``. The victim addresses are given on ``vic_alloc_*`` in cycle 5
+in list order. The operation reserves four victim-buffer entries and one data
+operation at admission, and ``res_vb_return`` gives back the entries it did
+not use. It takes no MSHR, read target, response place or error record.
+
+Since one victim operation reads one way, a pass of a range operation writes
+back the dirty lines of one way only. That way, W, is the lowest way holding S
+that has a dirty resident line.
+
+.. list-table:: Effect of one pass of a range operation
+   :header-rows: 1
+
+   * - Command
+     - Written back
+     - Dropped
+   * - clean
+     - dirty resident lines of W
+     - none
+   * - invalidate
+     - none
+     - every resident line of every way holding S
+   * - clean-and-invalidate
+     - dirty resident lines of W
+     - every resident line of W and of each way holding S without a dirty
+       line
+
+When a clean or clean-and-invalidate finds dirty lines of S in two or more
+ways, ``mnt_repeat`` is asserted with ``mnt_done``. The bank then admits the
+same operation again, and it has passed the pipeline only with a pass that
+ends without ``mnt_repeat``. Every pass cleans one more way, so a superblock
+takes at most four passes. A set-and-way operation and a clear never repeat.
+
+A maintenance operation writes no RRPV. A dropped line keeps its RRPV, which
+has no effect, because placement and aging count resident lines only and a
+fill sets the RRPV of the line it places.
+
+The maintenance decision is formed in cycle 4 beside the request decision, from
+the same forwarded entries and compare results, and the two meet in the final
+selection by operation kind. The victim list of W uses the ranking that
+``hl_repl`` applies to an emptied way. The tag write is forwarded to younger
+operations of the set as every tag write is (Tag pipeline).
+
+Tag errors
+----------
+
+A correctable error is corrected, and the corrected entry is used and reported
+as for a request. An uncorrectable error in any way of the set is reported as
+for a request, the record gets ``result=tag_error``, and ``mnt_tag_error`` is
+asserted with ``mnt_done``. The operation writes the empty entry to every
+faulty way, whose lines are lost, dirty ones included, and acts on the other
+ways as above. A faulty way takes no part in the tag compare, so when it held
+lines of S a range operation cannot tell, and acts on the readable ways of S
+alone. A set-and-way operation on a faulty way only empties it.
+
+Clear
+-----
+
+A clear writes the empty entry to way ``adm_way`` of ``adm_set`` without using
+what the RAM returned. It reports no tag error of any way of the set, changes
+no other way, writes nothing back and returns all four victim-buffer entries.
+The RRPVs of the cleared way keep their values, which count again only once a
+fill places a line there and sets its RRPV.
+
+Way power
+---------
+
+A way set in ``way_off`` is read as empty. Its codeword and syndrome are
+replaced by zeros when they are registered in cycle 2, so it gives no hit, no
+superblock match and no tag error. It is also removed from the allocation mask
+of every fill in cycle 3, even when ``part_mask`` still holds it. The tag
+unit never decides a write to an off way, apart from a clear, which writes the
+empty entry that the masked read already shows.
+
+``way_sleep`` drives the sleep pin of both tag RAMs of the way. A sleeping RAM
+neither reads nor writes and loses its content, so a way leaves ``way_off``
+only after it has been cleared in every set. The RRPV row holds every way of a
+set in one word and stays awake.
 
 Tag entry
 =========
@@ -858,6 +1044,19 @@ victim is decompressed when it is chosen for the master port. The unit's
 ``hl_dcmp`` holds one line at a time, so while a line is in it or waits for the
 W channel, other compressed victims wait and uncompressed ones still leave.
 
+Each write-back unit has ``2 * VB_ENTRIES`` (32) victim-buffer entries, and
+entry e of local bank k is slot ``VB_ENTRIES * k + e``, as in the low bits of
+``m_axi_awid``. A whole-line write-back from the fill buffer takes an entry as
+a victim does. For the completion of maintenance commands the unit reports two
+vectors of one bit per slot to the register block. ``wb_busy`` is high from the
+cycle after the slot is taken, by ``vic_alloc_*`` or by a ``wbq_*`` handshake,
+until the cycle after its B handshake. ``wb_freed`` is high for one cycle, the
+first cycle in which ``wb_busy`` of that slot is low again, so every slot that
+is busy in some cycle gets a ``wb_freed`` pulse in a later cycle. A slot is
+taken again at the earliest in its ``wb_freed`` cycle. Write-backs of
+maintenance operations count as dirty write-backs when they leave for the
+master port, as every other write-back does.
+
 Read hits and extraction
 ------------------------
 
@@ -919,20 +1118,3 @@ A victim read that finds a double-bit error sends the line to the write-back
 unit with its poison flag set, so ``m_axi_wuser`` marks it in memory even when
 the tag had no poison bit. A partial write whose read finds a double-bit error
 writes nothing, answers SLVERR and queues a poison operation.
-
-Not built
-=========
-
-The following parts are specified in the architecture and are not part of this
-build. Their rules are kept here so that the units built now leave room for
-them.
-
-Maintenance operations enter admission below fills. An operation for a
-superblock (range commands) or a set (set and way commands) is admitted only when
-no request in the tag pipeline, no MSHR and no fill-buffer entry remains for that
-superblock or set, and new port requests to it are held from the moment the
-operation waits. A command completes when all its operations have passed the
-pipeline and every victim-buffer entry that was occupied when its last operation
-passed has its B response. Without the first rule a write merged into an MSHR
-before the command would reach memory only after the command reported
-completion.
