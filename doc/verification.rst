@@ -94,7 +94,8 @@ fields written as ``key=value`` and separated by single spaces. A number is
 decimal, or hexadecimal with a ``0x`` prefix and as many digits as its signal
 needs. Records appear in cycle order, and the records of one cycle in bank
 order. The cycle count starts at 0 at the first clock edge of the simulation
-and is not reset.
+and is not reset. ``pred`` and ``duel`` records are replayed in log order,
+each applying to the later ``op`` records of its bank.
 
 .. list-table::
    :header-rows: 1
@@ -108,6 +109,16 @@ and is not reset.
    * - ``op``
      - for every cycle with ``log_valid`` set outside reset
      - see below
+   * - ``pred``
+     - for every predictor counter write, ahead of the ``op`` record of the
+       same bank and cycle
+     - ``cycle``, ``bank``, ``entry`` (three hexadecimal digits) and ``value``
+       (decimal)
+   * - ``duel``
+     - for every dueling decision, after the ``op`` record of the same bank
+       and cycle
+     - ``cycle``, ``bank``, ``comp``, ``miss_c``, ``miss_n``, ``hit_c``,
+       ``hit_n``, ``macro_c`` and ``macro_n``, all decimal
 
 .. list-table:: Fields of an ``op`` record
    :header-rows: 1
@@ -143,9 +154,9 @@ and is not reset.
        ``log_fill_poison``, ``log_victim_valid``
    * - ``comp``, ``zdet``
      - fills
-     - 1 when the line is compressed (``CTRL.COMP_MODE`` other than 1) and
-       when zero detection applies (``CTRL.ZERO_EN``), as sampled at the
-       decision of its miss or extraction
+     - 1 when the line is compressed (``CTRL.COMP_MODE`` 2, or mode 0 with
+       the set's dueling choice) and when zero detection applies
+       (``CTRL.ZERO_EN``), as taken at the decision of its miss or extraction
    * - ``class``, ``slot``
      - fills with ``placed=1``, reads and writes with ``result=hit``
      - class of the placed or hit line (0 64 B, 1 32 B, 2 16 B, 3 zero line)
@@ -224,18 +235,7 @@ in some records and not in others. The model reports the form it read as
 
 A signal that is unknown in simulation is written with ``x`` or ``z`` digits,
 which makes the record unreadable. A reader must refuse a record kind, a field or a value it does not
-know, so that the log of a later build is never checked only in part. The
-features that are not built add these fields:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Feature
-     - Fields
-   * - signature predictor
-     - ``rrpv`` (insertion or promotion value) on fills and hits, and a record
-       ``pred`` with ``cycle``, ``bank``, ``entry`` and ``value`` for every
-       counter write, placed after the operation that caused it
+know, so that the log of a later build is never checked only in part.
 
 Reference model
 ===============
@@ -783,7 +783,9 @@ Tag write queues
 
 The testbench keeps the count of queued writes of each half. The model knows
 which decisions write a tag entry: a placed fill, a write hit that sets the
-dirty bit or clears the poison bit, and a poison operation that marks a line.
+dirty bit or clears the poison bit, a poison operation that marks a line, and
+a maintenance operation that cleans, drops or clears a way or meets an
+uncorrectable entry.
 In each cycle a half whose queue is not empty pops one write when the
 operation in cycle 1 does not read that half, and a tag write in cycle 5
 joins the queue when the half is read or the queue is not empty. From these
@@ -797,6 +799,33 @@ half clean, some of them poisoned, and then write every line of one half in
 random order back to back, with reads of the written lines between, followed
 by more reads and writes of the same half. Cycle 1 then reads that half in
 almost every cycle, so its writes queue until the hold stops admission.
+
+Maintenance and way power
+-------------------------
+
+The model decides every pass of a maintenance operation by the rules of
+"Maintenance operations" in the microarchitecture specification, and the
+testbench compares the ``maint`` record fields, ``mnt_done``,
+``mnt_tag_error``, ``mnt_repeat``, the returned victim-buffer entries, the
+victim address and the victim operation with its poison flag. Every line is
+64 B in this test, so each way holds one line and a superblock spreads over
+several ways. The directed cases are:
+
+* a range clean of a superblock with dirty lines in two ways, passed three
+  times (a repeat, the second way, nothing left), then clean-and-invalidate,
+  invalidate of a dirty line and a range that finds no way,
+* set-and-way clean of every way, then invalidate or clean-and-invalidate of
+  every way, each right behind a write to the set,
+* a clear of a way that holds a dirty line,
+* an uncorrectable entry in the set during a range clean, a range whose
+  superblock sat in the faulty way, a corrected entry, a set-and-way operation
+  on a faulty way, and clears next to and on a faulty way,
+* a way switched off with ``way_off`` while it holds a dirty line, then read,
+  cleaned by range and by set and way and passed over by fills, put to sleep,
+  woken, cleared in every set and switched on again,
+* 600 random operations on one set with one in five a maintenance operation.
+
+The random phases also draw a maintenance operation for one operation in 25.
 
 Cover counts
 ------------
@@ -820,6 +849,9 @@ for the pipeline and one for the queues.
    * - tag write queues
      - cycles with the hold asserted in each half, cycles in which cycle 2
        takes a queued write of its set, tag writes that go straight to the RAM
+   * - maintenance
+     - range operations that find a way and that find none, repeats,
+       write-backs, passes that drop lines, uncorrectable tag errors, clears
 
 .. list-table:: Queue counts of ``make test-tag_unit``, seed 1
    :header-rows: 1
@@ -829,17 +861,53 @@ for the pipeline and one for the queues.
      - Most writes queued (even, odd)
      - Cycles forwarding from a queue
    * - 2 sets, 4 ways
-     - 31, 33
+     - 37, 37
      - 4, 4
-     - 1,792
+     - 1,932
    * - 16 sets, 4 ways
-     - 136, 135
+     - 156, 140
      - 4, 4
-     - 1,897
+     - 2,235
    * - 1,024 sets, 16 ways
-     - 204, 207
+     - 215, 214
      - 4, 5
-     - 1,497
+     - 1,887
+
+.. list-table:: Maintenance counts of ``make test-tag_unit``, seed 1
+   :header-rows: 1
+
+   * - Size
+     - Operations
+     - Range found, not found
+     - Repeats
+     - Write-backs
+     - Passes with drops
+     - Uncorrectable errors
+     - Clears
+   * - 2 sets, 4 ways
+     - 555
+     - 115, 135
+     - 7
+     - 101
+     - 178
+     - 3
+     - 70
+   * - 16 sets, 4 ways
+     - 567
+     - 121, 131
+     - 10
+     - 117
+     - 174
+     - 3
+     - 77
+   * - 1,024 sets, 16 ways
+     - 1,424
+     - 110, 76
+     - 42
+     - 91
+     - 115
+     - 3
+     - 1,062
 
 No run filled a queue to six. A queue grows only in a cycle in which cycle 1
 reads its half, that is, after an admission to the half one cycle earlier,
@@ -851,8 +919,12 @@ Not covered
 -----------
 
 The unit test drives no scrub operations and does not test the cancel of
-poison lines by a data write in flight (see Admission). Maintenance
-operations and compressed lines are not built.
+poison lines by a data write in flight (see Admission). It places no
+compressed or zero line, so a victim list of more than one line, a dirty zero
+line written back by maintenance and a way holding lines of one superblock in
+several slots are left to the top-level tests. The RAM models keep their
+content while asleep, so the test shows that a clear and ``way_off`` hide what
+a sleeping RAM held only where that content is still the old entry.
 
 Planted faults
 ==============
