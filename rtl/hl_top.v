@@ -385,19 +385,11 @@ module hl_top #(
   wire [NUM_MASTERS*WB_SLOTS-1:0] wb_busy;
   wire [NUM_MASTERS*WB_SLOTS-1:0] wb_freed;
 
-  // no maintenance source yet
-  assign mnt_valid = {NUM_BANKS{1'b0}};
-  assign mnt_op = {(NUM_BANKS * 2) {1'b0}};
-  assign mnt_range = {NUM_BANKS{1'b0}};
-  assign mnt_clear = {NUM_BANKS{1'b0}};
-  assign mnt_line_addr = {(NUM_BANKS * LINE_ADDR_W) {1'b0}};
-  assign mnt_set = {(NUM_BANKS * SET_W) {1'b0}};
-  assign mnt_way = {(NUM_BANKS * MNT_WAY_W) {1'b0}};
-  wire unused_mnt = ^{mnt_ready, mnt_passed, mnt_error, wb_busy, wb_freed};
-
-  // every way awake until the power control drives these
-  wire [NUM_BANKS*NUM_WAYS-1:0] way_off = {(NUM_BANKS * NUM_WAYS) {1'b0}};
-  wire [NUM_BANKS*NUM_WAYS-1:0] way_sleep = {(NUM_BANKS * NUM_WAYS) {1'b0}};
+  // way power, the same ways in every bank
+  wire [NUM_WAYS-1:0] csr_way_off;
+  wire [NUM_WAYS-1:0] csr_way_sleep;
+  wire [NUM_BANKS*NUM_WAYS-1:0] way_off = {NUM_BANKS{csr_way_off}};
+  wire [NUM_BANKS*NUM_WAYS-1:0] way_sleep = {NUM_BANKS{csr_way_sleep}};
 
   // banks
   generate
@@ -576,7 +568,10 @@ module hl_top #(
   hl_csr #(
       .NUM_SETS (NUM_SETS),
       .NUM_WAYS (NUM_WAYS),
-      .NUM_MSHRS(NUM_MSHRS)
+      .NUM_MSHRS(NUM_MSHRS),
+      .WB_SLOTS (WB_SLOTS),
+      .SET_W    (SET_W),
+      .WAY_W    (MNT_WAY_W)
   ) u_csr (
       .clk(clk),
       .rst_n(rst_n),
@@ -613,7 +608,21 @@ module hl_top #(
       .bank_err_addr_valid(bank_err_addr_valid),
       .wb_err_valid(wb_err_valid),
       .wb_err_type(wb_err_type),
-      .wb_err_addr(wb_err_addr)
+      .wb_err_addr(wb_err_addr),
+      .mnt_valid(mnt_valid),
+      .mnt_ready(mnt_ready),
+      .mnt_op(mnt_op),
+      .mnt_range(mnt_range),
+      .mnt_clear(mnt_clear),
+      .mnt_line_addr(mnt_line_addr),
+      .mnt_set(mnt_set),
+      .mnt_way(mnt_way),
+      .mnt_passed(mnt_passed),
+      .mnt_error(mnt_error),
+      .wb_busy(wb_busy),
+      .wb_freed(wb_freed),
+      .way_off(csr_way_off),
+      .way_sleep(csr_way_sleep)
   );
 
 endmodule
