@@ -4,6 +4,7 @@ import argparse
 import sys
 
 import hl_ref_pred
+from hl_ref_mnt import MAINT_FIELDS, Maintenance
 
 NUM_BANKS = 4
 LINES_PER_SB = 4
@@ -273,7 +274,7 @@ def parse_record(text, lineno, form=None):
 
     parsed = {}
     for key, value in fields.items():
-        if key in ("op", "result"):
+        if key in ("op", "result", "mnt"):
             parsed[key] = value
         else:
             parsed[key] = parse_int(value, key, lineno)
@@ -303,6 +304,8 @@ def parse_record(text, lineno, form=None):
             required |= REQUEST_FIELDS
             if result == "hit":
                 required |= HIT_FIELDS
+        if op == "maint":
+            required |= MAINT_FIELDS
         if op == "write":
             required |= WRITE_FIELDS
             if result == "hit":
@@ -485,6 +488,7 @@ class Model:
                           class_unknown=0, extractions=0, evicted_lines=0,
                           zero_victims=0, multi_victims=0)
         self.pred = hl_ref_pred.PredReplay(self, Mismatch, predictor)
+        self.maintenance = Maintenance(self, Mismatch, LogError)
 
     # line data
 
@@ -560,7 +564,9 @@ class Model:
         result = record["result"]
 
         if op == "maint":
-            raise LogError("line %d: maintenance operations are not built" % record.lineno)
+            self.maintenance.apply(bank, record)
+            self.check_state(bank, record["set"])
+            return
         self.pred.take_request(record)
 
         if record.get("inval", 0) and result != "tag_error":
@@ -636,6 +642,7 @@ class Model:
         write = record["op"] == "write"
 
         if write:
+            self.maintenance.before_write(bank, line_addr)
             if record["wmask"] >> LINE_BYTES or record["wdata"] >> (8 * LINE_BYTES):
                 raise LogError("line %d: write data out of range" % record.lineno)
 

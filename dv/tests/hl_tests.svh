@@ -1804,6 +1804,7 @@ endtask
 `include "hl_tests_records.svh"
 `include "hl_tests_cmp.svh"
 `include "hl_tests_pred.svh"
+`include "hl_tests_mnt.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1866,6 +1867,16 @@ task automatic run_test(string name);
     "pred-modes": test_pred_modes();
     "pred-disable": test_pred_disable();
     "pred-reset": test_pred_reset();
+    "mnt-use-case": test_mnt_use_case();
+    "mnt-mask-race": test_mnt_mask_race();
+    "mnt-merge-race": test_mnt_merge_race();
+    "mnt-load": test_mnt_load();
+    "mnt-victim-wait": test_mnt_victim_wait();
+    "mnt-range": test_mnt_range();
+    "mnt-set-way": test_mnt_set_way();
+    "mnt-power": test_mnt_power();
+    "mnt-reset": test_mnt_reset();
+    "mnt-ecc": test_mnt_ecc();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
