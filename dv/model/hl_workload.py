@@ -2,6 +2,7 @@
 
 import argparse
 import json
+import os
 import sys
 
 import hl_pred_model as pred
@@ -13,7 +14,7 @@ LINES_PER_SB = 4
 WORD_COUNT = 16
 MASK64 = (1 << 64) - 1
 
-KINDS = ("loop", "scan_loop", "chase")
+KINDS = ("loop", "scan_loop", "chase", "buffers")
 CLASSES = ("raw", "2x", "4x", "zero")
 CLASS_LINES = {"raw": 1, "2x": 2, "4x": 4}
 CLASS_UNITS = {"raw": 4, "2x": 2, "4x": 1, "zero": 0}
@@ -23,7 +24,7 @@ RRPV_HIT = 0
 
 FIELDS = {"name", "kind", "footprint_lines", "stride_lines", "loops", "mix", "write_percent",
           "seed"}
-SCAN_FIELDS = {"scan_per_loop"}
+KIND_FIELDS = {"scan_loop": {"scan_per_loop"}, "buffers": {"buffers"}}
 
 LOOP_SIGNATURE = 0x1000
 SCAN_SIGNATURE = 0x2000
@@ -67,7 +68,7 @@ def load(path):
     with open(path) as handle:
         settings = json.load(handle)
     keys = set(settings)
-    required = FIELDS | (SCAN_FIELDS if settings.get("kind") == "scan_loop" else set())
+    required = FIELDS | KIND_FIELDS.get(settings.get("kind"), set())
     if keys != required:
         raise SettingsError("%s: fields %s, expected %s" % (path, sorted(keys), sorted(required)))
     if settings["kind"] not in KINDS:
@@ -75,14 +76,14 @@ def load(path):
     mix = settings["mix"]
     if set(mix) != set(CLASSES) or sum(mix.values()) != 100:
         raise SettingsError("%s: mix must give %s summing to 100" % (path, "/".join(CLASSES)))
-    for key in ("footprint_lines", "stride_lines", "loops"):
+    for key in ("footprint_lines", "stride_lines", "loops") + (("buffers",) if "buffers" in keys else ()):
         if settings[key] < 1:
             raise SettingsError("%s: %s below 1" % (path, key))
     return settings
 
 
-def scaled(lines, sets):
-    return max(1, lines * sets // FULL_SETS)
+def scaled(lines, sets, ways=NUM_WAYS):
+    return max(1, lines * sets * ways // (FULL_SETS * NUM_WAYS))
 
 
 def base_line(settings):
@@ -158,41 +159,62 @@ def line_bytes(settings, line_addr):
 
 # access trace
 
-def loop_lines(settings, sets, base):
-    count = scaled(settings["footprint_lines"], sets)
+def loop_lines(settings, sets, base, ways=NUM_WAYS):
+    count = scaled(settings["footprint_lines"], sets, ways)
     return [base + index * settings["stride_lines"] for index in range(count)]
 
 
-def trace(settings, sets):
+def passes(settings, sets, ways=NUM_WAYS):
     random = Random(settings["seed"])
     base = base_line(settings)
     signature_salt = (settings["seed"] & 0xF) << 8
     writes = settings["write_percent"]
-    lines = loop_lines(settings, sets, base)
+    lines = loop_lines(settings, sets, base, ways)
     kind = settings["kind"]
     if kind == "chase":
         random.shuffle(lines)
-    scan_next = base + len(lines) * settings["stride_lines"] + (1 << 20)
+    span = len(lines) * settings["stride_lines"]
+    scan_next = base + span + (1 << 20)
     scan_share = settings.get("scan_per_loop", 0)
     scan_owed = 0.0
-    for _ in range(settings["loops"]):
-        for position, line_addr in enumerate(lines):
-            if kind == "chase":
-                signature = CHASE_SIGNATURE | signature_salt | (line_addr & 0x3)
-            else:
-                phase = position * LOOP_PHASES // len(lines)
-                signature = LOOP_SIGNATURE | signature_salt | phase
-            write = random.below(100) < writes
-            yield line_addr, write, signature
-            scan_owed += scan_share
-            while scan_owed >= 1.0:
-                scan_owed -= 1.0
-                yield scan_next, False, SCAN_SIGNATURE | signature_salt
-                scan_next += 1
+    number = 0
+    for buffer in range(settings.get("buffers", 1)):
+        # each buffer starts on a superblock boundary past the one before
+        offset = buffer * ((span + LINES_PER_SB - 1) // LINES_PER_SB * LINES_PER_SB)
+        for _ in range(settings["loops"]):
+            for position, line_addr in enumerate(lines):
+                line_addr += offset
+                if kind == "chase":
+                    signature = CHASE_SIGNATURE | signature_salt | (line_addr & 0x3)
+                else:
+                    phase = position * LOOP_PHASES // len(lines)
+                    signature = LOOP_SIGNATURE | signature_salt | phase
+                write = random.below(100) < writes
+                yield number, line_addr, write, signature
+                scan_owed += scan_share
+                while scan_owed >= 1.0:
+                    scan_owed -= 1.0
+                    yield number, scan_next, False, SCAN_SIGNATURE | signature_salt
+                    scan_next += 1
+            number += 1
 
 
-def write_trace(settings, sets, out):
-    for line_addr, write, signature in trace(settings, sets):
+def trace(settings, sets, ways=NUM_WAYS):
+    for _, line_addr, write, signature in passes(settings, sets, ways):
+        yield line_addr, write, signature
+
+
+def first_pass_accesses(settings, sets, ways=NUM_WAYS):
+    count = 0
+    for number, _, _, _ in passes(settings, sets, ways):
+        if number > 0:
+            break
+        count += 1
+    return count
+
+
+def write_trace(settings, sets, out, ways=NUM_WAYS):
+    for line_addr, write, signature in trace(settings, sets, ways):
         out.write("%09x %s %04x %s\n" % (line_addr, "w" if write else "r", signature,
                                          line_class(settings, line_addr)))
 
@@ -339,6 +361,159 @@ def estimate(settings, sets, predict=False):
     return rates
 
 
+# figures of simulation runs
+
+class RunError(Exception):
+    pass
+
+
+def read_measures(path):
+    measures = {}
+    try:
+        with open(path) as handle:
+            for text in handle:
+                words = text.split()
+                if len(words) != 3 or words[0] != "MEASURE" or not words[1].startswith("work_"):
+                    raise RunError("%s: cannot read line: %s" % (path, text.rstrip()))
+                measures[words[1][len("work_"):]] = int(words[2])
+    except OSError as error:
+        raise RunError("%s: %s" % (path, error.strerror))
+    for key in ("accesses", "hits", "read_hits", "hit_macros"):
+        if key not in measures:
+            raise RunError("%s: no work_%s figure" % (path, key))
+    if measures["accesses"] == 0:
+        raise RunError("%s: no access was measured" % path)
+    return measures
+
+
+def hit_rate(measures):
+    return 100.0 * measures["hits"] / measures["accesses"]
+
+
+def log_records(path):
+    try:
+        with open(path) as handle:
+            for text in handle:
+                words = text.split()
+                if not words:
+                    continue
+                fields = {}
+                for word in words[1:]:
+                    key, equals, value = word.partition("=")
+                    if not equals:
+                        raise RunError("%s: cannot read record: %s" % (path, text.rstrip()))
+                    fields[key] = value
+                yield words[0], fields
+    except OSError as error:
+        raise RunError("%s: %s" % (path, error.strerror))
+
+
+def dueling_decisions(path):
+    """Return the port accesses seen and every duel record with the accesses logged before it."""
+    accesses = 0
+    decisions = []
+    for kind, fields in log_records(path):
+        if kind == "op" and fields.get("op") in ("read", "write"):
+            accesses += 1
+        elif kind == "duel":
+            if "bank" not in fields or fields.get("comp") not in ("0", "1"):
+                raise RunError("%s: duel record without bank or comp" % path)
+            decisions.append((accesses, int(fields["bank"]), fields["comp"] == "1"))
+    return accesses, decisions
+
+
+def all_off_at(decisions):
+    state = [True] * NUM_BANKS
+    for accesses, bank, comp in decisions:
+        state[bank] = comp
+        if not any(state):
+            return accesses
+    return None
+
+
+def gain_report(settings_paths, runs, gain):
+    print("hardware hit rates over the measured phase, from CNT[b][0..3]")
+    print("%-20s %-10s %10s %8s %8s %8s" % ("workload", "kind", "accesses", "off %", "on %",
+                                            "gain"))
+    gains = []
+    for path in settings_paths:
+        settings = load(path)
+        run = os.path.join(runs, os.path.splitext(os.path.basename(path))[0])
+        off = read_measures(os.path.join(run, "off", "measure.txt"))
+        on = read_measures(os.path.join(run, "on", "measure.txt"))
+        if off["accesses"] != on["accesses"]:
+            raise RunError("%s: %d accesses measured off, %d on" % (settings["name"],
+                                                                 off["accesses"], on["accesses"]))
+        figures = [hit_rate(off), hit_rate(on)]
+        gains.append(figures[1] - figures[0])
+        print("%-20s %-10s %10d %8.2f %8.2f %8.2f" % (settings["name"], settings["kind"],
+                                                     on["accesses"], figures[0], figures[1],
+                                                     gains[-1]))
+    mean = sum(gains) / len(gains)
+    print("mean gain %.2f points over %d workloads, target %.1f: %s" % (
+        mean, len(gains), gain, "met" if mean >= gain else "MISSED"))
+    return 0 if mean >= gain else 1
+
+
+def incompressible_report(log, on_path, srrip_path, within):
+    on = read_measures(on_path)
+    accesses, decisions = dueling_decisions(log)
+    off_at = all_off_at(decisions)
+    failures = []
+    if off_at is None:
+        print("compression still on in some bank after %d accesses" % accesses)
+        failures.append("dueling never turned compression off in every bank")
+    else:
+        print("every bank's dueling state off after %d accesses, limit %d" % (off_at, within))
+        if off_at > within:
+            failures.append("compression off only after %d accesses" % off_at)
+        later = [(count, bank) for count, bank, comp in decisions if count > off_at and comp]
+        if later:
+            print("compression on again in bank %d after %d accesses" % (later[0][1],
+                                                                       later[0][0]))
+    if srrip_path is None:
+        print("hit rate %.2f %% in mode 0 with the predictor, plain SRRIP not run" % hit_rate(on))
+    else:
+        srrip = read_measures(srrip_path)
+        print("hit rate %.2f %% in mode 0 with the predictor, %.2f %% with plain SRRIP" % (
+            hit_rate(on), hit_rate(srrip)))
+        if hit_rate(on) < hit_rate(srrip):
+            failures.append("hit rate below plain SRRIP")
+    for failure in failures:
+        print("MISSED: " + failure)
+    return 1 if failures else 0
+
+
+def buffers_report(log, measure_path, limit):
+    measures = read_measures(measure_path)
+    accesses, decisions = dueling_decisions(log)
+    failures = []
+    seen = set()
+    turned_off = []
+    for count, bank, comp in decisions:
+        if bank in seen and not comp:
+            turned_off.append((count, bank))
+        seen.add(bank)
+    print("%d accesses logged, %d duel records, %d banks decided" % (accesses, len(decisions),
+                                                                    len(seen)))
+    if len(seen) < NUM_BANKS:
+        failures.append("a bank took no dueling decision")
+    if turned_off:
+        print("bank %d turned compression off after %d accesses" % (turned_off[0][1],
+                                                                   turned_off[0][0]))
+        failures.append("%d later decisions turned compression off" % len(turned_off))
+    if measures["read_hits"] == 0:
+        raise RunError("%s: no read hit was measured" % measure_path)
+    macros = measures["hit_macros"] / measures["read_hits"]
+    print("%.3f data macros per read hit, limit %.1f; hit rate %.2f %%" % (
+        macros, limit, hit_rate(measures)))
+    if macros > limit:
+        failures.append("data macros per read hit above the limit")
+    for failure in failures:
+        print("MISSED: " + failure)
+    return 1 if failures else 0
+
+
 # command line
 
 def main(argv=None):
@@ -347,7 +522,28 @@ def main(argv=None):
     trace_command = commands.add_parser("trace", help="write the access trace of one workload")
     trace_command.add_argument("settings")
     trace_command.add_argument("--sets", type=int, default=FULL_SETS, help="sets per bank")
+    trace_command.add_argument("--ways", type=int, default=NUM_WAYS, help="ways per set")
     trace_command.add_argument("--out", default="-")
+    warmup_command = commands.add_parser("warmup", help="accesses of the first pass")
+    warmup_command.add_argument("settings")
+    warmup_command.add_argument("--sets", type=int, default=FULL_SETS, help="sets per bank")
+    warmup_command.add_argument("--ways", type=int, default=NUM_WAYS, help="ways per set")
+    mix_command = commands.add_parser("mix", help="mix as the testbench's +mix takes it")
+    mix_command.add_argument("settings")
+    gain_command = commands.add_parser("gain", help="hit rates of hardware runs, off and on")
+    gain_command.add_argument("settings", nargs="+")
+    gain_command.add_argument("--runs", required=True, help="folder of the runs")
+    gain_command.add_argument("--gain", type=float, default=4.0)
+    incompressible_command = commands.add_parser("incompressible",
+                                                 help="dueling on incompressible traffic")
+    incompressible_command.add_argument("--log", required=True, help="operation log, mode 0")
+    incompressible_command.add_argument("--on", required=True, help="figures of mode 0")
+    incompressible_command.add_argument("--srrip", help="figures of plain SRRIP")
+    incompressible_command.add_argument("--within", type=int, default=65536)
+    buffers_command = commands.add_parser("buffers", help="dueling and macros on a fitting set")
+    buffers_command.add_argument("--log", required=True, help="operation log, mode 0")
+    buffers_command.add_argument("--measure", required=True, help="figures of mode 0")
+    buffers_command.add_argument("--limit", type=float, default=2.5)
     estimate_command = commands.add_parser("estimate", help="idealized hit rates")
     estimate_command.add_argument("settings", nargs="+")
     estimate_command.add_argument("--sets", type=int, default=64, help="sets per bank")
@@ -360,11 +556,30 @@ def main(argv=None):
     if args.command == "trace":
         settings = load(args.settings)
         if args.out == "-":
-            write_trace(settings, args.sets, sys.stdout)
+            write_trace(settings, args.sets, sys.stdout, args.ways)
         else:
             with open(args.out, "w") as handle:
-                write_trace(settings, args.sets, handle)
+                write_trace(settings, args.sets, handle, args.ways)
         return 0
+
+    if args.command == "warmup":
+        print(first_pass_accesses(load(args.settings), args.sets, args.ways))
+        return 0
+
+    if args.command == "mix":
+        print(",".join(str(load(args.settings)["mix"][name]) for name in CLASSES))
+        return 0
+
+    try:
+        if args.command == "gain":
+            return gain_report(args.settings, args.runs, args.gain)
+        if args.command == "incompressible":
+            return incompressible_report(args.log, args.on, args.srrip, args.within)
+        if args.command == "buffers":
+            return buffers_report(args.log, args.measure, args.limit)
+    except RunError as error:
+        print("cannot measure: %s" % error)
+        return 1
 
     print("model estimate, not a hardware figure: idealized 16-way cache at %d sets per bank "
           "(%d lines), all accesses counted" % (args.sets, args.sets * NUM_BANKS * NUM_WAYS))

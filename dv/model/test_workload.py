@@ -73,6 +73,36 @@ class Generator(unittest.TestCase):
         self.assertEqual(sorted({line for line, _, _ in work.trace(case, 128)}),
                          [work.base_line(case) + index for index in range(512)])
 
+    def test_buffers(self):
+        case = settings(kind="buffers", buffers=3, footprint_lines=1024)
+        accesses = list(work.trace(case, 64))
+        self.assertEqual(len(accesses), 3 * 2 * 64)
+        buffers = [{line for line, _, _ in accesses[start:start + 128]}
+                   for start in range(0, len(accesses), 128)]
+        self.assertEqual([len(lines) for lines in buffers], [64] * 3)
+        self.assertFalse(buffers[0] & buffers[1] or buffers[1] & buffers[2])
+        self.assertEqual(min(buffers[1]) % work.LINES_PER_SB, 0)
+
+    def test_first_pass(self):
+        case = settings(kind="scan_loop", scan_per_loop=0.5)
+        self.assertEqual(work.first_pass_accesses(case, 64), 256 + 128)
+        self.assertEqual(work.first_pass_accesses(settings(kind="buffers", buffers=2), 64), 256)
+
+    def test_ways_scaling(self):
+        self.assertEqual(len(list(work.trace(settings(), 64, 4))), 2 * 64)
+
+
+class Figures(unittest.TestCase):
+    def test_all_off(self):
+        decisions = [(100, 0, False), (120, 1, False), (130, 2, False), (150, 0, True),
+                     (160, 3, False), (170, 0, False)]
+        self.assertEqual(work.all_off_at(decisions), 170)
+        self.assertIsNone(work.all_off_at(decisions[:5]))
+
+    def test_missing_figures(self):
+        with self.assertRaises(work.RunError):
+            work.read_measures(os.path.join(os.path.dirname(os.path.abspath(__file__)), "none"))
+
 
 class IdealCache(unittest.TestCase):
     def test_srrip_victim_and_aging(self):
