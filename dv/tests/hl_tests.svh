@@ -1803,6 +1803,7 @@ endtask
 
 `include "hl_tests_records.svh"
 `include "hl_tests_cmp.svh"
+`include "hl_tests_work.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1856,6 +1857,7 @@ task automatic run_test(string name);
     "cmp-mem-error": test_cmp_mem_error();
     "cmp-hit-latency": test_cmp_hit_latency();
     "hit-macros": test_hit_macros();
+    "workload": test_workload();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
