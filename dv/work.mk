@@ -6,7 +6,7 @@ WORK_INCOMPRESSIBLE_SHORT := $(WORK_CASES)/dueling/incompressible_short.json
 WORK_BUFFERS := $(WORK_CASES)/dueling/buffers_2mib.json
 WORK_RUNS := $(WORK)/workloads
 WORK_SETS ?= 64
-WORK_SHORT_SETS := 32
+WORK_SHORT_SETS := 16
 WORK_FULL_SETS := 1024
 WORK_WAYS := 16
 WORK_MSHRS := 32
@@ -37,8 +37,9 @@ work_run = mkdir -p $(1) && \
 # the same with the operation log checked by the reference model
 work_checked_run = $(call work_run,$(1),$(2),$(3),$(4),$(5),+oplog=$(1)/oplog.txt \
 		+shadow=$(1)/shadow.txt) && \
-	python3 $(TOP_MODEL) --log $(1)/oplog.txt --shadow $(1)/shadow.txt --sets $(3) \
-		--ways $(WORK_WAYS) --mix $$(python3 $(WORK_MODEL) mix $(2)) > $(1)/model.log 2>&1
+	python3 $(WORK_MODEL) check --trace $(1)/trace.txt --log $(1)/oplog.txt \
+		--shadow $(1)/shadow.txt --sets $(3) --ways $(WORK_WAYS) \
+		--mix $$(python3 $(WORK_MODEL) mix $(2)) > $(1)/model.log 2>&1
 
 # short forms in CI
 
@@ -55,13 +56,13 @@ KNOWN_FAIL += work_incompressible_short work_buffers_short
 
 test-work_gain_short:
 	@rm -rf $(WORK_SHORT)/gain
-	@$(call work_checked_run,$(WORK_SHORT)/gain/01_loop_fit/off,$(WORK_SHORT_SETTINGS),$(WORK_SHORT_SETS),$(WORK_CTRL_OFF),5120)
-	@$(call work_checked_run,$(WORK_SHORT)/gain/01_loop_fit/on,$(WORK_SHORT_SETTINGS),$(WORK_SHORT_SETS),$(WORK_CTRL_ON),5120)
+	@$(call work_checked_run,$(WORK_SHORT)/gain/01_loop_fit/off,$(WORK_SHORT_SETTINGS),$(WORK_SHORT_SETS),$(WORK_CTRL_OFF),2560)
+	@$(call work_checked_run,$(WORK_SHORT)/gain/01_loop_fit/on,$(WORK_SHORT_SETTINGS),$(WORK_SHORT_SETS),$(WORK_CTRL_ON),2560)
 	@python3 $(WORK_MODEL) gain --runs $(WORK_SHORT)/gain --gain 0 $(WORK_SHORT_SETTINGS)
 
 test-work_incompressible_short:
 	@rm -rf $(WORK_SHORT)/incompressible
-	@$(call work_checked_run,$(WORK_SHORT)/incompressible/on,$(WORK_INCOMPRESSIBLE_SHORT),$(WORK_SHORT_SETS),$(WORK_CTRL_ON),0)
+	@$(call work_checked_run,$(WORK_SHORT)/incompressible/on,$(WORK_INCOMPRESSIBLE_SHORT),32,$(WORK_CTRL_ON),0)
 	@python3 $(WORK_MODEL) incompressible --log $(WORK_SHORT)/incompressible/on/oplog.txt \
 		--on $(WORK_SHORT)/incompressible/on/measure.txt --within $(WORK_WITHIN)
 

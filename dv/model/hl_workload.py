@@ -514,6 +514,35 @@ def buffers_report(log, measure_path, limit):
     return 1 if failures else 0
 
 
+# reference model on a workload run
+
+def trace_classes(path):
+    classes = {}
+    with open(path) as handle:
+        for text in handle:
+            words = text.split()
+            if len(words) != 4 or words[3] not in CLASSES:
+                raise RunError("%s: cannot read line: %s" % (path, text.rstrip()))
+            classes[int(words[0], 16)] = words[3]
+    return classes
+
+
+def check(trace_path, model_args):
+    """Replay a workload run's log, with memory contents of the trace's classes."""
+    import hl_refmodel as refmodel
+    try:
+        classes = trace_classes(trace_path)
+    except OSError as error:
+        print("refmodel FAIL: %s: %s" % (trace_path, error.strerror), file=sys.stderr)
+        return 1
+    except RunError as error:
+        print("refmodel FAIL: %s" % error, file=sys.stderr)
+        return 1
+    mix_kind = refmodel.mix_kind
+    refmodel.mix_kind = lambda line_addr, mix: classes.get(line_addr) or mix_kind(line_addr, mix)
+    return refmodel.main(model_args)
+
+
 # command line
 
 def main(argv=None):
@@ -528,6 +557,9 @@ def main(argv=None):
     warmup_command.add_argument("settings")
     warmup_command.add_argument("--sets", type=int, default=FULL_SETS, help="sets per bank")
     warmup_command.add_argument("--ways", type=int, default=NUM_WAYS, help="ways per set")
+    check_command = commands.add_parser("check", help="reference model on a workload run")
+    check_command.add_argument("--trace", required=True,
+                               help="trace of the run; other arguments go to the reference model")
     mix_command = commands.add_parser("mix", help="mix as the testbench's +mix takes it")
     mix_command.add_argument("settings")
     gain_command = commands.add_parser("gain", help="hit rates of hardware runs, off and on")
@@ -551,7 +583,9 @@ def main(argv=None):
                                   help="mean gain in points the set must show")
     estimate_command.add_argument("--predictor", action="store_true",
                                   help="also run with the signature predictor model")
-    args = parser.parse_args(argv)
+    args, others = parser.parse_known_args(argv)
+    if others and args.command != "check":
+        parser.error("unrecognized arguments: %s" % " ".join(others))
 
     if args.command == "trace":
         settings = load(args.settings)
@@ -565,6 +599,9 @@ def main(argv=None):
     if args.command == "warmup":
         print(first_pass_accesses(load(args.settings), args.sets, args.ways))
         return 0
+
+    if args.command == "check":
+        return check(args.trace, others)
 
     if args.command == "mix":
         print(",".join(str(load(args.settings)["mix"][name]) for name in CLASSES))

@@ -100,6 +100,9 @@ package hl_tb_pkg;
   int mix_pct[4];
   int kind_write_pct;
 
+  // kinds set line by line, ahead of the mix
+  int line_kinds[line_addr_t];
+
   function automatic bit [31:0] mix_hash(line_addr_t line_address);
     bit [31:0] product;
     product = 32'(line_address) * 32'h2545_f491;
@@ -108,6 +111,7 @@ package hl_tb_pkg;
 
   function automatic int line_kind(line_addr_t line_address);
     int k;
+    if (line_kinds.exists(line_address)) return line_kinds[line_address];
     if (!mix_on) return KIND_RAW;
     k = int'(mix_hash(line_address) % 100);
     if (k < mix_pct[0]) return KIND_RAW;

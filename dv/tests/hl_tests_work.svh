@@ -35,13 +35,20 @@ task automatic work_load(string path, int limit);
     access.write = op == "w";
     access.signature = signature;
     work_trace.push_back(access);
+    case (data_class)
+      "raw": line_kinds[access.line] = KIND_RAW;
+      "2x": line_kinds[access.line] = KIND_2X;
+      "4x": line_kinds[access.line] = KIND_4X;
+      "zero": line_kinds[access.line] = KIND_ZERO;
+      default: fail($sformatf("trace %s: unknown class %s", path, data_class));
+    endcase
   end
   $fclose(file);
   if (work_trace.size() == 0) fail($sformatf("trace %s holds no access", path));
 endtask
 
 // Accesses go to the ports in turn. A write stores the line's own memory contents, so that its
-// class stays what the mix gave it.
+// class stays the one the trace gave it.
 task automatic work_issue(int first, int last);
   for (int i = first; i < last; i++) begin
     txn t;
