@@ -193,6 +193,17 @@ Top-level tests
    * - ``top_hit_macros``
      - data macros enabled per read hit over 1024 hits of 256 lines on the
        mix, from ``CNT[b][0]`` and ``CNT[b][6]``, failing above 2.5
+   * - ``work_gain_short``
+     - the workload driver on ``01_loop_fit`` with compression on and off at
+       16 sets, counters against the accesses replayed, and the log replayed
+       through the reference model with the trace's classes
+   * - ``work_incompressible_short``
+     - all-incompressible loop in mode 0 at 32 sets, failing when not every
+       bank's dueling state is off within 65,536 accesses
+   * - ``work_buffers_short``
+     - successive buffers of half the cache on the 30/40/20/10 mix in mode 0
+       at 16 sets, failing when a bank's later dueling decision turns
+       compression off or read hits enable more than 2.5 macros on average
    * - ``top_verilator``, ``top_verilator_assert``
      - the same testbench built in Verilator, with assertions
 

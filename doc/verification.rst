@@ -526,6 +526,130 @@ Half of the 16 B payloads given to ``hl_dcmp`` carry random bits in
 [255:128], which a 16 B line does not store, and the others are given as the
 encoder writes them.
 
+Workloads
+=========
+
+The hit-rate figures of the requirements are measured on the whole block with
+synthetic workloads. ``dv/model/hl_workload.py`` turns the settings of a
+workload (``dv/tests/cases/workloads``, described in the ``README.rst`` there)
+into a trace of line accesses, and the top-level test ``workload`` replays the
+trace through the four slave ports.
+
+Runs
+----
+
+The test reads the trace given by ``+trace=PATH``. Every access is one 64 B
+INCR burst of two 32 B beats, and the accesses go to ports 0 to 3 in turn, with
+up to eight queued per port and 16 AXI IDs per port. ``SIG_SRC`` is set to
+0xF, so the signature of each access travels in AxUSER. The memory model gives
+every line of the trace the contents of the class written beside it in the
+trace (raw, 2x, 4x or zero, with the words of "Memory contents"), and a write
+stores the line's own contents, so every line keeps its class. Lines therefore
+take their class independently of their neighbours, unlike the memory mix of
+the other tests, whose superblocks hold at most two 4x lines. ``+mix`` is
+still required and gives the workload's own mix, which applies only to lines
+outside the trace. ``+ctrl`` gives the value written to ``CTRL`` after
+``INIT_DONE``, and ``+limit`` ends the trace early.
+
+The first pass over the footprint is the warm-up (``+warmup``, the count that
+``hl_workload.py warmup`` prints, and for the ``buffers`` kind the first pass
+over the first buffer). When the warm-up has drained, the testbench writes 0 to
+``CNT[b][0]`` to ``CNT[b][6]`` of every bank, replays the rest of the trace,
+waits until every response has returned and reads the counters over APB. The
+figures below cover this measured phase alone. The hit rate is
+``(CNT[b][0] + CNT[b][2]) / (CNT[b][0] + CNT[b][1] + CNT[b][2] + CNT[b][3])``
+summed over the four banks, and the run fails when that sum of accesses is not
+the number of accesses replayed. Data macros per read hit are
+``CNT[b][6] / CNT[b][0]``, summed likewise.
+
+.. list-table:: Settings of ``CTRL``
+   :header-rows: 1
+
+   * - Name
+     - ``CTRL``
+     - Fields
+   * - on
+     - 0x0C
+     - ``COMP_MODE`` 0 (set dueling), ``ZERO_EN``, ``PRED_EN``, the reset value
+   * - off
+     - 0x09
+     - ``COMP_MODE`` 1, ``PRED_EN``, with zero lines off as well
+   * - SRRIP
+     - 0x05
+     - ``COMP_MODE`` 1, ``ZERO_EN``, predictor off
+
+Size
+----
+
+The sixteen workloads and the buffers case run at 64 sets per bank, 16 ways
+and 32 MSHRs per bank. The footprints scale with the cache as the settings
+``README.rst`` says, by ``NUM_SETS * NUM_WAYS / 16384``, so at 64 sets a
+footprint of 1.25 caches is 5,120 lines. The dueling epoch of 4,096 requests
+of a bank does not scale, and "Set dueling" in the microarchitecture
+specification gives the leaders at 64 sets (two of each kind per bank). The
+incompressible dueling case runs at the full size of 1,024 sets, 16 ways and 32
+MSHRs, because its limit is a count of accesses.
+
+Dueling checks
+--------------
+
+The access count of a dueling decision is the number of ``op`` records with
+``op=read`` or ``op=write``, of all banks, that precede its ``duel`` record in
+the operation log. On incompressible traffic the figure is the count at which
+the latest ``duel`` record of every bank says ``comp=0``, and it must be at
+most 65,536. The mode-0 hit rate must also be at least that of the SRRIP
+setting on the same trace.
+
+On the buffers case every bank must log at least one decision, and no bank's
+second or later decision may say ``comp=0``. The first decision of a bank is
+not checked, because its epoch starts with an empty cache. Read hits must
+enable at most 2.5 data macros on average.
+
+A run that logs no ``duel`` record fails these checks.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+     - Fails when
+   * - ``workloads``
+     - the sixteen workloads, on and off, at 64 sets
+     - the mean hit-rate gain of on over off is below 4 points
+   * - ``dueling-incompressible``
+     - ``dueling/incompressible.json``, on and SRRIP, at 1,024 sets
+     - compression is not off in every bank within 65,536 accesses, or the
+       on hit rate is below SRRIP
+   * - ``buffers-2mib``
+     - ``dueling/buffers_2mib.json``, on, at 64 sets
+     - a later decision turns compression off, or read hits enable more than
+       2.5 macros on average
+
+The long targets are outside CI. ``JOBS`` runs go at once. Each has a short
+form in CI whose operation log is also replayed through the reference model,
+with the memory contents of the trace's classes (``hl_workload.py check``).
+The long runs write no operation log beyond the one the dueling checks read,
+and are not replayed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Run
+   * - ``work_gain_short``
+     - ``01_loop_fit`` on and off at 16 sets, the first two passes (2,560
+       accesses, half of them measured). It prints the gain and fails only on
+       a testbench or model error
+   * - ``work_incompressible_short``
+     - ``dueling/incompressible_short.json`` on at 32 sets, 20,480 accesses of
+       a loop that fits, with the 65,536-access check and no SRRIP run
+   * - ``work_buffers_short``
+     - ``dueling/buffers_2mib.json`` on at 16 sets, the whole trace of 16,384
+       accesses, in which each bank takes about one decision
+
 Protocol models
 ===============
 

@@ -68,7 +68,7 @@ test-work_incompressible_short:
 
 test-work_buffers_short:
 	@rm -rf $(WORK_SHORT)/buffers
-	@$(call work_checked_run,$(WORK_SHORT)/buffers/on,$(WORK_BUFFERS),$(WORK_SHORT_SETS),$(WORK_CTRL_ON),20480)
+	@$(call work_checked_run,$(WORK_SHORT)/buffers/on,$(WORK_BUFFERS),$(WORK_SHORT_SETS),$(WORK_CTRL_ON),0)
 	@python3 $(WORK_MODEL) buffers --log $(WORK_SHORT)/buffers/on/oplog.txt \
 		--measure $(WORK_SHORT)/buffers/on/measure.txt --limit $(WORK_MACRO_LIMIT)
 
