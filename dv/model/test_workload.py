@@ -99,6 +99,22 @@ class Figures(unittest.TestCase):
         self.assertEqual(work.all_off_at(decisions), 170)
         self.assertIsNone(work.all_off_at(decisions[:5]))
 
+    def test_trace_classes(self):
+        import tempfile
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, "trace.txt")
+            with open(path, "w") as handle:
+                work.write_trace(settings(footprint_lines=256), 64, handle)
+            classes = work.trace_classes(path)
+            case = settings(footprint_lines=256)
+            self.assertEqual(len(classes), 16)
+            for line_addr, data_class in classes.items():
+                self.assertEqual(data_class, work.line_class(case, line_addr))
+            with open(path, "a") as handle:
+                handle.write("001000000 r 1000 half\n")
+            with self.assertRaises(work.RunError):
+                work.trace_classes(path)
+
     def test_missing_figures(self):
         with self.assertRaises(work.RunError):
             work.read_measures(os.path.join(os.path.dirname(os.path.abspath(__file__)), "none"))
