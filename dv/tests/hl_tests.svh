@@ -1805,6 +1805,7 @@ endtask
 `include "hl_tests_cmp.svh"
 `include "hl_tests_pred.svh"
 `include "hl_tests_mnt.svh"
+`include "hl_tests_work.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1877,6 +1878,7 @@ task automatic run_test(string name);
     "mnt-power": test_mnt_power();
     "mnt-reset": test_mnt_reset();
     "mnt-ecc": test_mnt_ecc();
+    "workload": test_workload();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
