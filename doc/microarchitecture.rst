@@ -314,14 +314,23 @@ most one operation every three cycles. A request in cycle 5 takes its MSHR in
 the next cycle and is seen meanwhile as a request in cycle 5, and an MSHR
 becomes a fill-buffer entry at a single clock edge, so neither step opens a gap.
 
+A range clean or clean-and-invalidate can need several passes
+(``mnt_repeat``, see Maintenance operations). Such an operation stays in the
+register with its holds until a pass ends in cycle 5 without ``mnt_repeat``.
+After a repeat it waits again under the same rules, and the compare, which went
+on during the pass, is already current. Every other operation leaves the
+register when it is admitted.
+
 Maintenance operations rank below fills. A counter of the cycles in which the
 waiting operation was admissible but not admitted raises it above fills after
 seven such cycles, so it is admitted in its eighth admissible cycle at the
 latest unless a poison or scrub operation takes that cycle. The counter
-restarts with each operation. A maintenance operation is an operation on its
+restarts with each pass. A maintenance operation is an operation on its
 set for the rule that no fill follows one in the next cycle. Each operation
-raises ``mnt_passed`` in cycle 5, the cycle of its tag write, together with
-``mnt_error`` when it met a tag error.
+raises ``mnt_passed`` in cycle 5 of its last pass, the cycle of its tag write,
+together with ``mnt_error`` when any of its passes met a tag error. The bank
+passes ``way_off`` and ``way_sleep`` to the tag unit and ``way_sleep`` to the
+data arrays unchanged.
 
 Miss path
 =========
@@ -562,9 +571,7 @@ compressed Belady over a few sampled sets of the bank, in the bank's operation
 order, and trains a table of 2,048 3-bit signature counters with the outcome.
 The counter of an operation's signature gives the RRPV of every fill (the
 insertion value) and of every hit (the promotion value). Set dueling, in
-``hl_pwr``, decides per bank whether followers compress their fills. The
-predictor and set dueling are built as units and are not yet connected to the
-tag pipeline.
+``hl_pwr``, decides per bank whether followers compress their fills.
 
 Sampled sets
 ------------
@@ -576,9 +583,10 @@ them, or set 0 alone at 16 sets or fewer. The sampler row of set ``s`` is
 both sampled and a leader.
 
 An access to a sampled set is a read or a write from a port whose result is a
-hit or a miss. A fill to a sampled set is passed to the sampler too, to record
-the size of the filled line. Scrub, poison and maintenance operations and
-requests that end with a tag error are not sampled.
+hit or a miss. A fill that places its line in a sampled set is passed to the
+sampler too, to record the size of the filled line. A fill that is not placed,
+scrub, poison and maintenance operations and requests that end with a tag
+error are not sampled.
 
 History
 -------
@@ -747,7 +755,101 @@ write in P3, so reads and writes fall in cycles of opposite parity. The counter
 table is kept twice in 1R1W RAMs of 128 rows of 16 counters. Both copies take
 every write, one copy serves lookups and the other serves training. Rows and
 counters are cleared to their reset values one row per cycle after reset, in
-128 cycles, and ``init_done`` is then asserted.
+128 cycles, and ``init_done`` is then asserted. Samples are queued during the
+sweep and leave the queue only after it, so no counter is trained before
+``init_done`` and every counter holds its reset value until then. A lookup
+during the sweep therefore returns the RRPVs of counter value 3 without using
+the table. This lets the banks open after the tag sweep alone, which at set
+counts below 128 is the shorter one.
+
+Pipeline hooks
+--------------
+
+The predictor and set dueling meet the tag pipeline at the cycles below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Hook
+   * - 0
+     - admission
+     - ``rsv_valid`` for a read, write or fill admitted to a sampled set, and
+       the hold of such operations while ``sq_full`` is set
+   * - 3
+     - check
+     - ``lk_valid`` for every read, write and fill, with ``lk_sig`` the
+       signature of the request, or for a fill the signature of the request
+       that allocated its MSHR
+   * - 4
+     - decide
+     - both RRPVs arrive and are registered with the decision, together with
+       the field of the RRPV row that the decision sets
+   * - 5
+     - write
+     - the field takes the predicted value, samples go to ``hl_pred``,
+       requests go to ``hl_pwr``, and a miss or extraction takes
+       ``duel_compress`` as its compression choice
+
+The decision of cycle 4 writes the SRRIP constants into the RRPV row as
+before. For a fill that places its line, and for a read hit or a write hit
+performed in place, it also registers a one-hot select of the line's field.
+In cycle 5 that field of the row is replaced by the insertion RRPV for a fill
+or the promotion RRPV for a hit, through one 2:1 multiplexer per field whose
+select comes from a flop. The replaced row is the one written to the RRPV
+array and the one forwarded to the operations in cycles 2 to 4. An extraction,
+a miss and every other operation set no field.
+
+The placement costs of cycle 3 and the minimum of cycle 4 use the keep values
+of resident lines only, and the new line is not resident before its tag write,
+so the lookup result is used at the cycle-5 write alone. The counter RAM output
+of cycle 4 therefore never enters the placement path, and the cycle-5 path adds
+one multiplexer in front of the RRPV write and the forwarding.
+
+The cycle-5 signals to ``hl_pred`` are set as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Value
+   * - ``op_valid``
+     - any operation in cycle 5
+   * - ``op_rsv``
+     - a read, write or fill of a sampled set, the operations that took a
+       place at admission
+   * - ``op_access``
+     - ``op_rsv``, a read or a write, result hit or miss
+   * - ``op_fill``
+     - ``op_rsv``, a fill that placed its line
+   * - ``op_hit``
+     - result hit
+   * - ``op_set``, ``op_line_addr``, ``op_sig``
+     - set, line address and signature of the operation
+   * - ``op_size``
+     - 4, 2, 1 or 0 from the class of the hit or placed line
+
+A request with a tag error and a fill that is not placed (empty allocation
+mask or tag error) therefore give their place back. ``hl_pwr`` receives
+``duel_valid`` for every read or write with a hit or miss result, with its set,
+``duel_hit``, ``duel_write`` and, for a read hit, the number of data macros the
+hit enables (``duel_macros``, the same count as the hit-macro counter).
+
+Operations to sampled sets are held at admission while ``sq_full`` is set.
+Each port offers only its oldest request to a bank, so holding it also holds
+every younger request of that port, and the hold keeps age order as the fill
+buffer hold does. The offered fill is not taken either, and the fill buffer
+offers no other entry until it is. This cannot deadlock, because the sample
+queue drains without admission: the sampler takes a queued sample every two
+to four cycles, and every place reserved by an operation in the pipeline comes
+back or enters the queue by its cycle 5. Nothing in the sampler waits for the
+fill buffer, an MSHR or a port, so ``sq_full`` falls within about 40 cycles,
+and the fill, which is served ahead of port requests, takes the next place.
+
+``CTRL.PRED_EN`` reaches every bank unchanged. Admission and
+``STATUS.INIT_DONE`` wait for the tag sweep only (see "Lookup and sampler
+timing" for the predictor sweep).
 
 Counter-write record
 --------------------
@@ -778,8 +880,11 @@ other set is a follower.
 A miss in a compressing leader compresses its fill and a miss in a
 non-compressing leader does not. A miss in a follower compresses when the
 bank's dueling state ``comp`` is set. The choice is taken when the miss
-reaches the MSHR stage in cycle 5, and travels with the MSHR to the fill.
-``CTRL.ZERO_EN`` applies to every set alike.
+reaches the MSHR stage in cycle 5, and travels with the MSHR to the fill. An
+extraction takes its choice in the same way, from the set it leaves.
+``CTRL.ZERO_EN`` applies to every set alike. ``duel_compress`` is combinational
+from the bank's cycle-5 set, so it is valid in the cycle it is used, at the
+cost of a route from each bank to ``hl_pwr`` and back.
 
 The epoch is 4,096 requests of the bank, counting every read and write with a
 hit or a miss result. It is the same at reduced set counts, where the leaders
@@ -866,7 +971,7 @@ Cycles are those of the tag pipeline.
      - out
      - 1
      - level
-     - rows cleared after reset
+     - rows cleared after reset, lookups and samples are accepted before
    * - ``rsv_valid``
      - in
      - 1
@@ -1122,3 +1227,134 @@ A victim read that finds a double-bit error sends the line to the write-back
 unit with its poison flag set, so ``m_axi_wuser`` marks it in memory even when
 the tag had no poison bit. A partial write whose read finds a double-bit error
 writes nothing, answers SLVERR and queues a poison operation.
+
+Maintenance and power control
+=============================
+
+The register block (``hl_csr``) holds the maintenance and power registers and
+two units behind them. The command generator (``hl_csr_mnt``) turns a command
+into operations on the four maintenance channels and decides when it is
+complete. The way power sequencer (``hl_pwr_ways``) holds the way state and
+starts the generator for its sweeps. A software command and a power change
+never share the generator, because ``START`` of either is rejected while one
+runs.
+
+Command generator
+-----------------
+
+The command is registered in the cycle of the ``START`` access phase (cycle
+A below), together with the scope registers.
+
+For a range command a group register holds bits [31:2] of the superblock
+address of the current aligned group of four. Whenever the stage ahead of the
+queues is free, the group moves into it with its fold (the exclusive-or of the
+fifteen 2-bit fields of bits [31:2]) and the mask of its superblocks that lie
+in the range, and the group register increments. Bank ``b`` takes the
+superblock of lane ``b ^ fold`` from the stage. The stage moves on only when
+every bank it feeds has room, so each bank receives its superblocks in address
+order. The increment and the fold are both registered, and the range test
+needs only two equality compares, against the first and the last group.
+
+For a set and way command each bank in ``BANKS`` has its own walker, a set
+counter and the mask of ways left in that set. It queues one operation per
+cycle, the lowest way left first, and reloads the mask at the next set.
+
+Every bank has a four-entry queue whose head drives its channel. A bank that
+refuses operations holds back the other banks of a range command only when its
+queue is full, and never holds back a set and way command.
+
+.. list-table:: First operation of a command
+   :header-rows: 1
+
+   * - Cycle
+     - Range command
+     - Set and way command
+   * - A
+     - command and scope registered
+     - command and scope registered
+   * - A + 1
+     - first group in the stage
+     - first operation written to the queue
+   * - A + 2
+     - first operations written to the queues
+     - ``mnt_valid``
+   * - A + 3
+     - ``mnt_valid``
+     -
+
+An 8-bit counter per bank counts the operations handed over and not yet
+passed. When the walkers, the stage and the queues are empty and every counter
+is zero, the last ``mnt_passed`` lies at least one cycle back. The generator
+then copies ``wb_busy`` of both write-back units, less that cycle's
+``wb_freed``, into a pending vector, clears its bits on ``wb_freed`` and
+completes in the cycle the vector is empty. ``WB_SLOTS`` is
+``2 * VB_ENTRIES`` per write-back unit, so the vector is 64 bits at the full
+size.
+
+Way power sequencer
+-------------------
+
+``way_off`` and ``way_sleep`` go to all four banks. The effective partition
+mask of each port is ``PART_MASK[p]`` gated by the ways masked in the
+sequencer, after the registers, so a register write or a ``START`` reaches the
+tag pipeline in the next cycle. The read mux returns the register itself.
+
+.. list-table:: Sequencer states
+   :header-rows: 1
+
+   * - State
+     - Action
+     - Next
+   * - idle
+     - at ``START``, ways down are ``WAYS_OFF`` and not off, ways up are off
+       and not in ``WAYS_OFF``, and the masked ways become the ways off or in
+       ``WAYS_OFF``
+     - down request, up wake, or finish when nothing changes
+   * - down request
+     - starts a clean-and-invalidate of the ways down in every set of every
+       bank
+     - down sweep
+   * - down sweep
+     - at completion of the sweep sets ``way_off``
+     - down sleep
+   * - down sleep
+     - sets ``way_sleep``
+     - up wake or finish
+   * - up wake
+     - clears ``way_sleep`` of the ways up
+     - up request
+   * - up request
+     - starts a clear of the ways up in every set of every bank
+     - up clear
+   * - up clear
+     - at completion clears ``way_off`` and sets the masked ways to
+       ``WAYS_OFF``
+     - finish
+   * - finish
+     - ``PWR_DONE``
+     - idle
+
+The ways going down leave the masks before their sweep starts, because a fill
+admitted behind the sweep operation of its set must not place a line in them.
+``way_sleep`` is set one cycle after ``way_off``, so every lookup that can read
+a sleeping tag RAM already ignores the way. A sweep waits for its write-backs
+like a command, and the data of the last victim is then read out of the way
+before it sleeps.
+
+The RAM wrappers model no wake-up time. A macro that needs one must get a wait
+in the up wake state before the clears start.
+
+The following parts are specified in the architecture and are not part of this
+build. Their rules are kept here so that the units built now leave room for
+them.
+
+Maintenance operations enter admission below fills. An operation for a
+superblock (range commands) or a set (set and way commands) is admitted only when
+no request in the tag pipeline, no MSHR and no fill-buffer entry remains for that
+superblock or set, and new port requests to it are held from the moment the
+operation waits. A command completes when all its operations have passed the
+pipeline and every victim-buffer entry that was occupied when its last operation
+passed has its B response. Without the first rule a write merged into an MSHR
+before the command would reach memory only after the command reported
+completion.
+=======

@@ -28,10 +28,11 @@ Unit tests
        a cycle-exact model of its rules in the testbench. Random port requests,
        fills, internal operations and lines held by MSHRs check the request,
        the priority above fills after seven passed-over cycles, the holds of
-       the port queue heads and that no admitted operation meets a line of its
-       superblock or set in cycles 1 to 5 or in an MSHR. A phase under full
-       port load with a fill offered in every cycle reports the most
-       admissible cycles before an admission, which must not exceed eight
+       the port queue heads, repeated passes of range cleans with
+       ``mnt_passed`` and ``mnt_error``, and that no admitted operation meets
+       a line of its superblock or set in cycles 1 to 5 or in an MSHR. A phase
+       under full port load with a fill offered in every cycle reports the
+       most admissible cycles before an admission, which must not exceed eight
    * - ``tag_unit``
      - hit detection in every way, forwarding between operations on one set,
        same-set fills every two cycles, placement choices, ties, aging,
@@ -49,7 +50,12 @@ Unit tests
        memory errors, reset in traffic, master port rate
    * - ``csr_unit``
      - every register, PSLVERR, W1C and RC fields, error log and overflow,
-       injection, interrupt
+       injection, interrupt. Against behavioural banks: the operation sequence
+       of range commands across all banks and at the top of the address space,
+       with a slow bank and with random ready, empty commands, set and way
+       scope, ``REJECTED``, completion only after the tracked write-backs,
+       ``MNT_STATUS.ERROR``, power-down and power-up with the effective masks,
+       reset in a command and in a power change
    * - ``pwr_unit``
      - set dueling of all four banks at 1,024, 64 and 2 sets against a model
        of the rules in the testbench: directed epochs on both sides of the
@@ -203,8 +209,128 @@ Top-level tests
    * - ``top_hit_macros``
      - data macros enabled per read hit over 1024 hits of 256 lines on the
        mix, from ``CNT[b][0]`` and ``CNT[b][6]``, failing above 2.5
+   * - ``top_pred_train_up``, ``top_pred_train_down``
+     - a loop of three lines of port 0 in the sampled set of every bank, which
+       trains the port's counter up, and a stream of 72 lines of port 1, which
+       overflows the history and trains its counter down. The counter writes
+       must rise to 7 or fall to 0 without a step back, and the model's
+       insertion RRPV of the signature must go from 6 to 0 or to 7
+   * - ``top_pred_sample_queue``
+     - four ports reading the four lines of bank 0's sampled set back to back.
+       The model must take one sample for every request, every counter write
+       must be logged, and the busiest 128 cycles must hold at least three
+       quarters of the sampler's rate of one sample every four cycles and no
+       more than that rate plus the 8 places of the queue
+   * - ``top_pred_duel_off``, ``top_pred_duel_on``, ``top_pred_duel_macros``
+     - epochs of leader traffic padded with follower hits to exactly 4,096
+       requests per bank, on 4x lines that spill over the plain leader, on raw
+       lines, and on 4x lines that fit both leaders. Every bank must decide
+       comp 1 then 0, 0 then 1, and 0 then 1 by the macro count, and a 4x line
+       missed in a follower after each epoch must enable 1 or 4 data macros
+   * - ``top_pred_modes``
+     - ``COMP_MODE`` 2 and then 1 for 3,000 requests per bank after 1,000 in
+       mode 0, with a plain leader, a compressing leader and a follower taking
+       the mode, then exactly one decision per bank, 4,096 requests after the
+       return to mode 0
+   * - ``top_pred_disable``
+     - ``PRED_EN`` cleared once port 1 is trained down to 0. No counter write,
+       insertion 6 and promotion 0 while it is clear, and 7 and 7 once it is
+       set again
+   * - ``top_pred_reset``
+     - a reset after 2,000 requests per bank and a counter trained up, then
+       insertion 6 for the same signature and exactly one decision per bank,
+       4,096 requests after the reset
+   * - ``work_gain_short``
+     - the workload driver on ``01_loop_fit`` with compression on and off at
+       16 sets, counters against the accesses replayed, and the log replayed
+       through the reference model with the trace's classes
+   * - ``work_incompressible_short``
+     - all-incompressible loop in mode 0 at 32 sets, failing when not every
+       bank's dueling state is off within 65,536 accesses
+   * - ``work_buffers_short``
+     - successive buffers of half the cache on the 30/40/20/10 mix in mode 0
+       at 16 sets, failing when a bank's later dueling decision turns
+       compression off or read hits enable more than 2.5 macros on average
    * - ``top_verilator``, ``top_verilator_assert``
      - the same testbench built in Verilator, with assertions
+
+Maintenance and way power
+=========================
+
+These tests run with the reference model, which checks the write-back and drop
+masks of every ``op=maint`` record against its own tag state. Each command and
+power change is waited for on ``irq`` with only ``MNT_DONE`` and ``PWR_DONE``
+enabled. In the cycle ``irq`` rises, memory is compared with the shadow over the
+command's scope: every byte of a written line must hold a value that no write
+with an OKAY B before the ``START`` write replaced. A set-and-way command is
+checked only when it names every way, and a power change only when it powers
+down every way. After an invalidate the shadow of its scope is set to what
+memory holds, which is the outcome the interface specification gives, and the
+model drops the same data from its own copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``top_mnt_use_case_1``, ``top_mnt_use_case_2``,
+       ``top_mnt_use_case_stress``
+     - the fifth use case of the requirements. Four-port random traffic with
+       writes, during which rounds of a range clean, a partition-mask change,
+       a clean-and-invalidate of the whole window and a power-down and
+       power-up of one way run. A final clean of the window checks every
+       acknowledged write in memory. At 16 and 2 sets, and on the mix with
+       compressible writes
+   * - ``top_mnt_mask_race``
+     - design-review case R8 and a range clean racing a partition change: port
+       1 streams misses into the range and its mask is emptied zero to seven
+       cycles after ``START``, while port 2 writes to the same range
+   * - ``top_mnt_merge_race``
+     - design-review case S1. A partial write merged into the MSHR of a read
+       miss with a 200-cycle memory, acknowledged, then a range or set-and-way
+       clean of it. Partial write misses before a clean-and-invalidate. A write
+       to a dirty 4x line issued from three cycles before to two cycles after
+       the ``START`` of a range clean of it, followed by a second clean
+   * - ``top_mnt_load``
+     - four ports keep every way of every set hit with reads and full-line
+       writes while a set-and-way clean of the whole cache and a range clean of
+       all its lines run. The admission share is taken from the log over each
+       command's window, per bank, and fails below one operation in eight
+       cycles (``MEASURE mnt_admission``)
+   * - ``top_mnt_victim_wait``
+     - design-review case R1. A dirty line is evicted while the W channel of
+       its master port is stalled, and a range clean of its superblock, which
+       finds nothing in the tags, must not complete within 600 cycles. Once W
+       is released the clean completes with the line in memory, in all four
+       banks
+   * - ``top_mnt_range``
+     - maintenance register fields, empty commands (limit below base, first set
+       above last, no way, no bank), a range of sixteen superblocks over all
+       four banks whose cleaned lines must hit afterwards, partial ranges,
+       ``REJECTED`` for a second ``START``, for ``OP`` 0 and for a power
+       ``START`` during a command, and ``MNT_DONE`` with ``irq`` disabled and
+       enabled
+   * - ``top_mnt_set_way``
+     - set-and-way clean of some ways and banks, then of whole sets, an
+       invalidate whose lines must then miss and return memory's data, a
+       clean-and-invalidate whose lines must miss with their data, and a range
+       invalidate of lines written again after a clean
+   * - ``top_mnt_power``
+     - power-down of both ways of port 1's mask, after which its reads miss
+       every time, power-up, power-down of every way under traffic with the
+       full memory check, a power ``START`` and a command ``START`` rejected
+       during a change, and a change that changes nothing
+   * - ``top_mnt_reset``
+     - reset in the middle of a whole-cache clean-and-invalidate and of a
+       power-down, with accesses on all ports in the first cycle after reset,
+       ``START``, ``PWR_STATUS`` and ``MNT_STATUS`` reading 0, and traffic and a
+       clean afterwards
+   * - ``top_mnt_ecc``
+     - a corrected tag error and a corrected data error in a line read while
+       random traffic and a whole-cache clean run, with their log entries. An
+       uncorrectable tag under a dirty line, which the range clean loses, and
+       an uncorrectable data error under a dirty line, which is written back
+       with ``m_axi_wuser`` set, both setting ``MNT_STATUS.ERROR``
 
 The tests named ``top_cmp_*`` and ``top_hit_macros`` run on memory contents
 with 30% raw, 40% 2x, 20% 4x and 10% zero lines (plusarg ``+mix``, model
@@ -217,6 +343,14 @@ combinations occur, and no superblock in memory has more than two 4x lines or
 more than one zero line. The directed tests therefore make the other lines of
 a 4x way by full-line writes, and the random runs reach fuller ways only
 through writes.
+
+The tests named ``top_pred_*`` run at 16 sets and 4 ways, where set 0 of each
+bank is sampled and is the compressing leader and set 8 is the plain leader.
+Their requests are single 32 B beats, so that every port makes a line request
+each cycle, and the testbench counts them per bank to end each epoch exactly.
+The dueling tests run on the memory mix with ``PRED_EN`` clear. After the
+reference model, ``dv/model/hl_pred_goals.py`` checks the goal of each test
+from the log and the model's replay.
 
 Placement can keep a way indefinitely. When one line of a two-line way sits at
 RRPV 7 and its sibling lower, the way costs more than a freshly placed line,
@@ -235,18 +369,5 @@ the landing that builds its part.
 
    * - Part
      - Case
-   * - maintenance
-     - a clean of the whole cache by set and way while a partial write miss is
-       merged in an MSHR, checking memory at completion
-   * - maintenance
-     - a range clean with the master W channel stalled over an evicted dirty
-       line, checking memory at completion
-   * - maintenance
-     - a range clean racing a partition change that empties one port's mask
-       while that port streams misses to the range
    * - predictor
      - reference-model replay of random traffic concentrated on sampled sets
-   * - dueling
-     - a working set that fits with or without compression, where the macro
-       count must keep compression on, and all-incompressible traffic, where
-       it must turn compression off within 65,536 accesses

@@ -94,7 +94,8 @@ fields written as ``key=value`` and separated by single spaces. A number is
 decimal, or hexadecimal with a ``0x`` prefix and as many digits as its signal
 needs. Records appear in cycle order, and the records of one cycle in bank
 order. The cycle count starts at 0 at the first clock edge of the simulation
-and is not reset.
+and is not reset. ``pred`` and ``duel`` records are replayed in log order,
+each applying to the later ``op`` records of its bank.
 
 .. list-table::
    :header-rows: 1
@@ -108,6 +109,16 @@ and is not reset.
    * - ``op``
      - for every cycle with ``log_valid`` set outside reset
      - see below
+   * - ``pred``
+     - for every predictor counter write, ahead of the ``op`` record of the
+       same bank and cycle
+     - ``cycle``, ``bank``, ``entry`` (three hexadecimal digits) and ``value``
+       (decimal)
+   * - ``duel``
+     - for every dueling decision, after the ``op`` record of the same bank
+       and cycle
+     - ``cycle``, ``bank``, ``comp``, ``miss_c``, ``miss_n``, ``hit_c``,
+       ``hit_n``, ``macro_c`` and ``macro_n``, all decimal
 
 .. list-table:: Fields of an ``op`` record
    :header-rows: 1
@@ -143,9 +154,9 @@ and is not reset.
        ``log_fill_poison``, ``log_victim_valid``
    * - ``comp``, ``zdet``
      - fills
-     - 1 when the line is compressed (``CTRL.COMP_MODE`` other than 1) and
-       when zero detection applies (``CTRL.ZERO_EN``), as sampled at the
-       decision of its miss or extraction
+     - 1 when the line is compressed (``CTRL.COMP_MODE`` 2, or mode 0 with
+       the set's dueling choice) and when zero detection applies
+       (``CTRL.ZERO_EN``), as taken at the decision of its miss or extraction
    * - ``class``, ``slot``
      - fills with ``placed=1``, reads and writes with ``result=hit``
      - class of the placed or hit line (0 64 B, 1 32 B, 2 16 B, 3 zero line)
@@ -225,18 +236,38 @@ in some records and not in others. The model reports the form it read as
 
 A signal that is unknown in simulation is written with ``x`` or ``z`` digits,
 which makes the record unreadable. A reader must refuse a record kind, a field or a value it does not
-know, so that the log of a later build is never checked only in part. The
-features that are not built add these fields:
+know, so that the log of a later build is never checked only in part.
+
+Testbench records
+-----------------
+
+The top-level testbench adds two kinds of record to the same file, through the
+logger's package, so that they keep the cycle order. They carry ``bank=0`` and
+apply to the whole block.
 
 .. list-table::
    :header-rows: 1
 
-   * - Feature
+   * - Kind
+     - Written
      - Fields
-   * - signature predictor
-     - ``rrpv`` (insertion or promotion value) on fills and hits, and a record
-       ``pred`` with ``cycle``, ``bank``, ``entry`` and ``value`` for every
-       counter write, placed after the operation that caused it
+   * - ``reg``
+     - for every APB write that completes without ``PSLVERR``, in the cycle
+       the write task returns
+     - ``cycle``, ``bank``, ``addr`` (three hexadecimal digits) and ``data``
+       (eight)
+   * - ``lreq``
+     - for every line request of a burst, in the cycle of its AR or AW
+       handshake and in the order of the burst
+     - ``cycle``, ``bank``, ``port``, ``write`` (0 or 1), ``line``, and the
+       burst's AxREGION and AxUSER as ``region`` and ``user``
+
+A burst makes one line request for each run of consecutive beats in one line
+(interface specification, Bursts), so a WRAP burst that returns to its first
+line names it twice. For example::
+
+   reg cycle=75 bank=0 addr=0x008 data=0x00000004
+   lreq cycle=80 bank=0 port=1 write=0 line=0x000012914 region=1 user=0x2914
 
 Reference model
 ===============
@@ -244,12 +275,13 @@ Reference model
 ``dv/model/hl_refmodel.py`` replays an operation log and needs Python 3 and
 its standard library only::
 
-   python3 dv/model/hl_refmodel.py --log PATH [--shadow SHADOW] [--mix R,H,Q,Z] --sets N --ways N
+   python3 dv/model/hl_refmodel.py --log PATH [--shadow SHADOW] [--mix R,H,Q,Z] [--no-predictor] --sets N --ways N
 
 It keeps, for every bank, set and way, the superblock, the class of the data
 lines, the valid, zero, dirty and poison bits and the slot of each line and
-the RRPV of each line, and for every line its outstanding miss and its data.
-Each bank is replayed in log order. The model exits 0 and prints one summary
+the RRPV of each line, for every line its outstanding miss and its data, and
+for every bank the predictor and dueling state. Each bank is replayed in log
+order. The model exits 0 and prints one summary
 line (``refmodel pass: ...``) when the log agrees, and exits 1 with the first
 mismatch, its line number and the record otherwise. A log it cannot read fails the same way.
 
@@ -286,7 +318,8 @@ specification. It checks the following.
    * - tag error
      - ``inval`` appears only with ``result=tag_error``
 
-A read or write hit sets the line's RRPV to 0, a write hit sets its dirty bit
+A read or write hit sets the line's RRPV to the promotion value of its
+signature (see Predictor and dueling), a write hit sets its dirty bit
 even when no strobe is set, and a full-line write clears its poison bit. A tag
 error is taken from the log as it stands: the operation is not performed and
 the ways in ``inval`` are emptied. A fill that meets a tag error ends its miss
@@ -300,9 +333,9 @@ Compressed placement
 The model predicts the class of every placed fill with its own compressor
 (see Compressor below) over its image of the line, which is the memory
 contents with every write of the log merged in log order. Whether the line is
-compressed and whether zero detection applies are taken from the fill's
-``comp`` and ``zdet`` fields, because the model does not see the register
-writes. When any byte of the line is unknown the logged class is taken, and it
+compressed and whether zero detection applies are the model's own choice at
+the miss (see Predictor and dueling), which the fill's ``comp`` and ``zdet``
+must equal. When any byte of the line is unknown the logged class is taken, and it
 must still agree with ``comp`` and ``zdet``. Such fills are counted in the
 summary as ``class_unknown``.
 
@@ -311,7 +344,8 @@ allocation mask in the order of the microarchitecture specification (Placement
 and replacement), takes the lowest cost, then the lowest way, then the earliest
 candidate, and compares the way and slot with the log. A candidate that evicts
 lines gives the expected victim fields, and the aging that follows uses the
-highest RRPV of the set before the fill. A way whose valid lines have all left
+highest RRPV of the set before the fill. The placed line then takes the
+insertion value of the signature of its miss. A way whose valid lines have all left
 has class 3 whatever its tag held before, and a way without a resident line is
 free.
 
@@ -338,6 +372,59 @@ The model keeps both outcomes, accepts a fill and its ``dirty`` flag when
 either allows them, and refuses a fill when no miss that allocates can be
 outstanding. The ``dirty`` check stays exact for a line whose misses all
 allocate.
+
+Predictor and dueling
+---------------------
+
+The model keeps ``CTRL`` and ``SIG_SRC`` from the ``reg`` records and returns
+them to their reset values at every ``reset`` record. A read or write takes the
+oldest unmatched ``lreq`` record of its port, direction and line, and its
+signature follows the interface specification (Signature) from the request's
+AxREGION and AxUSER. When the log has ``lreq`` records, a read or write without
+one is a mismatch. A log without them, such as the hand-made logs, is taken to
+have AxREGION equal to the port and AxUSER equal to bits [15:0] of the line
+address, which the testbench drives for the first line of every burst.
+
+A miss or extraction chooses, as the microarchitecture specification (Set
+dueling) says, whether its fill is compressed, from ``COMP_MODE``, the leader
+group of its set and the bank's dueling state, and takes ``zdet`` from
+``ZERO_EN``. The choice and the request's signature stay with the miss, and
+the fill must carry the ``comp`` and ``zdet`` of a miss of its line from the
+logged port. When a later miss may have taken a new MSHR (see Misses), the
+fill may match the choice of either miss.
+
+Each bank has its own copy of the predictor model ``dv/model/hl_pred_model.py``.
+While ``PRED_EN`` is set, every read or write with a hit or miss result in a
+sampled set is trained in log order, and every counter write it makes is
+queued. Each ``pred`` record must equal the oldest queued write, entry and
+value, and a ``pred`` record with none queued is a mismatch. A queued write
+without its record within 256 cycles of the operation is a mismatch too,
+because the sample queue holds 8 samples and the sampler takes one every two
+to four cycles. Writes still queued when the log ends are counted as
+``counter_writes_unlogged``. A fill that is placed in a sampled set records the
+size of its line. The counters that give the RRPVs change only at the ``pred``
+records, so every fill and hit uses exactly the writes logged before it. With
+``PRED_EN`` clear the RRPVs are 6 and 0.
+
+Each bank also has the dueling counters and epoch count. In mode 0 every read
+or write with a hit or miss result is counted, and the 4,096th of an epoch in
+cycle ``T`` makes a decision, which the next ``duel`` record of the bank must
+carry in cycle ``T + 17``, with the same ``comp`` and six counts. A ``duel``
+record without a completed epoch, or none by that cycle, is a mismatch. The new
+state applies to the records after it. A ``CTRL`` write or a request with mode
+1, 2 or 3 clears the counters and the epoch count, and a reset also sets the
+state and drops a decision in flight.
+
+The summary adds ``samples``, ``sampled_fills``, ``counter_writes``,
+``counter_writes_unlogged``, ``duel_decisions``, ``duel_switches``,
+``comp_fills``, ``plain_fills`` and ``reg_writes``. ``--no-predictor`` replays
+a log of a build without the predictor and set dueling, with SRRIP values and
+the choices taken from the fills, and refuses ``pred`` and ``duel`` records.
+
+A ``reg`` record is written when the APB write task returns, a few cycles
+after the register changes, so the model can give a request decided in those
+cycles the old value. The tests therefore write ``CTRL`` and ``SIG_SRC`` only
+while no request is in flight, as the specification asks for ``PRED_EN``.
 
 Data
 ----
@@ -366,6 +453,36 @@ one line per cache line::
 clears the bytes the testbench cannot settle, such as racing writes from two
 ports, and a missing ``known`` means every byte. Lines in which no byte can be
 compared are counted in the summary as ``shadow_unknown``.
+
+Maintenance
+-----------
+
+``dv/model/hl_ref_mnt.py`` replays ``op=maint`` records by the rules of
+"Maintenance operations" in the microarchitecture specification. For each
+record it works out, from its own tag state, the way, ``wb``, ``drop`` and
+``repeat`` that the operation must log, and compares them with the record. A
+range operation must log ``hit`` exactly when a way of its set holds the
+superblock, and a set-and-way operation must log line 0 of the superblock its
+way holds, or 0 for an empty way. A record with ``result=tag_error`` does not
+say which kind of operation it was, so the model empties the ways in ``inval``
+and accepts the outcome of either kind. A clear must find the way empty in the
+model, because a way is emptied before it is powered down.
+
+When a range or set-and-way operation (not a clear) is logged, no miss that
+will still be filled may be outstanding for its superblock or set. The model
+checks this from the misses it has open, and skips lines whose miss may have
+ended without a fill (an empty mask or a failed memory read).
+
+Lines in ``wb`` become memory's contents. For every line that the cache holds
+dirty, the model keeps memory's copy, taken at the write that made the line
+dirty. An invalidate that drops a dirty line returns the line to that copy, so
+a later read and the shadow comparison expect memory's data, which is the
+outcome the interface specification gives. A clean of the same line keeps the
+written data. The model's own tests are in ``dv/model/test_ref_mnt.py`` and
+replay ``dv/tests/cases/refmodel_maint.oplog``, which holds range cleans that
+find one or two ways, an invalidate that drops a line written after a clean,
+repeated passes over a superblock dirty in two ways, set-and-way operations on
+held and empty ways, a clear and a tag error met by a clean-and-invalidate.
 
 Memory contents
 ---------------
@@ -451,13 +568,12 @@ The log holds decisions, not responses, so the model does not check:
   memory read failed is written back poisoned, but the model keeps the bytes
   known, so a shadow comparison of such a line can fail,
 * the error log, counters, latency and admission order,
-* whether ``comp`` and ``zdet`` agree with ``CTRL`` at the decision of the
-  miss or extraction, which the log does not show,
+* the cycle of a counter write, beyond its order and the bound of 256
+  cycles,
 * the stored payload of a compressed line, which reaches the testbench only
   as read data.
 
-A log with maintenance operations or with fields of the features that are not
-built is refused.
+A log with fields of the features that are not built is refused.
 
 The model's own tests are ``dv/model/test_refmodel.py`` (``make
 test-refmodel_unit``). The compressor tests compare the payload of hand-made
@@ -501,6 +617,15 @@ placement rules and written as comments in the log.
    * - ``refmodel_mix.oplog``
      - lines of all four kinds of the memory mix ``30,40,20,10`` read from
        memory, and a clean zero line evicted with its way
+
+The predictor and dueling cases build their logs in the test. They cover
+training up by reuse and down by history overflow, a wrong, unexpected or
+missing counter write, the insertion and promotion values and a victim that
+they change, ``PRED_EN``, the signature from ``lreq`` records with ``SIG_SRC``
+set and clear, a read without its line request, the leader, follower and
+forced-mode choices, a decision at the 4,096th request and in the wrong cycle,
+and reset in mid-epoch. The hand-made logs are replayed as logs of
+a build without the predictor.
 
 The compressed cases also check that a changed class, slot, extraction flag,
 victim slot or victim zero mask is caught. A random run of 20,000 requests and
@@ -561,6 +686,130 @@ Verilator. The payload of a 64 B line and of a zero line is not compared.
 Half of the 16 B payloads given to ``hl_dcmp`` carry random bits in
 [255:128], which a 16 B line does not store, and the others are given as the
 encoder writes them.
+
+Workloads
+=========
+
+The hit-rate figures of the requirements are measured on the whole block with
+synthetic workloads. ``dv/model/hl_workload.py`` turns the settings of a
+workload (``dv/tests/cases/workloads``, described in the ``README.rst`` there)
+into a trace of line accesses, and the top-level test ``workload`` replays the
+trace through the four slave ports.
+
+Runs
+----
+
+The test reads the trace given by ``+trace=PATH``. Every access is one 64 B
+INCR burst of two 32 B beats, and the accesses go to ports 0 to 3 in turn, with
+up to eight queued per port and 16 AXI IDs per port. ``SIG_SRC`` is set to
+0xF, so the signature of each access travels in AxUSER. The memory model gives
+every line of the trace the contents of the class written beside it in the
+trace (raw, 2x, 4x or zero, with the words of "Memory contents"), and a write
+stores the line's own contents, so every line keeps its class. Lines therefore
+take their class independently of their neighbours, unlike the memory mix of
+the other tests, whose superblocks hold at most two 4x lines. ``+mix`` is
+still required and gives the workload's own mix, which applies only to lines
+outside the trace. ``+ctrl`` gives the value written to ``CTRL`` after
+``INIT_DONE``, and ``+limit`` ends the trace early.
+
+The first pass over the footprint is the warm-up (``+warmup``, the count that
+``hl_workload.py warmup`` prints, and for the ``buffers`` kind the first pass
+over the first buffer). When the warm-up has drained, the testbench writes 0 to
+``CNT[b][0]`` to ``CNT[b][6]`` of every bank, replays the rest of the trace,
+waits until every response has returned and reads the counters over APB. The
+figures below cover this measured phase alone. The hit rate is
+``(CNT[b][0] + CNT[b][2]) / (CNT[b][0] + CNT[b][1] + CNT[b][2] + CNT[b][3])``
+summed over the four banks, and the run fails when that sum of accesses is not
+the number of accesses replayed. Data macros per read hit are
+``CNT[b][6] / CNT[b][0]``, summed likewise.
+
+.. list-table:: Settings of ``CTRL``
+   :header-rows: 1
+
+   * - Name
+     - ``CTRL``
+     - Fields
+   * - on
+     - 0x0C
+     - ``COMP_MODE`` 0 (set dueling), ``ZERO_EN``, ``PRED_EN``, the reset value
+   * - off
+     - 0x09
+     - ``COMP_MODE`` 1, ``PRED_EN``, with zero lines off as well
+   * - SRRIP
+     - 0x05
+     - ``COMP_MODE`` 1, ``ZERO_EN``, predictor off
+
+Size
+----
+
+The sixteen workloads and the buffers case run at 64 sets per bank, 16 ways
+and 32 MSHRs per bank. The footprints scale with the cache as the settings
+``README.rst`` says, by ``NUM_SETS * NUM_WAYS / 16384``, so at 64 sets a
+footprint of 1.25 caches is 5,120 lines. The dueling epoch of 4,096 requests
+of a bank does not scale, and "Set dueling" in the microarchitecture
+specification gives the leaders at 64 sets (two of each kind per bank). The
+incompressible dueling case runs at the full size of 1,024 sets, 16 ways and 32
+MSHRs, because its limit is a count of accesses.
+
+Dueling checks
+--------------
+
+The access count of a dueling decision is the number of ``op`` records with
+``op=read`` or ``op=write``, of all banks, that precede its ``duel`` record in
+the operation log. On incompressible traffic the figure is the count at which
+the latest ``duel`` record of every bank says ``comp=0``, and it must be at
+most 65,536. The mode-0 hit rate must also be at least that of the SRRIP
+setting on the same trace.
+
+On the buffers case every bank must log at least one decision, and no bank's
+second or later decision may say ``comp=0``. The first decision of a bank is
+not checked, because its epoch starts with an empty cache. Read hits must
+enable at most 2.5 data macros on average.
+
+A run that logs no ``duel`` record fails these checks.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+     - Fails when
+   * - ``workloads``
+     - the sixteen workloads, on and off, at 64 sets
+     - the mean hit-rate gain of on over off is below 4 points
+   * - ``dueling-incompressible``
+     - ``dueling/incompressible.json``, on and SRRIP, at 1,024 sets
+     - compression is not off in every bank within 65,536 accesses, or the
+       on hit rate is below SRRIP
+   * - ``buffers-2mib``
+     - ``dueling/buffers_2mib.json``, on, at 64 sets
+     - a later decision turns compression off, or read hits enable more than
+       2.5 macros on average
+
+The long targets are outside CI. ``JOBS`` runs go at once. Each has a short
+form in CI whose operation log is also replayed through the reference model,
+with the memory contents of the trace's classes (``hl_workload.py check``).
+The long runs write no operation log beyond the one the dueling checks read,
+and are not replayed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Run
+   * - ``work_gain_short``
+     - ``01_loop_fit`` on and off at 16 sets, the first two passes (2,560
+       accesses, half of them measured). It prints the gain and fails only on
+       a testbench or model error
+   * - ``work_incompressible_short``
+     - ``dueling/incompressible_short.json`` on at 32 sets, 20,480 accesses of
+       a loop that fits, with the 65,536-access check and no SRRIP run
+   * - ``work_buffers_short``
+     - ``dueling/buffers_2mib.json`` on at 16 sets, the whole trace of 16,384
+       accesses, in which each bank takes about one decision
 
 Protocol models
 ===============
