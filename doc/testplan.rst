@@ -128,7 +128,8 @@ Top-level tests
        with R backpressure, AxQOS order and the wait limit
    * - ``top_random_1`` to ``top_random_4``, ``top_stress_1``, ``top_stress_2``
      - mixed traffic on all ports at fixed seeds, and at 2 sets, 4 ways and
-       2 MSHRs
+       2 MSHRs. ``SIG_SRC`` is random, and at 2 sets set 0 is sampled, so
+       most requests of the stress runs train the predictor
    * - ``top_hit_latency``, ``top_hit_bw``
      - the unloaded read-hit latency limit of 14 cycles and the 90% R-beat
        limit, both failing when missed
@@ -284,5 +285,3 @@ the landing that builds its part.
    * - maintenance
      - a range clean racing a partition change that empties one port's mask
        while that port streams misses to the range
-   * - predictor
-     - reference-model replay of random traffic concentrated on sampled sets
