@@ -52,7 +52,7 @@ task automatic pred_throttle();
   for (int port = 0; port < PORTS; port++) wait_queue(port, PRED_QUEUE_DEPTH);
 endtask
 
-// one read from port of line tag + index of set in every bank
+// a read of line 0 of superblock tag in set, in every bank
 task automatic pred_each_bank(int port, int set, int tag);
   for (int bank = 0; bank < BANKS; bank++) void'(pred_read(port, line_at(bank, set, tag)));
 endtask
