@@ -133,7 +133,8 @@ Top-level tests
        with R backpressure, AxQOS order and the wait limit
    * - ``top_random_1`` to ``top_random_4``, ``top_stress_1``, ``top_stress_2``
      - mixed traffic on all ports at fixed seeds, and at 2 sets, 4 ways and
-       2 MSHRs
+       2 MSHRs. ``SIG_SRC`` is random, and at 2 sets set 0 is sampled, so
+       most requests of the stress runs train the predictor
    * - ``top_hit_latency``, ``top_hit_bw``
      - the unloaded read-hit latency limit of 14 cycles and the 90% R-beat
        limit, both failing when missed
@@ -357,17 +358,3 @@ RRPV 7 and its sibling lower, the way costs more than a freshly placed line,
 and every later fill of another superblock finds a line at RRPV 7 in the set,
 so nothing ages. The directed tests therefore empty a set by one fill per way
 from port 0 with its partition mask narrowed to that way.
-
-Planned tests
-=============
-
-These cases belong to parts that are not built. Each gets a directed test in
-the landing that builds its part.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Case
-   * - predictor
-     - reference-model replay of random traffic concentrated on sampled sets
