@@ -20,6 +20,21 @@ module hl_pwr_ways_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (way_sleep & ~way_off) == '0)
   else $error("way asleep while lookups still use it");
 
+  // a way goes to sleep only after a cycle with way_off already set
+  reg [NUM_WAYS-1:0] off_reg;
+  reg [NUM_WAYS-1:0] sleep_reg;
+  reg live_reg;
+  always @(posedge clk) begin
+    live_reg  <= rst_n;
+    off_reg   <= way_off;
+    sleep_reg <= way_sleep;
+  end
+
+  a_sleep_after_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      live_reg |-> (way_sleep & ~sleep_reg & ~off_reg) == '0)
+  else $error("way put to sleep in the cycle it was taken out of the lookups");
+
   a_off_only_masked :
   assert property (@(posedge clk) disable iff (!rst_n) (way_off & ~ways_masked) == '0)
   else $error("way off while still in the allocation masks");
