@@ -250,11 +250,15 @@ model drops the same data from its own copy.
        to a dirty 4x line issued from three cycles before to two cycles after
        the ``START`` of a range clean of it, followed by a second clean
    * - ``top_mnt_load``
-     - four ports keep every way of every set hit with reads and full-line
-       writes while a set-and-way clean of the whole cache and a range clean of
-       all its lines run. The admission share is taken from the log over each
-       command's window, per bank, and fails below one operation in eight
-       cycles (``MEASURE mnt_admission``)
+     - four ports keep every way of every set hit with reads while a
+       set-and-way clean of the whole cache and a range clean of all its lines
+       run, then the same with half of the requests full-line writes, so that
+       the cleans write back and must still complete. Over the two read-only
+       commands the log gives, per bank, the operations admitted, the cycles,
+       the average share and the longest gap (``MEASURE mnt_admission``). The
+       test fails on any gap of more than eight cycles between two maintenance
+       records of a bank in which no request or fill of the waiting operation's
+       superblock (range) or set (set and way) passed the tag pipeline
    * - ``top_mnt_victim_wait``
      - design-review case R1. A dirty line is evicted while the W channel of
        its master port is stalled, and a range clean of its superblock, which

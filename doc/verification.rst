@@ -396,6 +396,19 @@ find one or two ways, an invalidate that drops a line written after a clean,
 repeated passes over a superblock dirty in two ways, set-and-way operations on
 held and empty ways, a clear and a tag error met by a clean-and-invalidate.
 
+The same file measures the admission share of maintenance operations::
+
+   python3 dv/model/hl_ref_mnt.py --log PATH --windows MEASURE_FILE --sets N
+
+It reads the command windows that a test prints as ``MEASURE mnt_window
+start=S end=E`` and, for each window and bank, the cycles of the ``op=maint``
+records inside it. A gap of more than eight cycles between two records counts
+against the bank unless a read, write or fill of the later operation's
+superblock (range) or set (set and way) passed the tag pipeline of the bank
+during the gap, because such a request keeps the operation from being admitted.
+The log does not show other reasons for a wait, such as a full victim buffer,
+so the measurement is meaningful only on clean lines.
+
 Memory contents
 ---------------
 

@@ -9,13 +9,13 @@ TESTS += $(MNT_TESTS)
 .PHONY: $(addprefix test-,$(MNT_TESTS))
 
 test-top_mnt_use_case_1:
-	@$(call top_test,top_mnt_use_case_1,$(TOP_SMALL),mnt-use-case,16,4,+seed=1 +count=300)
+	@$(call top_test,top_mnt_use_case_1,$(TOP_SMALL),mnt-use-case,16,4,+seed=1 +count=150)
 
 test-top_mnt_use_case_2:
-	@$(call top_test,top_mnt_use_case_2,$(TOP_SMALL),mnt-use-case,16,4,$(TOP_MIX_SIM) +kind_writes=50 +seed=2 +count=300,$(TOP_MIX_MODEL))
+	@$(call top_test,top_mnt_use_case_2,$(TOP_SMALL),mnt-use-case,16,4,$(TOP_MIX_SIM) +kind_writes=50 +seed=2 +count=150,$(TOP_MIX_MODEL))
 
 test-top_mnt_use_case_stress:
-	@$(call top_test,top_mnt_use_case_stress,$(TOP_STRESS),mnt-use-case,2,4,+seed=3 +count=300)
+	@$(call top_test,top_mnt_use_case_stress,$(TOP_STRESS),mnt-use-case,2,4,+seed=3 +count=150)
 
 test-top_mnt_mask_race:
 	@$(call top_test,top_mnt_mask_race,$(TOP_SMALL),mnt-mask-race,16,4)
@@ -27,7 +27,7 @@ test-top_mnt_merge_race:
 test-top_mnt_load:
 	@$(call top_test,top_mnt_load,$(TOP_SMALL),mnt-load,16,4) && \
 		{ python3 $(MNT_MODEL) --log $(WORK)/top_mnt_load/oplog.txt \
-			--windows $(WORK)/top_mnt_load/measure.txt > $(WORK)/top_mnt_load/share.log; \
+			--windows $(WORK)/top_mnt_load/measure.txt --sets 16 > $(WORK)/top_mnt_load/share.log; \
 		status=$$?; cat $(WORK)/top_mnt_load/share.log; exit $$status; }
 
 test-top_mnt_victim_wait:

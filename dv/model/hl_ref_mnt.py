@@ -243,39 +243,68 @@ def read_windows(path):
     return windows
 
 
-def maint_cycles(path):
-    cycles = {}
+def read_ops(path):
+    ops = []
     with open(path) as handle:
         for text in handle:
-            if " op=maint " not in text:
+            if not text.startswith("op "):
                 continue
             fields = dict(token.split("=", 1) for token in text.split()[1:] if "=" in token)
-            cycles.setdefault(int(fields["bank"]), []).append(int(fields["cycle"]))
-    return cycles
+            ops.append(fields)
+    return ops
 
 
-def admission_share(log_path, windows_path, out):
+def held(ops, bank, start, end, maint, num_sets):
+    """True when a port request or fill of the operation's scope passed the tag pipeline of its
+    bank between start and end, which keeps the operation from being admissible."""
+    line = int(maint["line"], 16)
+    by_range = maint["result"] in ("hit", "miss")
+    for record in ops:
+        cycle = int(record["cycle"])
+        if cycle <= start or cycle >= end or record["bank"] != bank:
+            continue
+        if record["op"] not in ("read", "write", "fill"):
+            continue
+        other = int(record["line"], 16)
+        if by_range and other >> 2 == line >> 2:
+            return True
+        if not by_range and (other >> 4) % num_sets == int(maint["set"]):
+            return True
+    return False
+
+
+def admission_share(log_path, windows_path, out, num_sets):
     windows = read_windows(windows_path)
     if not windows:
         print("no mnt_window line in %s" % windows_path, file=out)
         return False
-    cycles = maint_cycles(log_path)
+    ops = read_ops(log_path)
     passed = True
     for index, (start, end) in enumerate(windows):
+        inside = [record for record in ops if start <= int(record["cycle"]) <= end]
         for bank in range(4):
-            inside = [cycle for cycle in cycles.get(bank, []) if start <= cycle <= end]
-            if len(inside) < 2:
+            maint = [record for record in inside
+                     if record["op"] == "maint" and record["bank"] == str(bank)]
+            if len(maint) < 2:
                 print("window %d bank %d: %d maintenance records, too few to measure"
-                      % (index, bank, len(inside)), file=out)
+                      % (index, bank, len(maint)), file=out)
                 passed = False
                 continue
-            span = inside[-1] - inside[0]
-            gap = max(later - earlier for earlier, later in zip(inside, inside[1:]))
-            share = (len(inside) - 1) * SHARE_CYCLES / span if span else float(SHARE_CYCLES)
+            cycles = [int(record["cycle"]) for record in maint]
+            span = cycles[-1] - cycles[0]
+            gaps = [later - earlier for earlier, later in zip(cycles, cycles[1:])]
+            late = 0
+            for position, gap in enumerate(gaps):
+                if gap > SHARE_CYCLES and not held(inside, str(bank), cycles[position],
+                                                   cycles[position + 1], maint[position + 1],
+                                                   num_sets):
+                    late += 1
+            share = (len(maint) - 1) * SHARE_CYCLES / span if span else float(SHARE_CYCLES)
             print("MEASURE mnt_admission window=%d bank=%d ops=%d cycles=%d max_gap=%d "
-                  "per_%d_cycles=%.2f limit=1" % (index, bank, len(inside), span, gap,
-                                                  SHARE_CYCLES, share), file=out)
-            if share < 1:
+                  "per_%d_cycles=%.2f gaps_over_%d_unheld=%d limit=0"
+                  % (index, bank, len(maint), span, max(gaps), SHARE_CYCLES, share,
+                     SHARE_CYCLES, late), file=out)
+            if late:
                 passed = False
     return passed
 
@@ -284,9 +313,10 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="Admission share of maintenance operations.")
     parser.add_argument("--log", required=True)
     parser.add_argument("--windows", required=True)
+    parser.add_argument("--sets", type=int, required=True)
     args = parser.parse_args(argv)
     try:
-        passed = admission_share(args.log, args.windows, sys.stdout)
+        passed = admission_share(args.log, args.windows, sys.stdout, args.sets)
     except (OSError, KeyError, ValueError) as error:
         print("admission share FAIL: %s" % error, file=sys.stderr)
         return 1

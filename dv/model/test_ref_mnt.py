@@ -218,28 +218,45 @@ class AdmissionShare(unittest.TestCase):
     def tearDown(self):
         self.folder.cleanup()
 
-    def measure(self, spacing):
+    def measure(self, spacing, request=None):
         log = os.path.join(self.folder.name, "test.log")
         windows = os.path.join(self.folder.name, "measure.txt")
         with open(log, "w") as handle:
             for bank in range(4):
                 for count in range(5):
                     cycle = 100 + bank + count * spacing[bank]
-                    handle.write(record(cycle, 0, "none", 0, "clean").replace(
-                        "bank=0", "bank=%d" % bank))
+                    if request is not None and (bank, count) == request[:2]:
+                        handle.write("op cycle=%d bank=%d op=read line=0x%09x port=1 "
+                                     "index=0x00 result=miss way=0 alloc=0xffff\n"
+                                     % (cycle - 1, bank, request[2]))
+                    handle.write(record(cycle, 0x10 * count, "none", 0, "clean",
+                                        set_index=count).replace("bank=0", "bank=%d" % bank))
         with open(windows, "w") as handle:
             handle.write("MEASURE mnt_window start=90 end=400 ops_per_bank=5 cycles=310\n")
         out = io.StringIO()
-        return mnt.admission_share(log, windows, out), out.getvalue()
+        return mnt.admission_share(log, windows, out, 16), out.getvalue()
 
     def test_one_in_eight(self):
         passed, text = self.measure([1, 8, 4, 2])
         self.assertTrue(passed, text)
-        self.assertIn("bank=1 ops=5 cycles=32 max_gap=8 per_8_cycles=1.00", text)
+        self.assertIn("bank=1 ops=5 cycles=32 max_gap=8 per_8_cycles=1.00 gaps_over_8_unheld=0",
+                      text)
 
     def test_starved_bank(self):
         passed, text = self.measure([1, 9, 4, 2])
         self.assertFalse(passed, text)
+        self.assertIn("bank=1 ops=5 cycles=36 max_gap=9 per_8_cycles=0.89 gaps_over_8_unheld=4",
+                      text)
+
+    def test_held_by_a_request_of_its_set(self):
+        passed, text = self.measure([1, 1, 12, 2], request=(2, 3, 0x030))
+        self.assertFalse(passed, text)
+        self.assertIn("bank=2 ops=5 cycles=48 max_gap=12 per_8_cycles=0.67 gaps_over_8_unheld=3",
+                      text)
+
+    def test_request_of_another_set_does_not_hold(self):
+        passed, text = self.measure([1, 1, 12, 2], request=(2, 3, 0x040))
+        self.assertIn("gaps_over_8_unheld=4", text)
 
 
 if __name__ == "__main__":

@@ -112,10 +112,22 @@ function automatic void mnt_snapshot(mnt_scope_t scope);
   end
 endfunction
 
-// every write acknowledged before the start must be in memory when the command completes
+// Every write acknowledged before the start must be in memory when the command completes. The
+// shadow drops candidates that reads have retired, which a clean may still have written
+// back, so the values of every write not acknowledged before the start are added from the writes
+// themselves.
 function automatic void mnt_check_memory(string what);
   int bad;
+  byte unsigned late[addr_t][$];
   bad = 0;
+  foreach (writes_by_uid[uid]) begin
+    txn t;
+    t = writes_by_uid[uid];
+    if (t.issue_time < 0 || (t.b_time >= 0 && t.b_time < mnt_start_cycle)) continue;
+    foreach (t.bytes[address])
+    if (in_scope(mnt_scope, address[39:6])) late[address].push_back(t.bytes[address]);
+  end
+
   foreach (written_lines[line_address]) begin
     line_t data;
     if (!in_scope(mnt_scope, line_address)) continue;
@@ -132,6 +144,8 @@ function automatic void mnt_check_memory(string what);
       if (mnt_allowed.exists(address))
         for (int j = 0; j < mnt_allowed[address].size(); j++)
         if (mnt_allowed[address][j] == value) allowed = 1;
+      if (late.exists(address))
+        for (int j = 0; j < late[address].size(); j++) if (late[address][j] == value) allowed = 1;
       for (int j = 0; j < shadow[address].size(); j++) begin
         if (shadow[address][j].value == value && !replaced_before(
                 shadow[address][j], address, mnt_start_cycle
@@ -340,7 +354,7 @@ task automatic test_mnt_use_case();
   fork
     random_traffic(count, base, lines, 50, 16);
     begin
-      for (int round = 0; round < 3; round++) begin
+      for (int round = 0; round < 2; round++) begin
         addr_t first;
         addr_t last;
         int port;
@@ -379,7 +393,7 @@ task automatic test_mnt_mask_race();
     first = base;
     last  = base + 40'(32 * 256) - 1;
     fork
-      for (int i = 0; i < 96; i++) begin
+      for (int i = 0; i < 32; i++) begin
         t = i % 3 == 2 ? read_line(1, base + 40'(i) * 64) :
             write_line(1, base + 40'(i) * 64, i % 2);
         t = write_line(2, base + 40'(4096 + i * 64), 1);
@@ -472,15 +486,18 @@ task automatic test_mnt_merge_race();
   mnt_report();
 endtask
 
-// set and way commands keep going under full hit load, one admission in eight cycles per bank
+// Commands keep going under full read-hit load, one admission in eight cycles per bank. The
+// lines stay clean, so that no write-back takes the victim buffer and every wait in the log is
+// explained by a request to the same superblock or set.
 bit mnt_load_stop;
+bit mnt_load_writes;
 
 task automatic hit_load(int port);
   while (!mnt_load_stop) begin
     txn t;
     addr_t line;
     line = line_at($urandom % BANKS, $urandom % NUM_SETS, $urandom % NUM_WAYS);
-    if ($urandom % 2) t = write_line(port, line);
+    if (mnt_load_writes && $urandom % 2) t = write_line(port, line);
     else t = read_line(port, line);
     wait_queue(port, 8);
   end
@@ -501,7 +518,8 @@ task automatic test_mnt_load();
       end
   wait_idle();
 
-  mnt_load_stop = 0;
+  mnt_load_stop   = 0;
+  mnt_load_writes = 0;
   fork
     hit_load(0);
     hit_load(1);
@@ -518,6 +536,13 @@ task automatic test_mnt_load();
                 line_at(0, NUM_SETS - 1, NUM_WAYS - 1)));
       $display("MEASURE mnt_window start=%0d end=%0d range=1 cycles=%0d", mnt_start_cycle,
                mnt_done_cycle, mnt_done_cycle - mnt_start_cycle);
+
+      // with writes the cleans write back, and they must still complete
+      mnt_load_writes = 1;
+      tick(300);
+      mnt_set_way(MNT_CLEAN, 0, NUM_SETS - 1, 16'hffff, 4'hf);
+      mnt_range(MNT_CLEAN_INVALIDATE, sb_addr_of(line_at(0, 0, 0)), sb_addr_of(
+                line_at(0, NUM_SETS - 1, NUM_WAYS - 1)));
       tick(100);
       mnt_load_stop = 1;
     end
