@@ -448,8 +448,10 @@ fill sets the RRPV of the line it places.
 
 The maintenance decision is formed in cycle 4 beside the request decision, from
 the same forwarded entries and compare results, and the two meet in the final
-selection by operation kind. The victim list of W uses the ranking that
-``hl_repl`` applies to an emptied way. The tag write is forwarded to younger
+selection by operation kind. A victim list and its macro enables are built for
+every way, with the ranking that ``hl_repl`` applies to an emptied way, and the
+list of W is selected by its one-hot choice. The ranking is therefore not in
+series with the tag compare and the search for the lowest dirty way. The tag write is forwarded to younger
 operations of the set as every tag write is (Tag pipeline).
 
 Tag errors
@@ -476,9 +478,11 @@ fill places a line there and sets its RRPV.
 Way power
 ---------
 
-A way set in ``way_off`` is read as empty. Its codeword and syndrome are
-replaced by zeros when they are registered in cycle 2, so it gives no hit, no
-superblock match and no tag error. It is also removed from the allocation mask
+A way set in ``way_off`` is read as empty. Neither of its RAM halves is
+selected at the read multiplexer of cycle 2, which then gives the all-zero
+codeword, so the way gives no hit, no superblock match and no tag error. The
+select is registered per way from ``way_off`` in cycle 1 and adds no gate
+after the RAM. It is also removed from the allocation mask
 of every fill in cycle 3, even when ``part_mask`` still holds it. The tag
 unit never decides a write to an off way, apart from a clear, which writes the
 empty entry that the masked read already shows.
@@ -1286,6 +1290,10 @@ then copies ``wb_busy`` of both write-back units, less that cycle's
 completes in the cycle the vector is empty. ``WB_SLOTS`` is
 ``2 * VB_ENTRIES`` per write-back unit, so the vector is 64 bits at the full
 size.
+
+Synthesized alone (``make synth-hl_csr``), the register block with both units
+meets the 1,875 ps clock with 59 ps of slack in 1,635 um2. Its worst path runs
+from the stage's fold through the queue-room test into the group increment.
 
 Way power sequencer
 -------------------

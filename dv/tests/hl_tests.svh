@@ -1803,7 +1803,9 @@ endtask
 
 `include "hl_tests_records.svh"
 `include "hl_tests_cmp.svh"
+`include "hl_tests_pred.svh"
 `include "hl_tests_mnt.svh"
+`include "hl_tests_work.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1857,6 +1859,15 @@ task automatic run_test(string name);
     "cmp-mem-error": test_cmp_mem_error();
     "cmp-hit-latency": test_cmp_hit_latency();
     "hit-macros": test_hit_macros();
+    "pred-train-up": test_pred_train_up();
+    "pred-train-down": test_pred_train_down();
+    "pred-sample-queue": test_pred_sample_queue();
+    "pred-duel-off": test_pred_duel_off();
+    "pred-duel-on": test_pred_duel_on();
+    "pred-duel-macros": test_pred_duel_macros();
+    "pred-modes": test_pred_modes();
+    "pred-disable": test_pred_disable();
+    "pred-reset": test_pred_reset();
     "mnt-use-case": test_mnt_use_case();
     "mnt-mask-race": test_mnt_mask_race();
     "mnt-merge-race": test_mnt_merge_race();
@@ -1867,6 +1878,7 @@ task automatic run_test(string name);
     "mnt-power": test_mnt_power();
     "mnt-reset": test_mnt_reset();
     "mnt-ecc": test_mnt_ecc();
+    "workload": test_workload();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
