@@ -40,7 +40,7 @@ class MaintenanceCase(unittest.TestCase):
             shadow_path = os.path.join(self.folder.name, "test.shadow")
             with open(shadow_path, "w") as handle:
                 handle.write(shadow)
-        return ref.run(path, 2, 4, shadow_path, out=io.StringIO())
+        return ref.run(path, 2, 4, shadow_path, out=io.StringIO(), predictor=False)
 
     def changed(self, old, new, pattern):
         text = case_text()
