@@ -304,7 +304,7 @@ task automatic mnt_expect_status(bit [31:0] expected, string what);
   reg_write(REG_MNT_STATUS, 32'h3);
 endtask
 
-// every test checks memory at some completion, so a check that saw no byte ran on nothing
+// a test whose completions compared no memory byte has checked nothing
 function automatic void mnt_report();
   note($sformatf("memory checked at completions: %0d bytes", mnt_checked_bytes));
   if (mnt_checked_bytes == 0) fail("no memory byte was checked at a completion");
@@ -338,7 +338,7 @@ task automatic dirty_lines(addr_t lines[$]);
   wait_idle();
 endtask
 
-// the fifth use case: commands, mask changes and power changes under four-port traffic
+// commands, mask changes and power changes under four-port traffic
 task automatic test_mnt_use_case();
   int count;
   int lines;
@@ -879,7 +879,7 @@ task automatic test_mnt_ecc();
     clear_errors();
   end
 
-  // an uncorrectable tag under a dirty line: the range clean loses it and reports ERROR
+  // an uncorrectable tag under a dirty line, which the range clean loses with ERROR set
   line = line_at(2, 7, 900);
   inject(0, 2, 64'h3);
   write_line_sync(0, line, 1);
@@ -890,7 +890,7 @@ task automatic test_mnt_ecc();
   settle_to_memory(range_scope(sb_addr_of(line), sb_addr_of(line)));
   read_line_sync(1, line);
 
-  // an uncorrectable data error under a dirty line: written back poisoned, and ERROR
+  // an uncorrectable data error under a dirty line, written back poisoned with ERROR set
   line = line_at(3, 8, 901);
   inject(1, 3, 64'h3);
   write_line_sync(0, line, 0);
