@@ -332,7 +332,8 @@ model drops the same data from its own copy.
        clean afterwards
    * - ``top_mnt_ecc``
      - a corrected tag error and a corrected data error in a line read while
-       random traffic and a whole-cache clean run, with their log entries. An
+       random traffic and a whole-cache clean run, with their log entries and
+       ``MNT_STATUS.ERROR`` when the entry appears while the clean runs. An
        uncorrectable tag under a dirty line, which the range clean loses, and
        an uncorrectable data error under a dirty line, which is written back
        with ``m_axi_wuser`` set, both setting ``MNT_STATUS.ERROR``

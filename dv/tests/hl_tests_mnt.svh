@@ -834,10 +834,11 @@ task automatic test_mnt_reset();
 endtask
 
 // error-log entries for errors injected while traffic and a clean run
-task automatic wait_error_log(int error_type, int bank, int limit);
+task automatic wait_error_log(int error_type, int bank, int limit, output bit before_done);
   bit [31:0] info;
   bit found;
   reg_poll(REG_ERR_STATUS, 32'h1, 32'h1, limit, found);
+  before_done = irq !== 1'b1;
   if (!found) begin
     fail($sformatf("no error log entry of type %0d within %0d cycles", error_type, limit));
     return;
@@ -849,6 +850,7 @@ task automatic wait_error_log(int error_type, int bank, int limit);
 endtask
 
 task automatic test_mnt_ecc();
+  bit [31:0] data;
   addr_t base;
   addr_t line;
   txn t;
@@ -860,6 +862,8 @@ task automatic test_mnt_ecc();
   // corrected errors in a line read while traffic and a whole-cache clean run
   for (int round = 0; round < 2; round++) begin
     int bank;
+    bit logged_after_start;
+    bit logged_before_done;
     bank = 1 + round;
     line = line_at(bank, 5, 950 + round);
     inject(round, bank, 64'h1 << (3 + round));
@@ -870,11 +874,19 @@ task automatic test_mnt_ecc();
       begin
         tick(100);
         mnt_set_way_start(MNT_CLEAN, 0, NUM_SETS - 1, 16'hffff, 4'hf);
+        reg_read(REG_ERR_STATUS, data);
+        logged_after_start = !data[0];
         t = read_line(3, line);
-        wait_error_log(round == 0 ? ERR_TAG_CORRECTED : ERR_DATA_CORRECTED, bank, 4000);
+        wait_error_log(round == 0 ? ERR_TAG_CORRECTED : ERR_DATA_CORRECTED, bank, 4000,
+                       logged_before_done);
         wait_done(IRQ_MNT_DONE, "clean with a corrected error", 1);
       end
     join
+
+    // traffic may meet the error before the start, and then ERROR is not expected
+    if (logged_after_start && logged_before_done)
+      mnt_expect_status(MNT_STATUS_ERROR, "corrected error during a clean");
+    else note("the corrected error was not logged while the clean ran, ERROR not checked");
     reg_write(REG_MNT_STATUS, 32'h3);
     clear_errors();
   end
