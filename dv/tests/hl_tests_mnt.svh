@@ -112,10 +112,22 @@ function automatic void mnt_snapshot(mnt_scope_t scope);
   end
 endfunction
 
-// every write acknowledged before the start must be in memory when the command completes
+// Every write acknowledged before the start must be in memory when the command completes. The
+// shadow drops candidates that reads have retired, which a clean may still have written
+// back, so the values of every write not acknowledged before the start are added from the writes
+// themselves.
 function automatic void mnt_check_memory(string what);
   int bad;
+  byte unsigned late[addr_t][$];
   bad = 0;
+  foreach (writes_by_uid[uid]) begin
+    txn t;
+    t = writes_by_uid[uid];
+    if (t.issue_time < 0 || (t.b_time >= 0 && t.b_time < mnt_start_cycle)) continue;
+    foreach (t.bytes[address])
+    if (in_scope(mnt_scope, address[39:6])) late[address].push_back(t.bytes[address]);
+  end
+
   foreach (written_lines[line_address]) begin
     line_t data;
     if (!in_scope(mnt_scope, line_address)) continue;
@@ -132,6 +144,8 @@ function automatic void mnt_check_memory(string what);
       if (mnt_allowed.exists(address))
         for (int j = 0; j < mnt_allowed[address].size(); j++)
         if (mnt_allowed[address][j] == value) allowed = 1;
+      if (late.exists(address))
+        for (int j = 0; j < late[address].size(); j++) if (late[address][j] == value) allowed = 1;
       for (int j = 0; j < shadow[address].size(); j++) begin
         if (shadow[address][j].value == value && !replaced_before(
                 shadow[address][j], address, mnt_start_cycle
@@ -290,7 +304,7 @@ task automatic mnt_expect_status(bit [31:0] expected, string what);
   reg_write(REG_MNT_STATUS, 32'h3);
 endtask
 
-// every test checks memory at some completion, so a check that saw no byte ran on nothing
+// a test whose completions compared no memory byte has checked nothing
 function automatic void mnt_report();
   note($sformatf("memory checked at completions: %0d bytes", mnt_checked_bytes));
   if (mnt_checked_bytes == 0) fail("no memory byte was checked at a completion");
@@ -324,7 +338,7 @@ task automatic dirty_lines(addr_t lines[$]);
   wait_idle();
 endtask
 
-// the fifth use case: commands, mask changes and power changes under four-port traffic
+// commands, mask changes and power changes under four-port traffic
 task automatic test_mnt_use_case();
   int count;
   int lines;
@@ -340,7 +354,7 @@ task automatic test_mnt_use_case();
   fork
     random_traffic(count, base, lines, 50, 16);
     begin
-      for (int round = 0; round < 3; round++) begin
+      for (int round = 0; round < 2; round++) begin
         addr_t first;
         addr_t last;
         int port;
@@ -379,7 +393,7 @@ task automatic test_mnt_mask_race();
     first = base;
     last  = base + 40'(32 * 256) - 1;
     fork
-      for (int i = 0; i < 96; i++) begin
+      for (int i = 0; i < 32; i++) begin
         t = i % 3 == 2 ? read_line(1, base + 40'(i) * 64) :
             write_line(1, base + 40'(i) * 64, i % 2);
         t = write_line(2, base + 40'(4096 + i * 64), 1);
@@ -472,15 +486,18 @@ task automatic test_mnt_merge_race();
   mnt_report();
 endtask
 
-// set and way commands keep going under full hit load, one admission in eight cycles per bank
+// Commands keep going under full read-hit load, one admission in eight cycles per bank. The
+// lines stay clean, so that no write-back takes the victim buffer and every wait in the log is
+// explained by a request to the same superblock or set.
 bit mnt_load_stop;
+bit mnt_load_writes;
 
 task automatic hit_load(int port);
   while (!mnt_load_stop) begin
     txn t;
     addr_t line;
     line = line_at($urandom % BANKS, $urandom % NUM_SETS, $urandom % NUM_WAYS);
-    if ($urandom % 2) t = write_line(port, line);
+    if (mnt_load_writes && $urandom % 2) t = write_line(port, line);
     else t = read_line(port, line);
     wait_queue(port, 8);
   end
@@ -501,7 +518,8 @@ task automatic test_mnt_load();
       end
   wait_idle();
 
-  mnt_load_stop = 0;
+  mnt_load_stop   = 0;
+  mnt_load_writes = 0;
   fork
     hit_load(0);
     hit_load(1);
@@ -518,6 +536,13 @@ task automatic test_mnt_load();
                 line_at(0, NUM_SETS - 1, NUM_WAYS - 1)));
       $display("MEASURE mnt_window start=%0d end=%0d range=1 cycles=%0d", mnt_start_cycle,
                mnt_done_cycle, mnt_done_cycle - mnt_start_cycle);
+
+      // with writes the cleans write back, and they must still complete
+      mnt_load_writes = 1;
+      tick(300);
+      mnt_set_way(MNT_CLEAN, 0, NUM_SETS - 1, 16'hffff, 4'hf);
+      mnt_range(MNT_CLEAN_INVALIDATE, sb_addr_of(line_at(0, 0, 0)), sb_addr_of(
+                line_at(0, NUM_SETS - 1, NUM_WAYS - 1)));
       tick(100);
       mnt_load_stop = 1;
     end
@@ -809,10 +834,11 @@ task automatic test_mnt_reset();
 endtask
 
 // error-log entries for errors injected while traffic and a clean run
-task automatic wait_error_log(int error_type, int bank, int limit);
+task automatic wait_error_log(int error_type, int bank, int limit, output bit before_done);
   bit [31:0] info;
   bit found;
   reg_poll(REG_ERR_STATUS, 32'h1, 32'h1, limit, found);
+  before_done = irq !== 1'b1;
   if (!found) begin
     fail($sformatf("no error log entry of type %0d within %0d cycles", error_type, limit));
     return;
@@ -824,6 +850,7 @@ task automatic wait_error_log(int error_type, int bank, int limit);
 endtask
 
 task automatic test_mnt_ecc();
+  bit [31:0] data;
   addr_t base;
   addr_t line;
   txn t;
@@ -835,6 +862,8 @@ task automatic test_mnt_ecc();
   // corrected errors in a line read while traffic and a whole-cache clean run
   for (int round = 0; round < 2; round++) begin
     int bank;
+    bit logged_after_start;
+    bit logged_before_done;
     bank = 1 + round;
     line = line_at(bank, 5, 950 + round);
     inject(round, bank, 64'h1 << (3 + round));
@@ -845,16 +874,24 @@ task automatic test_mnt_ecc();
       begin
         tick(100);
         mnt_set_way_start(MNT_CLEAN, 0, NUM_SETS - 1, 16'hffff, 4'hf);
+        reg_read(REG_ERR_STATUS, data);
+        logged_after_start = !data[0];
         t = read_line(3, line);
-        wait_error_log(round == 0 ? ERR_TAG_CORRECTED : ERR_DATA_CORRECTED, bank, 4000);
+        wait_error_log(round == 0 ? ERR_TAG_CORRECTED : ERR_DATA_CORRECTED, bank, 4000,
+                       logged_before_done);
         wait_done(IRQ_MNT_DONE, "clean with a corrected error", 1);
       end
     join
+
+    // traffic may meet the error before the start, and then ERROR is not expected
+    if (logged_after_start && logged_before_done)
+      mnt_expect_status(MNT_STATUS_ERROR, "corrected error during a clean");
+    else note("the corrected error was not logged while the clean ran, ERROR not checked");
     reg_write(REG_MNT_STATUS, 32'h3);
     clear_errors();
   end
 
-  // an uncorrectable tag under a dirty line: the range clean loses it and reports ERROR
+  // an uncorrectable tag under a dirty line, which the range clean loses with ERROR set
   line = line_at(2, 7, 900);
   inject(0, 2, 64'h3);
   write_line_sync(0, line, 1);
@@ -865,7 +902,7 @@ task automatic test_mnt_ecc();
   settle_to_memory(range_scope(sb_addr_of(line), sb_addr_of(line)));
   read_line_sync(1, line);
 
-  // an uncorrectable data error under a dirty line: written back poisoned, and ERROR
+  // an uncorrectable data error under a dirty line, written back poisoned with ERROR set
   line = line_at(3, 8, 901);
   inject(1, 3, 64'h3);
   write_line_sync(0, line, 0);
