@@ -31,7 +31,7 @@ shown exactly once, in tag-pipeline order.
    * - ``log_line_addr``
      - 34
      - line of the request or fill, for scrub and poison a line whose set is
-       the set concerned
+       the set concerned, for maintenance as the ``line`` field below
    * - ``log_port``, ``log_index``
      - 2, 7
      - port request, or for a fill the port whose partition mask applies
@@ -65,6 +65,20 @@ shown exactly once, in tag-pipeline order.
    * - ``log_wmask``, ``log_wdata``
      - 64, 512
      - byte mask and data of a write, 0 otherwise
+   * - ``log_mnt``
+     - 3
+     - maintenance command, 1 clean, 2 invalidate, 3 clean-and-invalidate, 4
+       clear
+   * - ``log_set``
+     - 10
+     - set of a maintenance operation
+   * - ``log_wb``, ``log_drop``
+     - 4, 4
+     - lines of the superblock written back and lines removed from the tags by
+       a maintenance operation
+   * - ``log_repeat``
+     - 1
+     - ``mnt_repeat`` of a maintenance operation
 
 The checker ``hl_oplog`` is bound into every ``hl_tag`` instance by
 ``dv/checkers/hl_oplog_bind.sv``. It writes the log of all banks into the file
@@ -180,6 +194,16 @@ each applying to the later ``op`` records of its bank.
      - writes
      - hexadecimal, byte 0 in the least significant bits, bytes outside the
        mask written as 0
+   * - ``mnt``, ``set``
+     - maintenance
+     - ``clean``, ``inv``, ``cinv`` or ``clear``, and the set, decimal
+   * - ``wb``, ``drop``
+     - maintenance
+     - one hexadecimal digit each, the lines of the superblock in ``line``
+       written back and the lines removed from the tags
+   * - ``repeat``
+     - maintenance
+     - 1 when the bank must admit the operation again
 
 For example::
 
@@ -188,6 +212,25 @@ For example::
    op cycle=8 bank=0 op=read line=0x000000028 port=1 index=0x00 result=hit way=0 alloc=0xffff class=1 slot=0
    op cycle=9 bank=0 op=read line=0x000000046 port=0 index=0x00 result=tag_error way=0 alloc=0xffff inval=0x0002
    op cycle=40 bank=0 op=fill line=0x00000002a port=0 index=0x01 result=none way=0 placed=1 alloc=0xffff dirty=0 poison=0 victim=0 comp=1 zdet=1 class=1 slot=1 zero=0
+   op cycle=52 bank=0 op=maint line=0x000000028 port=0 index=0x00 result=hit way=0 mnt=cinv set=0 wb=0x0 drop=0x5 repeat=0
+
+A maintenance record has ``port=0`` and ``index=0x00``. For a range operation
+``line`` is line 0 of its superblock, and ``result`` is ``hit`` when a readable
+way holds the superblock and ``miss`` otherwise. For a set-and-way operation
+``line`` is line 0 of the superblock its way held, or 0 when the way held no
+line or was faulty, and ``result`` is ``none``. ``way`` is the way of a
+set-and-way operation or clear, and for a range operation the way whose lines
+are written back, else the lowest way holding the superblock, else 0. An
+uncorrectable tag error gives ``result=tag_error`` with ``inval``, and the
+lines lost with a faulty way are not counted in ``drop``. A clear has
+``line=0x000000000``, ``result=none``, ``wb=0x0`` and ``drop=0x0`` whatever the
+RAM held. The rules that give ``wb``, ``drop`` and ``repeat`` are those of
+"Maintenance operations" in the microarchitecture specification, and the model
+computes them from its own tag state.
+
+Way power has no record of its own. A way is emptied by a clean-and-invalidate
+of every set before it is switched off, and by a clear of every set before it
+is switched on, and both appear as ``maint`` records.
 
 ``victim`` is 1 when the fill evicts at least one line, either the line in
 the slot it takes or every resident line of the way it empties. A write hit
@@ -203,21 +246,38 @@ in some records and not in others. The model reports the form it read as
 
 A signal that is unknown in simulation is written with ``x`` or ``z`` digits,
 which makes the record unreadable. A reader must refuse a record kind, a field or a value it does not
-know, so that the log of a later build is never checked only in part. The
-features that are not built add these fields:
+know, so that the log of a later build is never checked only in part.
+
+Testbench records
+-----------------
+
+The top-level testbench adds two kinds of record to the same file, through the
+logger's package, so that they keep the cycle order. They carry ``bank=0`` and
+apply to the whole block.
 
 .. list-table::
    :header-rows: 1
 
-   * - Feature
+   * - Kind
+     - Written
      - Fields
-   * - maintenance
-     - ``op=maint`` with ``cmd`` (``clean``, ``invalidate`` or
-       ``clean_invalidate``), ``scope`` (``way`` or ``range``) and the victim
-       fields
-   * - way power-down
-     - a record ``sleep`` with ``cycle``, ``bank`` and ``ways`` whenever the
-       sleeping ways change
+   * - ``reg``
+     - for every APB write that completes without ``PSLVERR``, in the cycle
+       the write task returns
+     - ``cycle``, ``bank``, ``addr`` (three hexadecimal digits) and ``data``
+       (eight)
+   * - ``lreq``
+     - for every line request of a burst, in the cycle of its AR or AW
+       handshake and in the order of the burst
+     - ``cycle``, ``bank``, ``port``, ``write`` (0 or 1), ``line``, and the
+       burst's AxREGION and AxUSER as ``region`` and ``user``
+
+A burst makes one line request for each run of consecutive beats in one line
+(interface specification, Bursts), so a WRAP burst that returns to its first
+line names it twice. For example::
+
+   reg cycle=75 bank=0 addr=0x008 data=0x00000004
+   lreq cycle=80 bank=0 port=1 write=0 line=0x000012914 region=1 user=0x2914
 
 Reference model
 ===============
@@ -225,12 +285,13 @@ Reference model
 ``dv/model/hl_refmodel.py`` replays an operation log and needs Python 3 and
 its standard library only::
 
-   python3 dv/model/hl_refmodel.py --log PATH [--shadow SHADOW] [--mix R,H,Q,Z] --sets N --ways N
+   python3 dv/model/hl_refmodel.py --log PATH [--shadow SHADOW] [--mix R,H,Q,Z] [--no-predictor] --sets N --ways N
 
 It keeps, for every bank, set and way, the superblock, the class of the data
 lines, the valid, zero, dirty and poison bits and the slot of each line and
-the RRPV of each line, and for every line its outstanding miss and its data.
-Each bank is replayed in log order. The model exits 0 and prints one summary
+the RRPV of each line, for every line its outstanding miss and its data, and
+for every bank the predictor and dueling state. Each bank is replayed in log
+order. The model exits 0 and prints one summary
 line (``refmodel pass: ...``) when the log agrees, and exits 1 with the first
 mismatch, its line number and the record otherwise. A log it cannot read fails the same way.
 
@@ -267,7 +328,8 @@ specification. It checks the following.
    * - tag error
      - ``inval`` appears only with ``result=tag_error``
 
-A read or write hit sets the line's RRPV to 0, a write hit sets its dirty bit
+A read or write hit sets the line's RRPV to the promotion value of its
+signature (see Predictor and dueling), a write hit sets its dirty bit
 even when no strobe is set, and a full-line write clears its poison bit. A tag
 error is taken from the log as it stands: the operation is not performed and
 the ways in ``inval`` are emptied. A fill that meets a tag error ends its miss
@@ -281,9 +343,9 @@ Compressed placement
 The model predicts the class of every placed fill with its own compressor
 (see Compressor below) over its image of the line, which is the memory
 contents with every write of the log merged in log order. Whether the line is
-compressed and whether zero detection applies are taken from the fill's
-``comp`` and ``zdet`` fields, because the model does not see the register
-writes. When any byte of the line is unknown the logged class is taken, and it
+compressed and whether zero detection applies are the model's own choice at
+the miss (see Predictor and dueling), which the fill's ``comp`` and ``zdet``
+must equal. When any byte of the line is unknown the logged class is taken, and it
 must still agree with ``comp`` and ``zdet``. Such fills are counted in the
 summary as ``class_unknown``.
 
@@ -292,7 +354,8 @@ allocation mask in the order of the microarchitecture specification (Placement
 and replacement), takes the lowest cost, then the lowest way, then the earliest
 candidate, and compares the way and slot with the log. A candidate that evicts
 lines gives the expected victim fields, and the aging that follows uses the
-highest RRPV of the set before the fill. A way whose valid lines have all left
+highest RRPV of the set before the fill. The placed line then takes the
+insertion value of the signature of its miss. A way whose valid lines have all left
 has class 3 whatever its tag held before, and a way without a resident line is
 free.
 
@@ -319,6 +382,59 @@ The model keeps both outcomes, accepts a fill and its ``dirty`` flag when
 either allows them, and refuses a fill when no miss that allocates can be
 outstanding. The ``dirty`` check stays exact for a line whose misses all
 allocate.
+
+Predictor and dueling
+---------------------
+
+The model keeps ``CTRL`` and ``SIG_SRC`` from the ``reg`` records and returns
+them to their reset values at every ``reset`` record. A read or write takes the
+oldest unmatched ``lreq`` record of its port, direction and line, and its
+signature follows the interface specification (Signature) from the request's
+AxREGION and AxUSER. When the log has ``lreq`` records, a read or write without
+one is a mismatch. A log without them, such as the hand-made logs, is taken to
+have AxREGION equal to the port and AxUSER equal to bits [15:0] of the line
+address, which the testbench drives for the first line of every burst.
+
+A miss or extraction chooses, as the microarchitecture specification (Set
+dueling) says, whether its fill is compressed, from ``COMP_MODE``, the leader
+group of its set and the bank's dueling state, and takes ``zdet`` from
+``ZERO_EN``. The choice and the request's signature stay with the miss, and
+the fill must carry the ``comp`` and ``zdet`` of a miss of its line from the
+logged port. When a later miss may have taken a new MSHR (see Misses), the
+fill may match the choice of either miss.
+
+Each bank has its own copy of the predictor model ``dv/model/hl_pred_model.py``.
+While ``PRED_EN`` is set, every read or write with a hit or miss result in a
+sampled set is trained in log order, and every counter write it makes is
+queued. Each ``pred`` record must equal the oldest queued write, entry and
+value, and a ``pred`` record with none queued is a mismatch. A queued write
+without its record within 256 cycles of the operation is a mismatch too,
+because the sample queue holds 8 samples and the sampler takes one every two
+to four cycles. Writes still queued when the log ends are counted as
+``counter_writes_unlogged``. A fill that is placed in a sampled set records the
+size of its line. The counters that give the RRPVs change only at the ``pred``
+records, so every fill and hit uses exactly the writes logged before it. With
+``PRED_EN`` clear the RRPVs are 6 and 0.
+
+Each bank also has the dueling counters and epoch count. In mode 0 every read
+or write with a hit or miss result is counted, and the 4,096th of an epoch in
+cycle ``T`` makes a decision, which the next ``duel`` record of the bank must
+carry in cycle ``T + 17``, with the same ``comp`` and six counts. A ``duel``
+record without a completed epoch, or none by that cycle, is a mismatch. The new
+state applies to the records after it. A ``CTRL`` write or a request with mode
+1, 2 or 3 clears the counters and the epoch count, and a reset also sets the
+state and drops a decision in flight.
+
+The summary adds ``samples``, ``sampled_fills``, ``counter_writes``,
+``counter_writes_unlogged``, ``duel_decisions``, ``duel_switches``,
+``comp_fills``, ``plain_fills`` and ``reg_writes``. ``--no-predictor`` replays
+a log of a build without the predictor and set dueling, with SRRIP values and
+the choices taken from the fills, and refuses ``pred`` and ``duel`` records.
+
+A ``reg`` record is written when the APB write task returns, a few cycles
+after the register changes, so the model can give a request decided in those
+cycles the old value. The tests therefore write ``CTRL`` and ``SIG_SRC`` only
+while no request is in flight, as the specification asks for ``PRED_EN``.
 
 Data
 ----
@@ -347,6 +463,49 @@ one line per cache line::
 clears the bytes the testbench cannot settle, such as racing writes from two
 ports, and a missing ``known`` means every byte. Lines in which no byte can be
 compared are counted in the summary as ``shadow_unknown``.
+
+Maintenance
+-----------
+
+``dv/model/hl_ref_mnt.py`` replays ``op=maint`` records by the rules of
+"Maintenance operations" in the microarchitecture specification. For each
+record it works out, from its own tag state, the way, ``wb``, ``drop`` and
+``repeat`` that the operation must log, and compares them with the record. A
+range operation must log ``hit`` exactly when a way of its set holds the
+superblock, and a set-and-way operation must log line 0 of the superblock its
+way holds, or 0 for an empty way. A record with ``result=tag_error`` does not
+say which kind of operation it was, so the model empties the ways in ``inval``
+and accepts the outcome of either kind. A clear must find the way empty in the
+model, because a way is emptied before it is powered down.
+
+When a range or set-and-way operation (not a clear) is logged, no miss that
+will still be filled may be outstanding for its superblock or set. The model
+checks this from the misses it has open, and skips lines whose miss may have
+ended without a fill (an empty mask or a failed memory read).
+
+Lines in ``wb`` become memory's contents. For every line that the cache holds
+dirty, the model keeps memory's copy, taken at the write that made the line
+dirty. An invalidate that drops a dirty line returns the line to that copy, so
+a later read and the shadow comparison expect memory's data, which is the
+outcome the interface specification gives. A clean of the same line keeps the
+written data. The model's own tests are in ``dv/model/test_ref_mnt.py`` and
+replay ``dv/tests/cases/refmodel_maint.oplog``, which holds range cleans that
+find one or two ways, an invalidate that drops a line written after a clean,
+repeated passes over a superblock dirty in two ways, set-and-way operations on
+held and empty ways, a clear and a tag error met by a clean-and-invalidate.
+
+The same file measures the admission share of maintenance operations::
+
+   python3 dv/model/hl_ref_mnt.py --log PATH --windows MEASURE_FILE --sets N
+
+It reads the command windows that a test prints as ``MEASURE mnt_window
+start=S end=E`` and, for each window and bank, the cycles of the ``op=maint``
+records inside it. A gap of more than eight cycles between two records counts
+against the bank unless a read, write or fill of the later operation's
+superblock (range) or set (set and way) passed the tag pipeline of the bank
+during the gap, because such a request keeps the operation from being admitted.
+The log does not show other reasons for a wait, such as a full victim buffer,
+so the measurement is meaningful only on clean lines.
 
 Memory contents
 ---------------
@@ -432,13 +591,12 @@ The log holds decisions, not responses, so the model does not check:
   memory read failed is written back poisoned, but the model keeps the bytes
   known, so a shadow comparison of such a line can fail,
 * the error log, counters, latency and admission order,
-* whether ``comp`` and ``zdet`` agree with ``CTRL`` at the decision of the
-  miss or extraction, which the log does not show,
+* the cycle of a counter write, beyond its order and the bound of 256
+  cycles,
 * the stored payload of a compressed line, which reaches the testbench only
   as read data.
 
-A log with maintenance operations or with fields of the features that are not
-built is refused.
+A log with fields of the features that are not built is refused.
 
 The model's own tests are ``dv/model/test_refmodel.py`` (``make
 test-refmodel_unit``). The compressor tests compare the payload of hand-made
@@ -482,6 +640,15 @@ placement rules and written as comments in the log.
    * - ``refmodel_mix.oplog``
      - lines of all four kinds of the memory mix ``30,40,20,10`` read from
        memory, and a clean zero line evicted with its way
+
+The predictor and dueling cases build their logs in the test. They cover
+training up by reuse and down by history overflow, a wrong, unexpected or
+missing counter write, the insertion and promotion values and a victim that
+they change, ``PRED_EN``, the signature from ``lreq`` records with ``SIG_SRC``
+set and clear, a read without its line request, the leader, follower and
+forced-mode choices, a decision at the 4,096th request and in the wrong cycle,
+and reset in mid-epoch. The hand-made logs are replayed as logs of
+a build without the predictor.
 
 The compressed cases also check that a changed class, slot, extraction flag,
 victim slot or victim zero mask is caught. A random run of 20,000 requests and
@@ -542,6 +709,130 @@ Verilator. The payload of a 64 B line and of a zero line is not compared.
 Half of the 16 B payloads given to ``hl_dcmp`` carry random bits in
 [255:128], which a 16 B line does not store, and the others are given as the
 encoder writes them.
+
+Workloads
+=========
+
+The hit-rate figures of the requirements are measured on the whole block with
+synthetic workloads. ``dv/model/hl_workload.py`` turns the settings of a
+workload (``dv/tests/cases/workloads``, described in the ``README.rst`` there)
+into a trace of line accesses, and the top-level test ``workload`` replays the
+trace through the four slave ports.
+
+Runs
+----
+
+The test reads the trace given by ``+trace=PATH``. Every access is one 64 B
+INCR burst of two 32 B beats, and the accesses go to ports 0 to 3 in turn, with
+up to eight queued per port and 16 AXI IDs per port. ``SIG_SRC`` is set to
+0xF, so the signature of each access travels in AxUSER. The memory model gives
+every line of the trace the contents of the class written beside it in the
+trace (raw, 2x, 4x or zero, with the words of "Memory contents"), and a write
+stores the line's own contents, so every line keeps its class. Lines therefore
+take their class independently of their neighbours, unlike the memory mix of
+the other tests, whose superblocks hold at most two 4x lines. ``+mix`` is
+still required and gives the workload's own mix, which applies only to lines
+outside the trace. ``+ctrl`` gives the value written to ``CTRL`` after
+``INIT_DONE``, and ``+limit`` ends the trace early.
+
+The first pass over the footprint is the warm-up (``+warmup``, the count that
+``hl_workload.py warmup`` prints, and for the ``buffers`` kind the first pass
+over the first buffer). When the warm-up has drained, the testbench writes 0 to
+``CNT[b][0]`` to ``CNT[b][6]`` of every bank, replays the rest of the trace,
+waits until every response has returned and reads the counters over APB. The
+figures below cover this measured phase alone. The hit rate is
+``(CNT[b][0] + CNT[b][2]) / (CNT[b][0] + CNT[b][1] + CNT[b][2] + CNT[b][3])``
+summed over the four banks, and the run fails when that sum of accesses is not
+the number of accesses replayed. Data macros per read hit are
+``CNT[b][6] / CNT[b][0]``, summed likewise.
+
+.. list-table:: Settings of ``CTRL``
+   :header-rows: 1
+
+   * - Name
+     - ``CTRL``
+     - Fields
+   * - on
+     - 0x0C
+     - ``COMP_MODE`` 0 (set dueling), ``ZERO_EN``, ``PRED_EN``, the reset value
+   * - off
+     - 0x09
+     - ``COMP_MODE`` 1, ``PRED_EN``, with zero lines off as well
+   * - SRRIP
+     - 0x05
+     - ``COMP_MODE`` 1, ``ZERO_EN``, predictor off
+
+Size
+----
+
+The sixteen workloads and the buffers case run at 64 sets per bank, 16 ways
+and 32 MSHRs per bank. The footprints scale with the cache as the settings
+``README.rst`` says, by ``NUM_SETS * NUM_WAYS / 16384``, so at 64 sets a
+footprint of 1.25 caches is 5,120 lines. The dueling epoch of 4,096 requests
+of a bank does not scale, and "Set dueling" in the microarchitecture
+specification gives the leaders at 64 sets (two of each kind per bank). The
+incompressible dueling case runs at the full size of 1,024 sets, 16 ways and 32
+MSHRs, because its limit is a count of accesses.
+
+Dueling checks
+--------------
+
+The access count of a dueling decision is the number of ``op`` records with
+``op=read`` or ``op=write``, of all banks, that precede its ``duel`` record in
+the operation log. On incompressible traffic the figure is the count at which
+the latest ``duel`` record of every bank says ``comp=0``, and it must be at
+most 65,536. The mode-0 hit rate must also be at least that of the SRRIP
+setting on the same trace.
+
+On the buffers case every bank must log at least one decision, and no bank's
+second or later decision may say ``comp=0``. The first decision of a bank is
+not checked, because its epoch starts with an empty cache. Read hits must
+enable at most 2.5 data macros on average.
+
+A run that logs no ``duel`` record fails these checks.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+     - Fails when
+   * - ``workloads``
+     - the sixteen workloads, on and off, at 64 sets
+     - the mean hit-rate gain of on over off is below 4 points
+   * - ``dueling-incompressible``
+     - ``dueling/incompressible.json``, on and SRRIP, at 1,024 sets
+     - compression is not off in every bank within 65,536 accesses, or the
+       on hit rate is below SRRIP
+   * - ``buffers-2mib``
+     - ``dueling/buffers_2mib.json``, on, at 64 sets
+     - a later decision turns compression off, or read hits enable more than
+       2.5 macros on average
+
+The long targets are outside CI. ``JOBS`` runs go at once. Each has a short
+form in CI whose operation log is also replayed through the reference model,
+with the memory contents of the trace's classes (``hl_workload.py check``).
+The long runs write no operation log beyond the one the dueling checks read,
+and are not replayed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Run
+   * - ``work_gain_short``
+     - ``01_loop_fit`` on and off at 16 sets, the first two passes (2,560
+       accesses, half of them measured). It prints the gain and fails only on
+       a testbench or model error
+   * - ``work_incompressible_short``
+     - ``dueling/incompressible_short.json`` on at 32 sets, 20,480 accesses of
+       a loop that fits, with the 65,536-access check and no SRRIP run
+   * - ``work_buffers_short``
+     - ``dueling/buffers_2mib.json`` on at 16 sets, the whole trace of 16,384
+       accesses, in which each bank takes about one decision
 
 Protocol models
 ===============
@@ -736,7 +1027,9 @@ Tag write queues
 
 The testbench keeps the count of queued writes of each half. The model knows
 which decisions write a tag entry: a placed fill, a write hit that sets the
-dirty bit or clears the poison bit, and a poison operation that marks a line.
+dirty bit or clears the poison bit, a poison operation that marks a line, and
+a maintenance operation that cleans, drops or clears a way or meets an
+uncorrectable entry.
 In each cycle a half whose queue is not empty pops one write when the
 operation in cycle 1 does not read that half, and a tag write in cycle 5
 joins the queue when the half is read or the queue is not empty. From these
@@ -750,6 +1043,33 @@ half clean, some of them poisoned, and then write every line of one half in
 random order back to back, with reads of the written lines between, followed
 by more reads and writes of the same half. Cycle 1 then reads that half in
 almost every cycle, so its writes queue until the hold stops admission.
+
+Maintenance and way power
+-------------------------
+
+The model decides every pass of a maintenance operation by the rules of
+"Maintenance operations" in the microarchitecture specification, and the
+testbench compares the ``maint`` record fields, ``mnt_done``,
+``mnt_tag_error``, ``mnt_repeat``, the returned victim-buffer entries, the
+victim address and the victim operation with its poison flag. Every line is
+64 B in this test, so each way holds one line and a superblock spreads over
+several ways. The directed cases are:
+
+* a range clean of a superblock with dirty lines in two ways, passed three
+  times (a repeat, the second way, nothing left), then clean-and-invalidate,
+  invalidate of a dirty line and a range that finds no way,
+* set-and-way clean of every way, then invalidate or clean-and-invalidate of
+  every way, each right behind a write to the set,
+* a clear of a way that holds a dirty line,
+* an uncorrectable entry in the set during a range clean, a range whose
+  superblock sat in the faulty way, a corrected entry, a set-and-way operation
+  on a faulty way, and clears next to and on a faulty way,
+* a way switched off with ``way_off`` while it holds a dirty line, then read,
+  cleaned by range and by set and way and passed over by fills, put to sleep,
+  woken, cleared in every set and switched on again,
+* 600 random operations on one set with one in five a maintenance operation.
+
+The random phases also draw a maintenance operation for one operation in 25.
 
 Cover counts
 ------------
@@ -773,6 +1093,9 @@ for the pipeline and one for the queues.
    * - tag write queues
      - cycles with the hold asserted in each half, cycles in which cycle 2
        takes a queued write of its set, tag writes that go straight to the RAM
+   * - maintenance
+     - range operations that find a way and that find none, repeats,
+       write-backs, passes that drop lines, uncorrectable tag errors, clears
 
 .. list-table:: Queue counts of ``make test-tag_unit``, seed 1
    :header-rows: 1
@@ -782,17 +1105,53 @@ for the pipeline and one for the queues.
      - Most writes queued (even, odd)
      - Cycles forwarding from a queue
    * - 2 sets, 4 ways
-     - 31, 33
+     - 37, 37
      - 4, 4
-     - 1,792
+     - 1,932
    * - 16 sets, 4 ways
-     - 136, 135
+     - 156, 140
      - 4, 4
-     - 1,897
+     - 2,235
    * - 1,024 sets, 16 ways
-     - 204, 207
+     - 215, 214
      - 4, 5
-     - 1,497
+     - 1,887
+
+.. list-table:: Maintenance counts of ``make test-tag_unit``, seed 1
+   :header-rows: 1
+
+   * - Size
+     - Operations
+     - Range found, not found
+     - Repeats
+     - Write-backs
+     - Passes with drops
+     - Uncorrectable errors
+     - Clears
+   * - 2 sets, 4 ways
+     - 555
+     - 115, 135
+     - 7
+     - 101
+     - 178
+     - 3
+     - 70
+   * - 16 sets, 4 ways
+     - 567
+     - 121, 131
+     - 10
+     - 117
+     - 174
+     - 3
+     - 77
+   * - 1,024 sets, 16 ways
+     - 1,424
+     - 110, 76
+     - 42
+     - 91
+     - 115
+     - 3
+     - 1,062
 
 No run filled a queue to six. A queue grows only in a cycle in which cycle 1
 reads its half, that is, after an admission to the half one cycle earlier,
@@ -804,8 +1163,12 @@ Not covered
 -----------
 
 The unit test drives no scrub operations and does not test the cancel of
-poison lines by a data write in flight (see Admission). Maintenance
-operations and compressed lines are not built.
+poison lines by a data write in flight (see Admission). It places no
+compressed or zero line, so a victim list of more than one line, a dirty zero
+line written back by maintenance and a way holding lines of one superblock in
+several slots are left to the top-level tests. The RAM models keep their
+content while asleep, so the test shows that a clear and ``way_off`` hide what
+a sleeping RAM held only where that content is still the old entry.
 
 Planted faults
 ==============

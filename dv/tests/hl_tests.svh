@@ -136,7 +136,7 @@ task automatic test_regs();
       12'h04c,
       12'h06c,
       12'h07c,
-      12'h080,
+      12'h0a8,
       12'h0fc,
       12'h11c,
       12'h13c,
@@ -1803,6 +1803,9 @@ endtask
 
 `include "hl_tests_records.svh"
 `include "hl_tests_cmp.svh"
+`include "hl_tests_pred.svh"
+`include "hl_tests_mnt.svh"
+`include "hl_tests_work.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1856,6 +1859,26 @@ task automatic run_test(string name);
     "cmp-mem-error": test_cmp_mem_error();
     "cmp-hit-latency": test_cmp_hit_latency();
     "hit-macros": test_hit_macros();
+    "pred-train-up": test_pred_train_up();
+    "pred-train-down": test_pred_train_down();
+    "pred-sample-queue": test_pred_sample_queue();
+    "pred-duel-off": test_pred_duel_off();
+    "pred-duel-on": test_pred_duel_on();
+    "pred-duel-macros": test_pred_duel_macros();
+    "pred-modes": test_pred_modes();
+    "pred-disable": test_pred_disable();
+    "pred-reset": test_pred_reset();
+    "mnt-use-case": test_mnt_use_case();
+    "mnt-mask-race": test_mnt_mask_race();
+    "mnt-merge-race": test_mnt_merge_race();
+    "mnt-load": test_mnt_load();
+    "mnt-victim-wait": test_mnt_victim_wait();
+    "mnt-range": test_mnt_range();
+    "mnt-set-way": test_mnt_set_way();
+    "mnt-power": test_mnt_power();
+    "mnt-reset": test_mnt_reset();
+    "mnt-ecc": test_mnt_ecc();
+    "workload": test_workload();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
