@@ -48,10 +48,6 @@ WORK_SHORT_SETTINGS := $(WORK_CASES)/01_loop_fit.json
 
 TESTS += work_gain_short work_incompressible_short work_buffers_short
 
-# The operation log has no duel records yet, and the reference model does not replay the
-# predictor's insertion and promotion values, so runs with PRED_EN set fail its check.
-KNOWN_FAIL += work_gain_short work_incompressible_short work_buffers_short
-
 .PHONY: test-work_gain_short test-work_incompressible_short test-work_buffers_short \
 	workloads dueling-incompressible buffers-2mib
 
