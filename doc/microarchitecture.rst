@@ -719,7 +719,10 @@ made in the same cycle is forwarded to the read.
 Every operation admitted to a sampled set that may be sampled (a read, write or
 fill) takes a place in the sample queue at admission (``rsv_valid``), and
 gives it back in cycle 5 when it is not sampled. The queue has 8 places.
-While all 8 are taken or reserved, ``sq_full`` is asserted and admission holds
+The place is registered in the admission cycle and counted from the next, and
+``sq_full`` adds that registered place, so the flag is exact while the path from
+the admission choice ends at one register. While all 8 are taken or reserved,
+``sq_full`` is asserted and admission holds
 every read, write and fill to a sampled set, so no sample is ever dropped.
 Samples enter the queue in cycle 5 order.
 

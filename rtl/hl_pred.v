@@ -171,18 +171,30 @@ module hl_pred #(
   );
 
   // places taken at admission, in flight and queued
+
+  // The admission decision arrives late in its cycle, so a place is registered first and
+  // counted one cycle later. The full flag adds the registered place, which keeps it exact.
+  reg rsv_reg;
   reg [PLACE_W-1:0] places_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsv_reg <= 1'b0;
+    end else begin
+      rsv_reg <= rsv_valid;
+    end
+  end
 
   always @(posedge gated_clk) begin
     if (!rst_n) begin
       places_reg <= {PLACE_W{1'b0}};
     end else begin
-      places_reg <= places_reg + (rsv_valid ? PLACE_ONE : {PLACE_W{1'b0}})
+      places_reg <= places_reg + (rsv_reg ? PLACE_ONE : {PLACE_W{1'b0}})
           - (op_give_back ? PLACE_ONE : {PLACE_W{1'b0}}) - (issue ? PLACE_ONE : {PLACE_W{1'b0}});
     end
   end
 
-  assign sq_full = places_reg == PLACES;
+  assign sq_full = places_reg == PLACES || rsv_reg && places_reg == PLACES - PLACE_ONE;
 
   // issue every other cycle
   reg phase_reg;
@@ -535,7 +547,7 @@ module hl_pred #(
 
   // Registers change only on a sample, a lookup, a place or the sweep, so the clock is held
   // otherwise. The issue phase alone runs free, because it toggles in every cycle.
-  wire active = !rst_n || init_busy_reg || rsv_valid || lk_valid || op_valid && op_rsv
+  wire active = !rst_n || init_busy_reg || rsv_reg || lk_valid || op_valid && op_rsv
       || push_valid_reg || !queue_empty || issue_ready_reg || p1_valid_reg || p2_valid_reg
       || p3_valid_reg || cw1_valid_reg || cw2_valid_reg;
 
