@@ -1218,8 +1218,9 @@ in the table with status ``line-gone``. The runner does not run such a row,
 fails it when its text is still in the file, and counts it in the summary.
 
 A drawn row whose fault does not build keeps status ``no-build`` and is not
-run. Rows M018 and M021 are such rows, whose loops counted down and never
-ended at elaboration, and two further draws replaced them in the count of 30.
+run. Rows M018, M021 and M057 are such rows, whose loops counted down and
+never ended at elaboration. A further draw from the same files replaced each
+of them, so every group of files keeps the number of rows it was drawn for.
 
 Note that the nearest match is the wrong one when a line that occurs several
 times in a file moves by more than half the distance to its neighbour between
@@ -1274,3 +1275,45 @@ to ``!=`` or ``1'b0`` to ``1'b1``) to the first match in its line. Lines
 whose text already stands in a row of the same file are not drawn again.
 ``dv/mutants/tests.tsv`` maps file patterns to the test run against them.
 
+
+Results
+-------
+
+``make mutants`` was run on the whole table with ``MUTANT_JOBS=3`` and took
+175 s, the proof of M047 included.
+
+.. list-table:: Verdicts of ``make mutants``
+   :header-rows: 1
+
+   * - Status
+     - Rows
+   * - ``killed``
+     - 45
+   * - ``survived-known``
+     - 12
+   * - ``waived``
+     - 2
+   * - ``equivalent``
+     - 1
+   * - ``line-gone``
+     - 9
+   * - ``no-build``
+     - 3
+   * - total
+     - 72
+
+Ten of the twelve survivors in ``dv/mutants/known.tsv`` are equivalent by
+reading, and none of the ten is proven. M060 and M064 are equivalent only
+within the design. The copy of ``hl_csr_mnt`` differs at its own ports, but
+only in cases that ``hl_csr`` never produces and the banks never read.
+
+The other two survivors are faults that no check of their test observes:
+
+* M062 drops a range command whose base and limit are the same superblock.
+  No test issues such a command, and ``csr_unit`` and ``top_mnt_range`` both
+  pass with the fault.
+* M072 skips the power-up in a change that powers every way up from all ways
+  off. ``csr_unit`` never makes that change. ``top_mnt_power`` kills the row
+  when it is run against it, but ``hl_pwr_ways.v`` maps to ``csr_unit``,
+  because the unit test takes a few seconds per fault and
+  ``make test-top_mnt_power`` about 40 s.
