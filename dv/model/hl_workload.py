@@ -373,7 +373,12 @@ def read_measures(path):
         with open(path) as handle:
             for text in handle:
                 words = text.split()
-                if len(words) != 3 or words[0] != "MEASURE" or not words[1].startswith("work_"):
+                if words[:1] != ["MEASURE"] or len(words) < 2:
+                    raise RunError("%s: cannot read line: %s" % (path, text.rstrip()))
+                # figures of other checks in the same run are not read here
+                if not words[1].startswith("work_"):
+                    continue
+                if len(words) != 3 or not words[2].isdigit():
                     raise RunError("%s: cannot read line: %s" % (path, text.rstrip()))
                 measures[words[1][len("work_"):]] = int(words[2])
     except OSError as error:

@@ -115,6 +115,20 @@ class Figures(unittest.TestCase):
             with self.assertRaises(work.RunError):
                 work.trace_classes(path)
 
+    def test_figures_of_other_checks(self):
+        import tempfile
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, "measure.txt")
+            with open(path, "w") as handle:
+                handle.write("MEASURE work_accesses 10\nMEASURE work_hits 4\n"
+                             "MEASURE clock_gated_fraction cmp 0.5 (1 of 2 unit cycles)\n"
+                             "MEASURE work_read_hits 3\nMEASURE work_hit_macros 6\n")
+            self.assertEqual(work.hit_rate(work.read_measures(path)), 40.0)
+            with open(path, "a") as handle:
+                handle.write("MEASURE work_fills many\n")
+            with self.assertRaises(work.RunError):
+                work.read_measures(path)
+
     def test_missing_figures(self):
         with self.assertRaises(work.RunError):
             work.read_measures(os.path.join(os.path.dirname(os.path.abspath(__file__)), "none"))
