@@ -834,6 +834,173 @@ and are not replayed.
      - ``dueling/buffers_2mib.json`` on at 16 sets, the whole trace of 16,384
        accesses, in which each bank takes about one decision
 
+Simulation speed
+----------------
+
+The speed was measured on the first 10,240 accesses of ``01_loop_fit`` at 64
+sets (5,120 of them warm-up, 9,181 cycles), on a machine shared with other
+jobs, whose load average is given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Simulator
+     - Build
+     - Run
+     - Per 1,000 accesses
+     - Load average
+   * - the simulator, default threads
+     - about 2 s, in the run
+     - 25 s
+     - 2.4 s
+     - not read, lower than below
+   * - the simulator, one thread
+     - about 2 s, in the run
+     - 72 s
+     - 7.0 s
+     - about 40
+   * - Verilator, built as in ``dv/top.mk`` without optimization
+     - 12.5 min
+     - 41 s
+     - 4.0 s
+     - about 40
+
+Verilator needs a build of its own for every size. The long targets run in
+the simulator.
+
+Figures
+-------
+
+The figures below were measured with the RTL in which the predictor and set
+dueling are connected to the banks, each by the target named. Hit rates cover
+the measured phase alone.
+
+``make workloads`` at 64 sets, 16 ways and 32 MSHRs gives a mean gain of
+19.06 points against the target of 4 points, which is met. Four of the
+workloads lose hit rate with compression on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Workload
+     - Accesses measured
+     - Off (%)
+     - On (%)
+     - Gain (points)
+   * - ``loop_fit``
+     - 15,360
+     - 44.38
+     - 96.99
+     - 52.61
+   * - ``loop_large_4x``
+     - 30,720
+     - 20.13
+     - 4.10
+     - -16.03
+   * - ``loop_small``
+     - 9,216
+     - 100.00
+     - 100.00
+     - 0.00
+   * - ``loop_incompressible``
+     - 15,360
+     - 44.13
+     - 51.99
+     - 7.86
+   * - ``loop_stride2``
+     - 18,432
+     - 32.75
+     - 24.06
+     - -8.69
+   * - ``loop_zero_heavy``
+     - 18,432
+     - 36.84
+     - 99.16
+     - 62.32
+   * - ``scan_loop_half``
+     - 18,432
+     - 12.64
+     - 56.15
+     - 43.51
+   * - ``scan_loop_even``
+     - 36,864
+     - 10.49
+     - 3.36
+     - -7.13
+   * - ``scan_loop_heavy``
+     - 18,432
+     - 22.02
+     - 24.14
+     - 2.12
+   * - ``scan_loop_stride4``
+     - 23,040
+     - 6.95
+     - 0.00
+     - -6.95
+   * - ``scan_loop_large``
+     - 30,720
+     - 0.25
+     - 0.28
+     - 0.03
+   * - ``chase_fit``
+     - 15,360
+     - 2.43
+     - 95.20
+     - 92.77
+   * - ``chase_large``
+     - 24,576
+     - 9.30
+     - 56.76
+     - 47.46
+   * - ``chase_small``
+     - 9,216
+     - 100.00
+     - 100.00
+     - 0.00
+   * - ``chase_stride2``
+     - 18,432
+     - 14.79
+     - 29.54
+     - 14.75
+   * - ``chase_mixed``
+     - 18,432
+     - 16.46
+     - 36.86
+     - 20.40
+
+``make dueling-incompressible`` at 1,024 sets, 16 ways and 32 MSHRs finds
+every bank's dueling state off after 16,398 accesses, against the limit of
+65,536. Every one of the 40 decisions in the run says ``comp=0``. The hit rate
+over the second pass is 0.00 % in mode 0 with the predictor and 0.00 % with
+plain SRRIP, so the hit-rate check passes only as a tie. A loop of 1.25 times
+the cache makes no hit in either setting on its second pass, and the check
+says nothing more about the predictor on this trace.
+
+``make buffers-2mib`` at 64 sets, 16 ways and 32 MSHRs gives 2.237 data macros
+per read hit against the limit of 2.5, with a hit rate of 77.42 %. All 16
+decisions of the run, the first of each bank included, say ``comp=1``.
+
+.. list-table:: Wall time of the long targets
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - Settings
+   * - ``workloads``
+     - 40 min
+     - ``JOBS=2``, load average 20 to 50
+   * - ``dueling-incompressible``
+     - 20 min
+     - ``JOBS=1``, load average 20 to 50
+   * - ``buffers-2mib``
+     - 4.4 min
+     - load average 20 to 50
+
+The short forms took 95 s (``work_gain_short``), 132 s
+(``work_incompressible_short``) and 101 s (``work_buffers_short``) at a load
+average of 23 to 34, above the aim of 60 s. They were not timed on a quiet
+machine.
+
 Protocol models
 ===============
 
