@@ -1455,9 +1455,9 @@ Results
    * - Status
      - Rows
    * - ``killed``
-     - 45
+     - 47
    * - ``survived-known``
-     - 12
+     - 10
    * - ``waived``
      - 2
    * - ``equivalent``
@@ -1469,18 +1469,11 @@ Results
    * - total
      - 72
 
-Ten of the twelve survivors in ``dv/mutants/known.tsv`` are equivalent by
-reading, and none of the ten is proven. M060 and M064 are equivalent only
-within the design. The copy of ``hl_csr_mnt`` differs at its own ports, but
-only in cases that ``hl_csr`` never produces and the banks never read.
+The ten survivors in ``dv/mutants/known.tsv`` are equivalent by reading, and
+none of them is proven. M060 and M064 are equivalent only within the design.
+The copy of ``hl_csr_mnt`` differs at its own ports, but only in cases that
+``hl_csr`` never produces and the banks never read.
 
-The other two survivors are faults that no check of their test observes:
-
-* M062 drops a range command whose base and limit are the same superblock.
-  No test issues such a command, and ``csr_unit`` and ``top_mnt_range`` both
-  pass with the fault.
-* M072 skips the power-up in a change that powers every way up from all ways
-  off. ``csr_unit`` never makes that change. ``top_mnt_power`` kills the row
-  when it is run against it, but ``hl_pwr_ways.v`` maps to ``csr_unit``,
-  because the unit test takes a few seconds per fault and
-  ``make test-top_mnt_power`` about 40 s.
+M062 (a range command of one superblock dropped) and M072 (a power-up from
+every way off skipped) survived the first run, because ``csr_unit`` made
+neither command. The unit test now makes both, and both rows are killed.

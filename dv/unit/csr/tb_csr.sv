@@ -1054,6 +1054,15 @@ module tb;
     start_mnt(2'd3, 1'b1);
     wait_idle(MNT_CTRL, "range command at the top");
     expect_range_ops(base, limit, 2'd3);
+
+    // a range of one superblock
+    clear_model();
+    base = 32'h0012_3457;
+    limit = base;
+    set_range(base, limit);
+    start_mnt(2'd2, 1'b1);
+    wait_idle(MNT_CTRL, "range command of one superblock");
+    expect_range_ops(base, limit, 2'd2);
   endtask
 
   task automatic test_range_slow_bank;
@@ -1276,6 +1285,21 @@ module tb;
     expect_reg(PWR_STATUS, 32'h0, "PWR_STATUS after every way is up");
     check(way_off == 16'h0 && way_sleep == 16'h0 && part_mask == {4{16'hFFFF}},
           "way state after every way is up");
+
+    // every way down, then every way up in one change
+    clear_model();
+    write_reg(PWR_CTRL, 32'h8000_FFFF);
+    wait_idle(PWR_CTRL, "power-down of every way");
+    expect_reg(PWR_STATUS, 32'hFFFF, "PWR_STATUS after every way is down");
+    check(way_off == 16'hFFFF && way_sleep == 16'hFFFF && part_mask == {4{16'h0000}},
+          "way state after every way is down");
+    clear_model();
+    write_reg(PWR_CTRL, 32'h8000_0000);
+    wait_idle(PWR_CTRL, "power-up from every way off");
+    expect_set_way_ops(4'b1111, 0, NUM_SETS - 1, 16'hFFFF, 2'd0, 1'b1);
+    expect_reg(PWR_STATUS, 32'h0, "PWR_STATUS after power-up from every way off");
+    check(way_off == 16'h0 && way_sleep == 16'h0 && part_mask == {4{16'hFFFF}},
+          "way state after power-up from every way off");
     write_reg(IRQ_STATUS, 32'h3F);
   endtask
 
