@@ -826,18 +826,7 @@ module hl_tag #(
 
   // predictor lookup and samples
 
-  function sampled_set;
-    input [SET_W-1:0] set;
-    reg [7:0] low;
-    integer i;
-    begin
-      low = 8'd0;
-      for (i = 0; i < 8; i = i + 1) begin
-        if (i < SET_W) low[i] = set[i];
-      end
-      sampled_set = low[3:0] == low[7:4];
-    end
-  endfunction
+  `include "hl_pred_sampled.vh"
 
   function [`HL_SIZE_W-1:0] line_size;
     input [`HL_CLASS_W-1:0] line_class;
