@@ -245,6 +245,9 @@ top_verilator_run = mkdir -p $(2) && for name in $(3); do \
 			--sets 16 --ways 4 > $(2)/model_$$name.log 2>&1 || exit 1; \
 	done
 
+# the shared build compiles one C++ file of about 100 MB, which takes longer than other tests
+$(RESULTS)/top_verilator.result $(RESULTS)/top_verilator_assert.result: TEST_TIMEOUT = 2400
+
 test-top_verilator:
 	@$(top_verilator_build)
 	@$(call top_verilator_run,+count=100,$(TOP_VERILATOR_DIR)/run,regs reset first-access random)
