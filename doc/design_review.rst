@@ -95,8 +95,11 @@ targets (``make test-NAME``).
      - No sample is dropped, counter writes are logged in operation order,
        dueling runs per bank and a line's compression choice is taken at its
        miss.
-     - not written, because the predictor and dueling are not connected to
-       the banks. ``pred_unit`` and ``pwr_unit`` test the two units alone
+     - ``top_pred_sample_queue`` (no sample dropped), ``top_pred_train_up``
+       and ``top_pred_train_down`` (counter writes against the reference
+       model), ``top_pred_duel_off`` and ``top_pred_duel_on`` (decisions per
+       bank and the choice at the miss), and every top-level test, whose
+       reference model computes each counter write and decision itself
    * - R11
      - The compressor serves fills and write refills at one line per two
        cycles, so full-rate misses plus refills exceed it.
@@ -147,4 +150,5 @@ targets (``make test-NAME``).
      - Dueling also counts data macros enabled per read hit in both leader
        groups and keeps compression on when misses tie and the compressing
        leaders enable fewer macros.
-     - not written, dueling is not built
+     - ``top_pred_duel_macros`` (4x lines that fit either way keep
+       compression on by the macro count) and ``make buffers-2mib``

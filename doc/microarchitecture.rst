@@ -1391,18 +1391,3 @@ before it sleeps.
 
 The RAM wrappers model no wake-up time. A macro that needs one must get a wait
 in the up wake state before the clears start.
-
-The following parts are specified in the architecture and are not part of this
-build. Their rules are kept here so that the units built now leave room for
-them.
-
-Maintenance operations enter admission below fills. An operation for a
-superblock (range commands) or a set (set and way commands) is admitted only when
-no request in the tag pipeline, no MSHR and no fill-buffer entry remains for that
-superblock or set, and new port requests to it are held from the moment the
-operation waits. A command completes when all its operations have passed the
-pipeline and every victim-buffer entry that was occupied when its last operation
-passed has its B response. Without the first rule a write merged into an MSHR
-before the command would reach memory only after the command reported
-completion.
-=======

@@ -14,13 +14,14 @@ alone.
       |  |  |  |                                   |
   +---v--v--v--v----------------------------+  +---v----+
   | hl_port x4: burst split, per-bank queues|  | hl_csr |--> irq
-  |   read reorder buffer, write assembly   |  +--------+
-  +---+----------+----------+----------+----+
+  |   read reorder buffer, write assembly   |  +--------+  registers, maintenance,
+  +---+----------+----------+----------+----+              way power
       | request crossbar (AxQOS per bank)   |
   +---v---+  +---v---+  +---v---+  +---v---+
   |hl_bank|  |hl_bank|  |hl_bank|  |hl_bank|   admission, hl_tag, hl_repl,
-  |   0   |  |   1   |  |   2   |  |   3   |   hl_data, hl_dcmp, hl_mshr
-  +---+---+  +---+---+  +---+---+  +---+---+   with its fill buffer and hl_cmp
+  |   0   |  |   1   |  |   2   |  |   3   |   hl_pred, hl_data, hl_dcmp,
+  +---+---+  +---+---+  +---+---+  +---+---+   hl_mshr with its fill buffer
+      |          |          |          |        and hl_cmp, hl_pwr for dueling
       +----+-----+          +----+-----+
       | hl_wb 0  |          | hl_wb 1  |        victim buffer, hazards,
       +----+-----+          +----+-----+        hl_dcmp for dirty victims
@@ -64,8 +65,11 @@ synthesis tool and their options are set in `tools/tools.mk`, and
 | `make mutants` | planted faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its test |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
 | `make synth` | full-size synthesis against the ASAP7 slow corner at 1,875 ps, outside CI |
-| `make synth-UNIT`, `make elab-UNIT` | synthesis or synthesis read of one unit alone from `rtl/UNIT.f` (`hl_pred`, `hl_pwr`), outside CI |
-| `make workloads-estimate` | model estimate of the hit rate of the sixteen synthetic workloads with and without compression, outside CI |
+| `make synth-UNIT`, `make elab-UNIT` | synthesis or synthesis read of one unit alone from `rtl/UNIT.f` (`hl_pred`, `hl_pwr`, `hl_csr`), outside CI |
+| `make workloads` | the sixteen synthetic workloads of `dv/tests/cases/workloads/` on the RTL with compression on and off, failing when the mean gain is under 4 points, outside CI (about 40 minutes) |
+| `make dueling-incompressible` | all-incompressible traffic at the full size, failing when a bank still compresses after 65,536 accesses or the hit rate falls below plain SRRIP, outside CI (about 20 minutes) |
+| `make buffers-2mib` | successive buffers of half the cache on the 30/40/20/10 mix, failing when compression turns off or read hits enable more than 2.5 macros, outside CI (about 5 minutes) |
+| `make workloads-estimate` | model estimate of the hit rate of the sixteen workloads, outside CI |
 
 ## Features that work
 
@@ -90,14 +94,22 @@ synthesis tool and their options are set in `tools/tools.mk`, and
   poison and scrub operations that find their line through the failing
   operation's own error record, memory read and write errors, the error log,
   error injection and the interrupt.
+- A signature predictor per bank (`hl_pred`) that replays a greedy
+  compressed Belady over sampled sets and gives the insertion and promotion
+  RRPV of every fill and hit, and set dueling per bank (`hl_pwr`) that turns
+  compression off for the followers when it does not win. `CTRL.COMP_MODE`
+  forces compression on or off and `CTRL.PRED_EN` turns the predictor off.
+- Maintenance commands: clean, invalidate and clean-and-invalidate by address
+  range or by set and way, under traffic, completing only when memory holds
+  every cleaned line, with the `MNT_DONE` interrupt.
+- Way power-down and power-up (`PWR_CTRL`): the ways leave the allocation
+  masks, every set is cleaned and invalidated, and their tag and data RAMs
+  are put to sleep, and power-up clears their tags before they return.
+  Partition masks can change under traffic.
+- Clock-gate enables for idle compressors, decompressors and predictors,
+  through the clock-gate wrapper.
 - The APB register map of `doc/interface.rst` and the C header
   `include/hl_regs.h`.
-
-The signature predictor (`hl_pred`) and set dueling (`hl_pwr`) are built as
-units with their own tests (`make test-pred_unit`, `make test-pwr_unit`) and
-are not yet connected to the banks, so `CTRL.COMP_MODE` 0 compresses like
-mode 2 and `CTRL.PRED_EN` is ignored. Way power-down and maintenance commands
-are specified and not built.
 
 ## Measured results
 
@@ -109,53 +121,69 @@ runs use 32 MSHRs).
 | --- | --- | --- | --- |
 | Unloaded uncompressed read hit, AR to first R beat | at most 14 cycles | 14 cycles | `make test-top_hit_latency` |
 | Unloaded compressed read hit, AR to first R beat | at most 23 cycles | 22 cycles (32 B and 16 B), zero line 14 | `make test-top_cmp_hit_latency` |
-| Data macros enabled per read hit on the 30/40/20/10 mix | at most 2.5 | 2.195 | `make test-top_hit_macros` |
+| Data macros enabled per read hit on the 30/40/20/10 mix | at most 2.5 | 2.277 (2.195 from the classes of the lines hit) | `make test-top_hit_macros` |
 | Compressor rate, lines back to back | one line every two cycles | 0.500 lines per cycle | `make test-cmp_unit` |
 | Decompressor latency | at most 9 cycles | 8 cycles | `make test-cmp_unit` |
 | Four ports reading bank-spread hits, R cycles busy | at least 90% | 100% | `make test-top_hit_bw` |
 | Hits per cycle per bank with 28 of 32 MSHRs held by misses | 1.0 | 1.000 | `make test-top_hit_under_miss` |
-| Miss bandwidth, 64-cycle memory | 128 B per cycle | 90.6 B per cycle | `make test-top_miss_bw` |
+| Miss bandwidth, 64-cycle memory | 128 B per cycle | 91.4 B per cycle | `make test-top_miss_bw` |
 | Sequential read misses on four ports, fills per cycle per bank | reported | 0.385 | `make test-top_fill_rate` |
 | Fills through a loaded compressor, per cycle of bank 0 | reported | 0.486, backlog up to 29 lines | `make test-top_cmp_rate` |
 | Reset to `STATUS.INIT_DONE`, 16 sets | at most `NUM_SETS` + 16 cycles | 19 cycles | `make test-top_reset` |
+| Mean hit-rate gain of compression over the sixteen workloads, 64 sets, 16 ways, 32 MSHRs | at least 4 points | 19.06 points (mode 0 with the predictor against `COMP_MODE` 1) | `make workloads` |
+| Accesses until dueling turns compression off in every bank, all-incompressible traffic, full size | at most 65,536 | 16,398 | `make dueling-incompressible` |
+| Hit rate on that traffic against plain SRRIP (`PRED_EN` 0, `COMP_MODE` 1) | at or above | 0.00% against 0.00% | `make dueling-incompressible` |
+| Successive 2 MiB buffers (scaled to half the cache at 64 sets) on the 30/40/20/10 mix | compression stays on, at most 2.5 macros per read hit | every decision on, 2.237 | `make buffers-2mib` |
+| Maintenance operations admitted under full read-hit load while one waits | at least one in eight cycles per bank | one in eight for range operations, 2.3 in eight for set-and-way | `make test-top_mnt_load` |
 
 Full-size synthesis (`make synth`) against the ASAP7 slow corner at 1,875 ps
-gives 2.15 million cells with 1,512 SRAM macros. The synthesis tool's
-placement-aware estimate misses the clock by 108 ps, on the path from a port's
-bank request queue into the tag pipeline's write-mask register. Its netlist
-timing report, taken before any buffering, shows a worst slack of -2,041 ps,
-on high-fanout nets such as the write data into the data macros of a bank. Synthesized alone from the same constraints, the compressor meets the
-clock with +373.7 ps (`make synth TOP=hl_cmp`), the decompressor with
-+503.0 ps (`make synth TOP=hl_dcmp`), the predictor with +160.7 ps
-(`make synth-hl_pred`) and set dueling with +276 ps (`make synth-hl_pwr`).
-Layout has not been run.
+gives 2.31 million cells with 1,576 SRAM macros. The synthesis tool's
+placement-aware estimate misses the clock by 307 ps. Its worst path runs from a
+port's bank request queue through admission into the tag pipeline's
+cycle-1 registers (write data and poison line mask), at -129 ps in the
+estimate's path list, and because that path is out of reach the tool relaxes
+the whole clock. Its netlist timing report, taken before any buffering, shows a
+worst slack of -2,055 ps, on high-fanout nets such as the write data into the
+data macros of a bank. Synthesized alone from the same constraints, the
+compressor meets the clock with +373.7 ps (`make synth TOP=hl_cmp`), the
+decompressor with +503.0 ps (`make synth TOP=hl_dcmp`), the predictor with
++160.7 ps (`make synth-hl_pred`), set dueling with +276 ps
+(`make synth-hl_pwr`) and the register block with its command generator with
++59 ps (`make synth-hl_csr`). Layout has not been run.
 
-Planted faults (`make mutants`): the table holds 51 drawn rows. Of the 40 that
-still apply, 30 are killed by their tests, 1 is proven equivalent, 2 are
-waived with a written reason and 7 survive as known issues, each equivalent by
+Planted faults (`make mutants`): the table holds 72 drawn rows. Of the 60 that
+still apply, 47 are killed by their tests, 1 is proven equivalent, 2 are
+waived with a written reason and 10 survive as known issues, each equivalent by
 reading. Nine rows are `line-gone` because their lines left the design, and
-two are `no-build` because their faults did not build when drawn. The run
-takes about four minutes on 8 cores.
+three are `no-build` because their faults did not build when drawn. The run
+took 175 s with three rows at a time.
 
 ## Known issues
 
 | Issue | Reason or state |
 | --- | --- |
-| Miss bandwidth is 90.6 B per cycle against the target of 128 (`make test-top_miss_bw`) | An MSHR lives about 77 cycles with a 64-cycle memory, so 128 MSHRs carry at most about 106 B per cycle, and the banks' request queues run empty part of the time in that test. |
-| The signature predictor and set dueling are not connected to the banks | `hl_pred` and `hl_pwr` pass their unit tests, but no bank instantiates them, so the operation log has no `pred` or `duel` records, mode 0 compresses every line, and the hit-rate workloads of `dv/tests/cases/workloads/` run only in the model estimate (`make workloads-estimate`, outside CI), not on the hardware. In that estimate at 64 sets per bank the mean gain of compression is 14.0 points with SRRIP and 5.4 points with the predictor, and six of the sixteen workloads lose hit rate with the predictor. |
-| Way power-down and maintenance commands are not built | The maintenance registers and rules are in `doc/interface.rst` (Maintenance commands) and `doc/microarchitecture.rst` (Not built), and their tests in `doc/testplan.rst`, Planned tests. Way power-down has no registers or rules in the specification yet. |
+| Miss bandwidth is 91.4 B per cycle against the target of 128 (`make test-top_miss_bw`) | An MSHR lives about 77 cycles with a 64-cycle memory, so 128 MSHRs carry at most about 106 B per cycle, and the banks' request queues run empty part of the time in that test. |
+| Four workloads lose hit rate with compression | In `make workloads` the mean gain is 19.06 points, but `loop_large_4x` loses 16.03 points, `loop_stride2` 8.69, `scan_loop_even` 7.13 and `scan_loop_stride4` 6.95. The model estimate (`make workloads-estimate`) also shows losses with the predictor. |
+| The incompressible hit-rate figure is a tie at zero | The loop of `make dueling-incompressible` is 1.25 times the cache, so neither mode 0 nor plain SRRIP hits on its second pass, and the comparison says little about the predictor. The settings are kept as committed. |
+| Workload runs are checked by the model only in their short forms | The three CI short forms (`work_gain_short`, `work_incompressible_short`, `work_buffers_short`) replay their logs through the reference model. The long runs report counters only, and the workload test does not run in Verilator. |
+| Maintenance throughput | A bank takes at most one maintenance operation every three cycles, and a range clean that may need another pass holds the bank's operation register for the whole pass, so a range command costs about 8 cycles per superblock per bank. No make target measures it. |
+| Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible, a poison or scrub operation can take its urgent cycle, and an operation short of victim-buffer credits or queue room waits. `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
+| Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. Invalidate is tested only without traffic to its scope. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
+| Sleep and wake-up | The RAM models keep their contents while asleep and have no wake-up time, so lost contents are never simulated and power-up clears start right after sleep is released. A macro that needs a wake-up time needs a wait added there. |
+| Way power sequencing sits beside the register block | `hl_pwr_ways` is instantiated in `hl_csr`, because it drives the maintenance command generator, while set dueling is in `hl_pwr`. |
 | No formal proofs, no coverage target | The SymbiYosys proofs and the line and branch coverage target are not written. |
-| Timing misses the clock by 108 ps in the synthesis tool's estimate (`make synth`) | The path runs from a port's bank request queue into the tag pipeline's write-mask register. Two earlier worst paths were removed in the RTL: the fill buffer's offer (70 ps), now registered, and the APB address into the error counters (156 ps), now decoded in the APB setup phase. The netlist report before buffering misses by 2,041 ps. Layout, the equivalence check and the gate-level test (`make pnr`) are not built. |
+| Timing misses the clock by 307 ps in the synthesis tool's estimate (`make synth`) | The worst path runs from a port's bank request queue through the admission choice into the tag pipeline's cycle-1 registers. The holds added for maintenance operations and full sample queues sit on it. Earlier worst paths were removed in the RTL: the fill buffer's offer (70 ps), now registered, the APB address into the error counters (156 ps), now decoded in the APB setup phase, and the admission choice into the predictor's sample-place counter (128 ps), now registered. Registering the admission choice itself is the next step. The netlist report before buffering misses by 2,055 ps. Layout, the equivalence check and the gate-level test are not built. |
 | Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another. The write-back rate with compressed victims is not measured. |
 | One double-bit error poisons every victim of a fill | A victim read that finds an uncorrectable error in any macro it enables marks all the lines it reads as poisoned in the write-back. |
 | Extraction read errors and siblings | The specification does not say whether the other lines of a way are poisoned when the read of an extracted line finds an uncorrectable error. `top_cmp_ecc_4x` accepts either. |
 | Narrow memory mix | Of the 256 combinations of line kinds in a superblock, the memory contents mix gives 52, with at most two 16 B lines and one zero line, so tests build full 16 B ways with full-line writes. |
 | Aging follows evictions only | A set ages only when a fill evicts, and adds nothing while any of its lines is at RRPV 7, so a way of four recently hit lines stays resident while cheaper candidates exist. This follows from the placement rules, and the model agrees. |
-| `hl_tag` and `hl_bank` are about 980 lines each | Both are past the size at which a unit is split, and `hl_tag_decide` builds its data-operation entries with repeated concatenations that one function would serve. |
+| `hl_tag` and `hl_bank` are about 1,130 and 1,170 lines | Both are past the size at which a unit is split, `hl_tag_decide` builds its data-operation entries with repeated concatenations that one function would serve, and the sampled-set rule is written out in both `hl_tag` and `hl_bank`. |
 | The tag write queues never use their sixth entry | The admission hold keeps each queue at five writes or fewer (`doc/verification.rst`, Tag unit test), so one entry per half of the sets in every bank is unused. |
 | Hits under misses at the target exactly | `make test-top_hit_under_miss` measures 1.000 hits per cycle per bank against a target of 1.0, so one lost cycle fails it. A hit that follows an operation on its own set keeps its MSHR reservation until its decision. |
-| Planted faults not killed | Seven rows of `dv/mutants/table.tsv` survive and are listed in `dv/mutants/known.tsv` as equivalent by reading, because their equivalence proofs did not finish. Nine rows are `line-gone` and two `no-build`. |
-| Predictor limits | The 16-bit partial tag lets lines that differ only in higher tag bits share a history entry, `CTRL.PRED_EN` must change only while the banks are idle, and traffic concentrated on one sampled set is held at admission while the sample queue is full. The set-dueling unit test takes its expected values from a model in the testbench written from the same reading of the specification as the RTL. |
-| Reference model limits | The model does not check read data, response codes, counters or latency. The scoreboard checks read data and responses. The model takes the compression choice and zero detection of every fill from the log. |
+| Planted faults not killed | Ten rows of `dv/mutants/table.tsv` survive and are listed in `dv/mutants/known.tsv` as equivalent by reading, because their equivalence proofs did not finish or do not apply. Nine rows are `line-gone` and three `no-build`. |
+| Predictor limits | The 16-bit partial tag lets lines that differ only in higher tag bits share a history entry, `CTRL.PRED_EN` must change only while the banks are idle, and traffic concentrated on one sampled set is held at admission while the sample queue is full. The dueling tests run with `PRED_EN` clear, so the predictor and dueling together are covered by `top_pred_modes`, `top_pred_reset` and the random runs only. The sampler rate is checked at 16 sets only. |
+| Reference model limits | The model does not check read data, response codes, counters or latency. The scoreboard checks read data and responses. The testbench logs a register write when its APB task returns, a few cycles after the register changed, so tests change `CTRL` and `SIG_SRC` only while no request is in flight. A missing counter write is found 256 cycles after its sample, and writes still queued at the end of a log are counted, not failed, except in `top_pred_sample_queue`. After an MSHR may have left without a fill, a later fill is accepted if it matches either miss. |
+| Test run times | On a loaded machine the workload short forms take 95 to 132 s and several maintenance tests 60 to 115 s, above the aim of about a minute per test. |
 | Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
 | SRAM macro behaviour | The simulation models hold read data until the next read and return old data on a register-file read of the address being written. The Liberty files do not state either. |
