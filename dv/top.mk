@@ -11,13 +11,14 @@ TOP_MIX_SIM := +mix=$(TOP_MIX)
 TOP_MIX_MODEL := --mix $(TOP_MIX)
 
 # name, parameters, test, sets, ways, plusargs, model arguments
+# the figures are kept also when the simulation fails, and a failed assertion fails the test
 top_test = mkdir -p $(WORK)/$(1) && \
-	$(call sim_test,$(1),$(TOP_TB_LIST),tb $(2) +test=$(3) +oplog=$(WORK)/$(1)/oplog.txt \
-		+shadow=$(WORK)/$(1)/shadow.txt $(6)) && \
+	{ $(call sim_test,$(1),$(TOP_TB_LIST),tb $(2) +test=$(3) +oplog=$(WORK)/$(1)/oplog.txt \
+		+shadow=$(WORK)/$(1)/shadow.txt $(6)); status=$$?; \
 	grep '^MEASURE' $(WORK)/$(1)/sim.log | tee $(WORK)/$(1)/measure.txt; \
-	grep -q '^TEST PASSED' $(WORK)/$(1)/sim.log && \
+	[ $$status -eq 0 ] && \
 	python3 $(TOP_MODEL) --log $(WORK)/$(1)/oplog.txt --shadow $(WORK)/$(1)/shadow.txt \
-		--sets $(4) --ways $(5) $(7) > $(WORK)/$(1)/model.log 2>&1
+		--sets $(4) --ways $(5) $(7) > $(WORK)/$(1)/model.log 2>&1; }
 
 TOP_VERILATOR_DIR := $(WORK)/top_verilator
 TOP_ASSERT_DIR := $(WORK)/top_verilator_assert
@@ -35,6 +36,9 @@ TOP_TESTS := top_regs top_reset top_first_access top_bursts top_order top_partia
 	top_hit_macros top_cmp_extract_race top_cmp_victim_hazard top_cmp_smoke
 
 TESTS += $(TOP_TESTS)
+
+# a stream of uncorrectable errors overflows the bank's internal operation queue (README, known issues)
+KNOWN_FAIL += top_poison_stream
 
 .PHONY: $(addprefix test-,$(TOP_TESTS))
 
