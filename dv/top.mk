@@ -235,7 +235,7 @@ top_verilator_build = mkdir -p $(TOP_VERILATOR_DIR) && \
 	flock $(TOP_VERILATOR_DIR)/build.lock $(MAKE) --no-print-directory $(TOP_VERILATOR_SIM)
 
 $(TOP_VERILATOR_SIM): $(wildcard rtl/*.v rtl/*.vh rtl/*.f rtl/macros/*.v dv/tb/* dv/tests/*.svh dv/checkers/*.sv)
-	@verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	@verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style +define+HL_TB_BASE_TESTS \
 		--Mdir $(TOP_VERILATOR_DIR)/obj -o sim -f $(TOP_TB_LIST) --top-module tb $(TOP_SMALL) \
 		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > $(TOP_VERILATOR_DIR)/build.log 2>&1
 
@@ -249,7 +249,7 @@ top_verilator_run = mkdir -p $(2) && for name in $(3); do \
 			--sets 16 --ways 4 > $(2)/model_$$name.log 2>&1 || exit 1; \
 	done
 
-# the shared build compiles one C++ file of about 100 MB, which takes longer than other tests
+# the shared build compiles one large C++ file, which takes longer than other tests
 $(RESULTS)/top_verilator.result $(RESULTS)/top_verilator_assert.result: TEST_TIMEOUT = 2400
 
 test-top_verilator:

@@ -1802,10 +1802,14 @@ task automatic test_poison_stream();
 endtask
 
 `include "hl_tests_records.svh"
+
+// the shared Verilator build leaves these out to keep its C++ compile time in bounds
+`ifndef HL_TB_BASE_TESTS
 `include "hl_tests_cmp.svh"
 `include "hl_tests_pred.svh"
 `include "hl_tests_mnt.svh"
 `include "hl_tests_work.svh"
+`endif
 
 task automatic run_test(string name);
   case (name)
@@ -1845,6 +1849,7 @@ task automatic run_test(string name);
     "poison-younger": test_poison_younger();
     "poison-older": test_poison_older();
     "hit-under-miss": test_hit_under_miss();
+`ifndef HL_TB_BASE_TESTS
     "cmp-grow": test_cmp_grow();
     "cmp-zero": test_cmp_zero();
     "cmp-modes": test_cmp_modes();
@@ -1879,6 +1884,7 @@ task automatic run_test(string name);
     "mnt-reset": test_mnt_reset();
     "mnt-ecc": test_mnt_ecc();
     "workload": test_workload();
+`endif
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
