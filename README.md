@@ -53,7 +53,7 @@ make lint test elab mutants
 ```
 
 `.ci/run` installs what is missing, checks that every tool is on the path and
-runs that command, in about 15 minutes on 8 cores. `make help` lists the other targets. The simulator, the
+runs that command, in about 16 minutes on 8 cores. `make help` lists the other targets. The simulator, the
 synthesis tool and their options are set in `tools/tools.mk`, and
 `tools/README.rst` lists the tool versions and which tool runs each step.
 
