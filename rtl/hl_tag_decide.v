@@ -108,6 +108,40 @@ module hl_tag_decide #(
   localparam integer BANK_INDEX = BANK_ID;
   localparam [1:0] BANK_BITS = BANK_INDEX[1:0];
 
+  // one data-operation entry, in the field order the tag unit unpacks
+  function [DOP_ENTRY_W-1:0] dop_entry;
+    input [`HL_CLASS_W-1:0] field_class;
+    input [`HL_VICS_W-1:0] field_victims;
+    input field_poison;
+    input [`HL_IDX_W-1:0] field_index;
+    input [`HL_PORT_W-1:0] field_port;
+    input field_respond;
+    input [`HL_LINE_ADDR_W-1:0] field_line;
+    input [`HL_MASK_W-1:0] field_mask;
+    input [`HL_LINE_W-1:0] field_data;
+    input [`HL_MACROS_PER_WAY-1:0] field_macros;
+    input [WAY_W-1:0] field_way;
+    input [SET_W-1:0] field_set;
+    input [`HL_DOP_W-1:0] field_kind;
+    begin
+      dop_entry = {
+        field_class,
+        field_victims,
+        field_poison,
+        field_index,
+        field_port,
+        field_respond,
+        field_line,
+        field_mask,
+        field_data,
+        field_macros,
+        field_way,
+        field_set,
+        field_kind
+      };
+    end
+  endfunction
+
   function [`HL_LSTATE_W-1:0] lstate;
     input [ENTRY_W-1:0] state_entry;
     input [1:0] line;
@@ -369,7 +403,7 @@ module hl_tag_decide #(
               dec_wr_entry[hit_way*ENTRY_W+:ENTRY_W] = new_entry;
               dec_wr_ways[hit_way] = 1'b1;
               dec_dop_b = dec_extract_read;
-              dec_dop_b_data = {
+              dec_dop_b_data = dop_entry(
                 hit_class,
                 {`HL_VICS_W{1'b0}},
                 1'b0,
@@ -383,7 +417,7 @@ module hl_tag_decide #(
                 hit_way,
                 set,
                 `HL_DOP_EXTRACT
-              };
+              );
             end else if (kind == `HL_OP_READ) begin
               dec_record = 1'b1;
               dec_row_en = 1'b1;
@@ -392,7 +426,7 @@ module hl_tag_decide #(
               dec_ev[`HL_EV_READ_HIT] = 1'b1;
               dec_hit_macros = {2'b00, hit_macros[0]} + {2'b00, hit_macros[1]} + {2'b00, hit_macros[2]}
                   + {2'b00, hit_macros[3]};
-              dec_dop_b_data = {
+              dec_dop_b_data = dop_entry(
                 hit_class,
                 {`HL_VICS_W{1'b0}},
                 hit_poison,
@@ -406,7 +440,7 @@ module hl_tag_decide #(
                 hit_way,
                 set,
                 `HL_DOP_READ
-              };
+              );
             end else begin
               dec_record = 1'b1;
               dec_row_en = 1'b1;
@@ -423,7 +457,7 @@ module hl_tag_decide #(
               dec_dw = 1'b1;
               dec_dw_way = hit_way;
               dec_dw_lines[line4] = 1'b1;
-              dec_dop_b_data = {
+              dec_dop_b_data = dop_entry(
                 hit_class,
                 {`HL_VICS_W{1'b0}},
                 hit_poison,
@@ -437,7 +471,7 @@ module hl_tag_decide #(
                 hit_way,
                 set,
                 `HL_DOP_WRITE
-              };
+              );
             end
           end else begin
             dec_result = `HL_RESULT_MISS;
@@ -498,7 +532,7 @@ module hl_tag_decide #(
             // one read of the way for every dirty victim, dirty zero lines need no macro
             if (dec_vic) begin
               dec_dop_a = 1'b1;
-              dec_dop_a_data = {
+              dec_dop_a_data = dop_entry(
                 place_entry[TAG_W+:`HL_CLASS_W],
                 place_victims,
                 1'b0,
@@ -512,7 +546,7 @@ module hl_tag_decide #(
                 place_way,
                 set,
                 `HL_DOP_VICTIM
-              };
+              );
             end
 
             // new entry
@@ -560,7 +594,7 @@ module hl_tag_decide #(
               dec_dw_lines[line4] = 1'b1;
 
               dec_dop_b = 1'b1;
-              dec_dop_b_data = {
+              dec_dop_b_data = dop_entry(
                 fill_class,
                 {`HL_VICS_W{1'b0}},
                 fill_poison,
@@ -569,12 +603,16 @@ module hl_tag_decide #(
                 1'b0,
                 line_addr,
                 {`HL_MASK_W{1'b1}},
-                slot_data(fill_class, wdata),
-                slot_macros(fill_class, place_slot),
+                slot_data(
+                  fill_class, wdata
+                ),
+                slot_macros(
+                  fill_class, place_slot
+                ),
                 place_way,
                 set,
                 `HL_DOP_WRITE
-              };
+              );
             end
           end
         end
@@ -590,7 +628,7 @@ module hl_tag_decide #(
         `HL_OP_SCRUB_DATA: begin
           dec_way = way;
           dec_dop_b = 1'b1;
-          dec_dop_b_data = {
+          dec_dop_b_data = dop_entry(
             `HL_CLASS_64,
             {`HL_VICS_W{1'b0}},
             1'b0,
@@ -604,7 +642,7 @@ module hl_tag_decide #(
             way,
             set,
             `HL_DOP_SCRUB
-          };
+          );
         end
 
         `HL_OP_POISON: begin
@@ -647,7 +685,7 @@ module hl_tag_decide #(
           dec_vic_count = mnt_vic_count;
           dec_vb_return = 3'd4 - mnt_vic_count;
           dec_dop_a = dec_vic;
-          dec_dop_a_data = {
+          dec_dop_a_data = dop_entry(
             mnt_wb_class,
             mnt_victims,
             1'b0,
@@ -661,7 +699,7 @@ module hl_tag_decide #(
             mnt_wb_way,
             set,
             `HL_DOP_VICTIM
-          };
+          );
         end
 
         default: begin
