@@ -224,6 +224,41 @@ Cycle numbers count from the admission cycle of an operation.
      - write
      - tag write, RRPV write, data operation issued, MSHR stage
 
+``hl_tag`` holds the operation registers of cycles 1 to 5, the cancel of
+poison lines and the cycle-5 result registers. The rest of the pipeline is
+placed in the following modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cycles
+     - Contents
+   * - ``hl_tag_read``
+     - 1 to 4
+     - tag RAMs, initialization sweep, error injection, SECDED check and
+       correction, merge of queued writes, forwarding of tag entries and RRPV
+       rows, tag compare, ``plain_hit4``
+   * - ``hl_tag_wq``
+     - 5
+     - tag write queues and their admission hold
+   * - ``hl_repl``
+     - 1 to 5
+     - RRPV array, placement scoring and aging
+   * - ``hl_tag_decide``
+     - 4
+     - decision by operation kind, with ``hl_tag_mnt`` for maintenance
+   * - ``hl_tag_sample``
+     - 3 to 5
+     - predictor lookup, predicted RRPV in the written row, samples and
+       set-dueling events
+   * - ``hl_tag_log``
+     - 5
+     - decision record read by the bound logger (no outputs)
+   * - ``hl_tag_issue``
+     - 5
+     - data-operation queue toward ``hl_data``
+
 Each way's tags are two single-port RAMs, one for the even and one for the
 odd sets, each ``NUM_SETS / 2`` deep. A tag write decided in cycle 4 and
 registered in cycle 5 goes to a write queue of six entries for its half. In

@@ -119,28 +119,28 @@ module hl_tag #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`HL_INJ_MASK_W-1:0] inj_mask,
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg inj_done,
+    output wire inj_done,
 
     // signature predictor, lookup in cycles 3 and 4, samples in cycle 5
     output wire lk_valid,
     output wire [`HL_SIG_W-1:0] lk_sig,
     input wire [`HL_RRPV_W-1:0] lk_insert_rrpv,
     input wire [`HL_RRPV_W-1:0] lk_promote_rrpv,
-    output reg pred_op_valid,
-    output reg pred_op_rsv,
-    output reg pred_op_access,
-    output reg pred_op_fill,
-    output reg pred_op_hit,
-    output reg [`HL_SIZE_W-1:0] pred_op_size,
+    output wire pred_op_valid,
+    output wire pred_op_rsv,
+    output wire pred_op_access,
+    output wire pred_op_fill,
+    output wire pred_op_hit,
+    output wire [`HL_SIZE_W-1:0] pred_op_size,
 
     // set dueling, cycle 5
-    output reg  duel_valid,
-    output reg  duel_hit,
-    output reg  duel_write,
+    output wire duel_valid,
+    output wire duel_hit,
+    output wire duel_write,
     input  wire duel_compress,
 
     // admission hold per half of the sets, bit 0 even
-    output reg [1:0] wq_hold,
+    output wire [1:0] wq_hold,
 
     // the operation in cycle 4 is a port request that decides a hit without an MSHR
     output wire plain_hit4
@@ -150,20 +150,13 @@ module hl_tag #(
   localparam LS_LO = TAG_W + `HL_CLASS_W;
   localparam ENTRY_W = LS_LO + `HL_LINE_STATE_W;
   localparam CHECK_W = `HL_SECDED_CHECK_W(ENTRY_W);
-  localparam CODE_W = ENTRY_W + CHECK_W;
   localparam LINES = `HL_LINES_PER_SB;
   localparam ROW_W = NUM_WAYS * LINES * `HL_RRPV_W;
   localparam EN_W = NUM_WAYS * ENTRY_W;
-  localparam integer LAST_INDEX = NUM_SETS - 1;
-  localparam [SET_W-1:0] LAST_SET = LAST_INDEX[SET_W-1:0];
   localparam WQ_DEPTH = 6;
   localparam MNT_W = 4;
   localparam MNT_RANGE = 2;
   localparam MNT_CLEAR = 3;
-  localparam WQ_SLOTS = 2 * WQ_DEPTH;
-  localparam WQ_CNT_W = $clog2(WQ_DEPTH + 1);
-  localparam HALF_DEPTH = NUM_SETS < 4 ? 2 : NUM_SETS / 2;
-  localparam HALF_W = $clog2(HALF_DEPTH);
   localparam DOP_ENTRY_W = `HL_CLASS_W + `HL_VICS_W + 1 + `HL_IDX_W + `HL_PORT_W + 1 + `HL_LINE_ADDR_W +
   `HL_MASK_W
   + `HL_LINE_W + `HL_MACROS_PER_WAY + WAY_W + SET_W + `HL_DOP_W;
@@ -195,12 +188,7 @@ module hl_tag #(
   reg [EN_W-1:0] wr_entry_reg;
   reg wr_row_en_reg;
   reg [ROW_W-1:0] wr_row_reg;
-  reg [ROW_W-1:0] row5;
-
-  // rrpv write of the cycle before, for the read that overlapped it
-  reg old_row_en_reg;
-  reg [SET_W-1:0] old_row_set_reg;
-  reg [ROW_W-1:0] old_row_reg;
+  wire [ROW_W-1:0] row5;
 
   // data-write event cancels poison lines of younger operations, admission included
   wire [SET_W-1:0] stage_set[0:4];
@@ -274,202 +262,133 @@ module hl_tag #(
     end
   end
 
-  // initialization sweep
-
-  reg init_done_reg;
-  reg [SET_W-1:0] init_set_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      init_done_reg <= 1'b0;
-      init_set_reg  <= {SET_W{1'b0}};
-    end else if (!init_done_reg) begin
-      init_set_reg <= init_set_reg + 1'b1;
-      if (init_set_reg == LAST_SET) begin
-        init_done_reg <= 1'b1;
-      end
-    end
-  end
-
-  assign init_done = init_done_reg;
 
   // tag write queues, one per half of the sets
 
   // each way is split into an even-set and an odd-set RAM, so a write waits in the queue of its
   // half only while the read of cycle 1 uses that half
-  reg [WQ_CNT_W-1:0] wq_count_reg[0:1];
-  reg [SET_W-1:0] wq_set_reg[0:WQ_SLOTS-1];
-  reg [NUM_WAYS-1:0] wq_ways_reg[0:WQ_SLOTS-1];
-  reg [EN_W-1:0] wq_entry_reg[0:WQ_SLOTS-1];
+  wire [1:0] half_read;
+  wire [1:0] half_write;
+  wire [2*SET_W-1:0] write_set;
+  wire [2*NUM_WAYS-1:0] write_ways;
+  wire [2*EN_W-1:0] write_entry;
+  wire [NUM_WAYS-1:0] queue_fwd;
+  wire [EN_W-1:0] queue_entry;
+  wire [3:0] stage_writer;
+  wire [3:0] stage_odd;
 
-  wire new_write = |wr_ways_reg;
-  reg [1:0] half_read;
-  reg [1:0] half_write;
-  reg [1:0] half_pop;
-  reg [1:0] half_push;
-  reg [SET_W-1:0] write_set[0:1];
-  reg [NUM_WAYS-1:0] write_ways[0:1];
-  reg [EN_W-1:0] write_entry[0:1];
-  reg [WQ_CNT_W-1:0] push_index[0:1];
-  integer h;
-  always @* begin
-    for (h = 0; h < 2; h = h + 1) begin
-      half_read[h] = valid_reg[1] && set_reg[1][0] == h[0];
-      half_write[h] = !half_read[h] && (wq_count_reg[h] != 0 || new_write && set_reg[5][0] == h[0]);
-      half_pop[h] = half_write[h] && wq_count_reg[h] != 0;
-      half_push[h] = new_write && set_reg[5][0] == h[0] && !(half_write[h] && !half_pop[h]);
-      push_index[h] = wq_count_reg[h] - {{(WQ_CNT_W - 1) {1'b0}}, half_pop[h]};
-      if (wq_count_reg[h] != 0) begin
-        write_set[h]   = wq_set_reg[h*WQ_DEPTH];
-        write_ways[h]  = wq_ways_reg[h*WQ_DEPTH];
-        write_entry[h] = wq_entry_reg[h*WQ_DEPTH];
-      end else begin
-        write_set[h]   = set_reg[5];
-        write_ways[h]  = wr_ways_reg;
-        write_entry[h] = wr_entry_reg;
-      end
-    end
-  end
-
-  integer q;
-  always @(posedge clk) begin
-    for (h = 0; h < 2; h = h + 1) begin
-      for (q = 0; q < WQ_DEPTH; q = q + 1) begin
-        if (half_push[h] && push_index[h] == q[WQ_CNT_W-1:0]) begin
-          wq_set_reg[h*WQ_DEPTH+q]   <= set_reg[5];
-          wq_ways_reg[h*WQ_DEPTH+q]  <= wr_ways_reg;
-          wq_entry_reg[h*WQ_DEPTH+q] <= wr_entry_reg;
-        end else if (half_pop[h] && q < WQ_DEPTH - 1) begin
-          wq_set_reg[h*WQ_DEPTH+q]   <= wq_set_reg[h*WQ_DEPTH+q+1];
-          wq_ways_reg[h*WQ_DEPTH+q]  <= wq_ways_reg[h*WQ_DEPTH+q+1];
-          wq_entry_reg[h*WQ_DEPTH+q] <= wq_entry_reg[h*WQ_DEPTH+q+1];
-        end
-      end
-      if (!rst_n) begin
-        wq_count_reg[h] <= {WQ_CNT_W{1'b0}};
-      end else begin
-        wq_count_reg[h] <= push_index[h] + {{(WQ_CNT_W - 1) {1'b0}}, half_push[h]};
-      end
-    end
-  end
-
-  // queued writes plus the tag writers still in the pipeline, per half
-  reg [3:0] pressure[0:1];
-  integer u;
-  always @* begin
-    for (h = 0; h < 2; h = h + 1) begin
-      pressure[h] = {{(4 - WQ_CNT_W) {1'b0}}, wq_count_reg[h]}
-          + {3'd0, new_write && set_reg[5][0] == h[0]};
-      for (u = 1; u <= 4; u = u + 1) begin
-        pressure[h] = pressure[h]
-            + {3'd0, valid_reg[u] && kind_reg[u] != `HL_OP_READ && set_reg[u][0] == h[0]};
-      end
-      wq_hold[h] = pressure[h] >= WQ_DEPTH;
-    end
-  end
-
-  // tag arrays: read in cycle 1, written from the queues
-
-  reg inj_used_reg;
-  wire inject = inj_arm && !inj_used_reg && |half_write;
-  wire [1:0] inject_half = {inject && !half_write[0], inject && half_write[0]};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      inj_used_reg <= 1'b0;
-      inj_done <= 1'b0;
-    end else begin
-      inj_done <= inject;
-      if (inject) begin
-        inj_used_reg <= 1'b1;
-      end else if (!inj_arm) begin
-        inj_used_reg <= 1'b0;
-      end
-    end
-  end
-
-  // with two sets the halves keep one set each at the address of bit 0
-  function [HALF_W-1:0] half_addr;
-    /* verilator lint_off UNUSEDSIGNAL */
-    input [SET_W-1:0] set;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      half_addr = set[SET_W-1-:HALF_W];
-    end
-  endfunction
-
-  // An off way reads as the empty codeword, because neither half is selected for it. The select
-  // is kept per way so that the zeroing adds no gate after the RAM.
-  reg [NUM_WAYS-1:0] rd_odd_reg;
-  reg [NUM_WAYS-1:0] rd_even_reg;
-  always @(posedge clk) begin
-    rd_odd_reg  <= {NUM_WAYS{set_reg[1][0]}} & ~way_off;
-    rd_even_reg <= {NUM_WAYS{!set_reg[1][0]}} & ~way_off;
-  end
-
-  wire [ NUM_WAYS*CODE_W-1:0] rd_code;
-  wire [NUM_WAYS*CHECK_W-1:0] rd_syndrome;
-
-  genvar g;
-  genvar half;
   generate
-    for (g = 0; g < NUM_WAYS; g = g + 1) begin : g_way
-      wire [CODE_W-1:0] half_rdata[0:1];
-
-      for (half = 0; half < 2; half = half + 1) begin : g_half
-        wire [CODE_W-1:0] wr_code;
-        wire [CODE_W-1:0] ram_wdata;
-        wire ram_write = !init_done_reg || half_write[half] && write_ways[half][g];
-
-        hl_secded_enc #(
-            .DATA_W(ENTRY_W)
-        ) u_enc (
-            .data(write_entry[half][g*ENTRY_W+:ENTRY_W]),
-            .code(wr_code)
-        );
-
-        assign ram_wdata = !init_done_reg ? {CODE_W{1'b0}}
-            : inject_half[half] ? wr_code ^ inj_mask[CODE_W-1:0] : wr_code;
-
-        hl_ram_sp #(
-            .DEPTH(HALF_DEPTH),
-            .WIDTH(CODE_W)
-        ) u_ram (
-            .clk(clk),
-            .en(ram_write || half_read[half]),
-            .we(ram_write),
-            .addr(!init_done_reg ? half_addr(
-                init_set_reg
-            ) : ram_write ? half_addr(
-                write_set[half]
-            ) : half_addr(
-                set_reg[1]
-            )),
-            .wdata(ram_wdata),
-            .rdata(half_rdata[half]),
-            .sleep(way_sleep[g])
-        );
-      end
-
-      assign rd_code[g*CODE_W+:CODE_W] = {CODE_W{rd_odd_reg[g]}} & half_rdata[1]
-          | {CODE_W{rd_even_reg[g]}} & half_rdata[0];
-
-      hl_secded_check #(
-          .DATA_W(ENTRY_W)
-      ) u_check (
-          .code(rd_code[g*CODE_W+:CODE_W]),
-          .syndrome(rd_syndrome[g*CHECK_W+:CHECK_W])
-      );
+    for (t = 1; t <= 4; t = t + 1) begin : g_writer
+      assign stage_writer[t-1] = valid_reg[t] && kind_reg[t] != `HL_OP_READ;
+      assign stage_odd[t-1] = set_reg[t][0];
     end
   endgenerate
 
-  // replacement state and placement
+  hl_tag_wq #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .ENTRY_W (ENTRY_W),
+      .DEPTH   (WQ_DEPTH)
+  ) u_write_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_valid(valid_reg[1]),
+      .read_odd(set_reg[1][0]),
+      .stage_writer(stage_writer),
+      .stage_odd(stage_odd),
+      .new_set(set_reg[5]),
+      .new_ways(wr_ways_reg),
+      .new_entry(wr_entry_reg),
+      .half_read(half_read),
+      .half_write(half_write),
+      .write_set(write_set),
+      .write_ways(write_ways),
+      .write_entry(write_entry),
+      .merge_set(set_reg[2]),
+      .merge_ways(queue_fwd),
+      .merge_entry(queue_entry),
+      .hold(wq_hold)
+  );
 
+  // tag arrays, check and forwarding in cycles 1 to 4
+
+  wire init_done_int;
+  wire [SET_W-1:0] init_set;
   wire [ROW_W-1:0] rd_row;
   wire [TAG_W-1:0] tag3 = line_reg[3][`HL_LINE_ADDR_W-1-:TAG_W];
   wire [TAG_W-1:0] tag4 = line_reg[4][`HL_LINE_ADDR_W-1-:TAG_W];
-  reg [EN_W-1:0] entry3;
-  reg [ROW_W-1:0] row3;
+  wire [EN_W-1:0] entry3;
+  wire [ROW_W-1:0] row3;
+  wire [EN_W-1:0] entry4;
+  wire [NUM_WAYS-1:0] match4;
+  wire [NUM_WAYS-1:0] corr4;
+  wire [NUM_WAYS-1:0] unc4;
+  wire [NUM_WAYS*CHECK_W-1:0] syn4;
+  wire [ROW_W-1:0] row4;
+
+  wire fwd2 = valid_reg[5] && set_reg[5] == set_reg[2];
+  wire fwd3 = valid_reg[5] && set_reg[5] == set_reg[3];
+  wire fwd4 = valid_reg[5] && set_reg[5] == set_reg[4];
+
+  // A hit in cycle 3 counts as plain only when the operation ahead of it is of another set,
+  // because that operation may forward tag writes to it in cycle 4.
+  wire read3 = kind_reg[3] == `HL_OP_READ;
+  wire write3 = kind_reg[3] == `HL_OP_WRITE;
+  wire plain_valid3 = valid_reg[3] && (read3 || write3) && !(valid_reg[4] && set_reg[4] == set_reg[3]);
+
+  hl_tag_read #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .TAG_W   (TAG_W),
+      .ENTRY_W (ENTRY_W)
+  ) u_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done_int),
+      .init_set(init_set),
+      .read_set(set_reg[1]),
+      .way_off(way_off),
+      .way_sleep(way_sleep),
+      .half_read(half_read),
+      .half_write(half_write),
+      .write_set(write_set),
+      .write_ways(write_ways),
+      .write_entry(write_entry),
+      .inj_arm(inj_arm),
+      .inj_mask(inj_mask),
+      .inj_done(inj_done),
+      .fwd2(fwd2),
+      .fwd3(fwd3),
+      .fwd4(fwd4),
+      .set2(set_reg[2]),
+      .set5(set_reg[5]),
+      .fwd_ways(wr_ways_reg),
+      .fwd_entry(wr_entry_reg),
+      .fwd_row_en(wr_row_en_reg),
+      .fwd_row(row5),
+      .merge_ways(queue_fwd),
+      .merge_entry(queue_entry),
+      .rd_row(rd_row),
+      .tag3(tag3),
+      .entry3(entry3),
+      .row3(row3),
+      .plain_valid(plain_valid3),
+      .plain_read(read3),
+      .plain_line(line_reg[3][1:0]),
+      .plain_hit4(plain_hit4),
+      .tag4(tag4),
+      .entry4(entry4),
+      .match4(match4),
+      .corr4(corr4),
+      .unc4(unc4),
+      .syn4(syn4),
+      .row4(row4)
+  );
+
+  assign init_done = init_done_int;
+
+  // replacement state and placement
+
   wire [NUM_WAYS-1:0] place_onehot;
   wire [WAY_W-1:0] place_way;
   wire [`HL_SLOT_W-1:0] place_slot;
@@ -492,9 +411,9 @@ module hl_tag #(
       .rd_en(valid_reg[1]),
       .rd_set(set_reg[1]),
       .rd_row(rd_row),
-      .wr_en(!init_done_reg || wr_row_en_reg),
-      .wr_set(!init_done_reg ? init_set_reg : set_reg[5]),
-      .wr_row(!init_done_reg ? {ROW_W{1'b0}} : row5),
+      .wr_en(!init_done_int || wr_row_en_reg),
+      .wr_set(!init_done_int ? init_set : set_reg[5]),
+      .wr_row(!init_done_int ? {ROW_W{1'b0}} : row5),
       .score_entry(entry3),
       .score_row(row3),
       .score_tag(tag3),
@@ -511,177 +430,12 @@ module hl_tag #(
       .place_row(place_row)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      old_row_en_reg <= 1'b0;
-    end else begin
-      old_row_en_reg <= wr_row_en_reg;
-    end
-    old_row_set_reg <= set_reg[5];
-    old_row_reg <= row5;
-  end
-
-  // cycle 2: forward, keep codewords and syndromes
-
-  // the syndrome is taken from the RAM output before the cycle 2 register, so the placement
-  // costs of cycle 3 already see corrected entries and a single-bit error never moves a victim
-
-  wire fwd2 = valid_reg[5] && set_reg[5] == set_reg[2];
-  wire fwd3 = valid_reg[5] && set_reg[5] == set_reg[3];
-  wire fwd4 = valid_reg[5] && set_reg[5] == set_reg[4];
-
-  reg [NUM_WAYS*CODE_W-1:0] code3_reg;
-  reg [NUM_WAYS*CHECK_W-1:0] syn3_reg;
-  reg [ROW_W-1:0] row3_reg;
-
-  // queued writes of the set that cycle 1 read around, the youngest last
-  reg [NUM_WAYS-1:0] queue_fwd;
-  reg [EN_W-1:0] queue_entry;
-  integer b;
-  always @* begin
-    queue_fwd   = {NUM_WAYS{1'b0}};
-    queue_entry = {EN_W{1'b0}};
-    for (q = 0; q < WQ_SLOTS; q = q + 1) begin
-      for (b = 0; b < NUM_WAYS; b = b + 1) begin
-        if (q % WQ_DEPTH < wq_count_reg[q/WQ_DEPTH] && wq_set_reg[q] == set_reg[2]
-            && wq_ways_reg[q][b]) begin
-          queue_fwd[b] = 1'b1;
-          queue_entry[b*ENTRY_W+:ENTRY_W] = wq_entry_reg[q][b*ENTRY_W+:ENTRY_W];
-        end
-      end
-    end
-  end
-
-  integer a;
-  always @(posedge clk) begin
-    for (a = 0; a < NUM_WAYS; a = a + 1) begin
-      if (fwd2 && wr_ways_reg[a]) begin
-        code3_reg[a*CODE_W+:CODE_W]  <= {{CHECK_W{1'b0}}, wr_entry_reg[a*ENTRY_W+:ENTRY_W]};
-        syn3_reg[a*CHECK_W+:CHECK_W] <= {CHECK_W{1'b0}};
-      end else if (queue_fwd[a]) begin
-        code3_reg[a*CODE_W+:CODE_W]  <= {{CHECK_W{1'b0}}, queue_entry[a*ENTRY_W+:ENTRY_W]};
-        syn3_reg[a*CHECK_W+:CHECK_W] <= {CHECK_W{1'b0}};
-      end else begin
-        code3_reg[a*CODE_W+:CODE_W]  <= rd_code[a*CODE_W+:CODE_W];
-        syn3_reg[a*CHECK_W+:CHECK_W] <= rd_syndrome[a*CHECK_W+:CHECK_W];
-      end
-    end
-    if (fwd2 && wr_row_en_reg) begin
-      row3_reg <= row5;
-    end else if (old_row_en_reg && old_row_set_reg == set_reg[2]) begin
-      row3_reg <= old_row_reg;
-    end else begin
-      row3_reg <= rd_row;
-    end
-  end
-
-  // cycle 3: correct, forward, compare
-
-  wire [EN_W-1:0] fixed3;
-  wire [NUM_WAYS-1:0] corrected3;
-  wire [NUM_WAYS-1:0] uncorrectable3;
-
-  generate
-    for (g = 0; g < NUM_WAYS; g = g + 1) begin : g_dec
-      hl_secded_dec #(
-          .DATA_W(ENTRY_W)
-      ) u_dec (
-          .code(code3_reg[g*CODE_W+:CODE_W]),
-          .syndrome(syn3_reg[g*CHECK_W+:CHECK_W]),
-          .data(fixed3[g*ENTRY_W+:ENTRY_W]),
-          .corrected(corrected3[g]),
-          .uncorrectable(uncorrectable3[g])
-      );
-    end
-  endgenerate
-
-  reg [NUM_WAYS-1:0] match3;
-  reg [NUM_WAYS-1:0] corr3;
-  reg [NUM_WAYS-1:0] unc3;
-  integer c;
-  always @* begin
-    entry3 = fixed3;
-    corr3  = corrected3;
-    unc3   = uncorrectable3;
-    for (c = 0; c < NUM_WAYS; c = c + 1) begin
-      if (fwd3 && wr_ways_reg[c]) begin
-        entry3[c*ENTRY_W+:ENTRY_W] = wr_entry_reg[c*ENTRY_W+:ENTRY_W];
-        corr3[c] = 1'b0;
-        unc3[c] = 1'b0;
-      end
-      match3[c] = entry3[c*ENTRY_W+:TAG_W] == tag3;
-    end
-    row3 = (fwd3 && wr_row_en_reg) ? row5 : row3_reg;
-  end
-
-  // A hit in cycle 3 is decided as the same hit in cycle 4 unless the operation ahead of it, of
-  // the same set, forwards its tag writes. A read hit, and a write hit on an uncompressed line,
-  // take no MSHR, so admission need not hold one for them in cycle 4.
-  wire read3 = kind_reg[3] == `HL_OP_READ;
-  wire write3 = kind_reg[3] == `HL_OP_WRITE;
-  wire [1:0] line3 = line_reg[3][1:0];
-  reg [NUM_WAYS-1:0] plain3;
-  integer v;
-  always @* begin
-    for (v = 0; v < NUM_WAYS; v = v + 1) begin
-      plain3[v] = match3[v] && entry3[v*ENTRY_W+LS_LO+line3*`HL_LSTATE_W+`HL_LSTATE_VALID]
-          && (read3 || (!entry3[v*ENTRY_W+LS_LO+line3*`HL_LSTATE_W+`HL_LSTATE_ZERO]
-          && entry3[v*ENTRY_W+TAG_W+:`HL_CLASS_W] == `HL_CLASS_64));
-    end
-  end
-
-  reg plain_hit4_reg;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      plain_hit4_reg <= 1'b0;
-    end else begin
-      plain_hit4_reg <= valid_reg[3] && (read3 || write3) && |plain3
-          && !(valid_reg[4] && set_reg[4] == set_reg[3]);
-    end
-  end
-  assign plain_hit4 = plain_hit4_reg;
-
-  reg [EN_W-1:0] entry4_reg;
-  reg [NUM_WAYS-1:0] match4_reg;
-  reg [NUM_WAYS-1:0] corr4_reg;
-  reg [NUM_WAYS-1:0] unc4_reg;
-  reg [NUM_WAYS*CHECK_W-1:0] syn4_reg;
-  reg [ROW_W-1:0] row4_reg;
   reg [NUM_WAYS-1:0] alloc_mask4_reg;
-
   always @(posedge clk) begin
-    entry4_reg <= entry3;
-    match4_reg <= match3;
-    corr4_reg <= corr3;
-    unc4_reg <= unc3;
-    syn4_reg <= syn3_reg;
-    row4_reg <= row3;
     alloc_mask4_reg <= alloc_mask3;
   end
 
-  // cycle 4: forward, hit, decide
-
-  reg [EN_W-1:0] entry4;
-  reg [NUM_WAYS-1:0] match4;
-  reg [NUM_WAYS-1:0] corr4;
-  reg [NUM_WAYS-1:0] unc4;
-  reg [ROW_W-1:0] row4;
-  integer d;
-  always @* begin
-    entry4 = entry4_reg;
-    match4 = match4_reg;
-    corr4  = corr4_reg;
-    unc4   = unc4_reg;
-    for (d = 0; d < NUM_WAYS; d = d + 1) begin
-      if (fwd4 && wr_ways_reg[d]) begin
-        entry4[d*ENTRY_W+:ENTRY_W] = wr_entry_reg[d*ENTRY_W+:ENTRY_W];
-        match4[d] = wr_entry_reg[d*ENTRY_W+:TAG_W] == tag4;
-        corr4[d] = 1'b0;
-        unc4[d] = 1'b0;
-      end
-    end
-    row4 = (fwd4 && wr_row_en_reg) ? row5 : row4_reg;
-  end
+  // cycle 4: hit and decide
 
   wire [`HL_OP_W-1:0] kind4 = kind_reg[4];
   wire port_op4 = kind4 == `HL_OP_READ || kind4 == `HL_OP_WRITE;
@@ -764,7 +518,7 @@ module hl_tag #(
       .match(match4),
       .corr(corr4),
       .unc(unc4),
-      .syndrome(syn4_reg),
+      .syndrome(syn4),
       .row(row4),
       .place_any(place_any),
       .place_onehot(place_onehot),
@@ -826,66 +580,40 @@ module hl_tag #(
 
   // predictor lookup and samples
 
-  `include "hl_pred_sampled.vh"
-
-  function [`HL_SIZE_W-1:0] line_size;
-    input [`HL_CLASS_W-1:0] line_class;
-    begin
-      case (line_class)
-        `HL_CLASS_64: line_size = 3'd4;
-        `HL_CLASS_32: line_size = 3'd2;
-        `HL_CLASS_16: line_size = 3'd1;
-        default: line_size = 3'd0;
-      endcase
-    end
-  endfunction
-
-  wire [`HL_OP_W-1:0] kind3 = kind_reg[3];
-  assign lk_valid = valid_reg[3]
-      && (kind3 == `HL_OP_READ || kind3 == `HL_OP_WRITE || kind3 == `HL_OP_FILL);
-  assign lk_sig = sig_reg[3];
-
-  // The predicted RRPV replaces the SRRIP value of the decision only in cycle 5, behind a
-  // registered select, so the lookup result stays off the cycle-4 placement minimum.
-  wire sample_kind4 = port_op4 || kind4 == `HL_OP_FILL;
-  wire access4 = port_op4 && (n_result == `HL_RESULT_HIT || n_result == `HL_RESULT_MISS);
-  wire [LINES-1:0] line_onehot4 = {{(LINES - 1) {1'b0}}, 1'b1} << line_reg[4][1:0];
-  wire [NUM_WAYS-1:0] way_onehot4 = {{(NUM_WAYS - 1) {1'b0}}, 1'b1} << n_way;
-
-  reg [NUM_WAYS*LINES-1:0] rrpv_field_reg;
-  reg [`HL_RRPV_W-1:0] rrpv_value_reg;
-  integer r;
-  integer o;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rrpv_field_reg <= {NUM_WAYS * LINES{1'b0}};
-      pred_op_valid <= 1'b0;
-      duel_valid <= 1'b0;
-    end else begin
-      for (r = 0; r < NUM_WAYS * LINES; r = r + 1) begin
-        rrpv_field_reg[r] <= valid_reg[4] && n_row_en && sample_kind4 && way_onehot4[r/LINES]
-            && line_onehot4[r%LINES];
-      end
-      pred_op_valid <= valid_reg[4];
-      duel_valid <= valid_reg[4] && access4;
-    end
-    rrpv_value_reg <= kind4 == `HL_OP_FILL ? lk_insert_rrpv : lk_promote_rrpv;
-    pred_op_rsv <= sample_kind4 && sampled_set(set_reg[4]);
-    pred_op_access <= sample_kind4 && sampled_set(set_reg[4]) && access4;
-    pred_op_fill <= kind4 == `HL_OP_FILL && sampled_set(set_reg[4]) && n_placed;
-    pred_op_hit <= n_result == `HL_RESULT_HIT;
-    pred_op_size <= line_size(n_class);
-    duel_hit <= n_result == `HL_RESULT_HIT;
-    duel_write <= kind4 == `HL_OP_WRITE;
-  end
-
-  always @* begin
-    row5 = wr_row_reg;
-    for (o = 0; o < NUM_WAYS * LINES; o = o + 1) begin
-      if (rrpv_field_reg[o]) row5[o*`HL_RRPV_W+:`HL_RRPV_W] = rrpv_value_reg;
-    end
-  end
+  hl_tag_sample #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS)
+  ) u_sample (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid3(valid_reg[3]),
+      .kind3(kind_reg[3]),
+      .sig3(sig_reg[3]),
+      .lk_valid(lk_valid),
+      .lk_sig(lk_sig),
+      .lk_insert_rrpv(lk_insert_rrpv),
+      .lk_promote_rrpv(lk_promote_rrpv),
+      .valid4(valid_reg[4]),
+      .kind4(kind4),
+      .set4(set_reg[4]),
+      .line4(line_reg[4][1:0]),
+      .row_en4(n_row_en),
+      .result4(n_result),
+      .way4(n_way),
+      .class4(n_class),
+      .placed4(n_placed),
+      .row(wr_row_reg),
+      .row5(row5),
+      .pred_op_valid(pred_op_valid),
+      .pred_op_rsv(pred_op_rsv),
+      .pred_op_access(pred_op_access),
+      .pred_op_fill(pred_op_fill),
+      .pred_op_hit(pred_op_hit),
+      .pred_op_size(pred_op_size),
+      .duel_valid(duel_valid),
+      .duel_hit(duel_hit),
+      .duel_write(duel_write)
+  );
 
   assign mq_comp = duel_compress;
 
@@ -896,58 +624,8 @@ module hl_tag #(
   reg dop_b_reg;
   reg [DOP_ENTRY_W-1:0] dop_b_data_reg;
 
-  // log of every decision, read by the bound logger
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg log_valid;
-  reg [`HL_OP_W-1:0] log_op;
-  reg [`HL_LINE_ADDR_W-1:0] log_line_addr;
-  reg [`HL_PORT_W-1:0] log_port;
-  reg [`HL_IDX_W-1:0] log_index;
-  reg [`HL_RESULT_W-1:0] log_result;
-  reg [3:0] log_way;
-  reg log_placed;
-  reg [15:0] log_alloc_mask;
-  reg log_victim_valid;
-  reg [31:0] log_victim_sb;
-  reg [3:0] log_victim_lines;
-  reg [3:0] log_victim_dirty;
-  reg [3:0] log_victim_zero;
-  reg [7:0] log_victim_slots;
-  reg [1:0] log_class;
-  reg [1:0] log_slot;
-  reg log_zero;
-  reg log_extract;
-  reg [15:0] log_invalidate_ways;
-  reg log_fill_dirty;
-  reg log_fill_poison;
-  reg log_fill_comp;
-  reg log_fill_zdet;
-  reg [63:0] log_wmask;
-  reg [511:0] log_wdata;
-  reg [2:0] log_mnt;
-  reg [`HL_SET_LOG_W-1:0] log_set;
-  reg [3:0] log_wb;
-  reg [3:0] log_drop;
-  reg log_repeat;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   wire decide = valid_reg[4];
   wire maint4 = kind4 == `HL_OP_MAINT;
-
-  reg [3:0] wide_way;
-  reg [15:0] wide_alloc;
-  reg [15:0] wide_invalidate;
-  reg [`HL_SET_LOG_W-1:0] wide_set;
-  always @* begin
-    wide_set = {`HL_SET_LOG_W{1'b0}};
-    wide_set[SET_W-1:0] = set_reg[4];
-    wide_way = 4'd0;
-    wide_way[WAY_W-1:0] = n_way;
-    wide_alloc = 16'd0;
-    wide_alloc[NUM_WAYS-1:0] = port_op4 ? port_mask4 : alloc_mask4_reg;
-    wide_invalidate = 16'd0;
-    wide_invalidate[NUM_WAYS-1:0] = n_invalidate;
-  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -966,7 +644,6 @@ module hl_tag #(
       terr_valid <= 1'b0;
       ev_pulse <= {`HL_EV_W{1'b0}};
       ev_hit_macros <= {`HL_HIT_MACROS_W{1'b0}};
-      log_valid <= 1'b0;
       mnt_done <= 1'b0;
       mnt_tag_error <= 1'b0;
       mnt_repeat <= 1'b0;
@@ -986,7 +663,6 @@ module hl_tag #(
       terr_valid <= decide && n_terr;
       ev_pulse <= decide ? n_ev : {`HL_EV_W{1'b0}};
       ev_hit_macros <= decide ? n_hit_macros : {`HL_HIT_MACROS_W{1'b0}};
-      log_valid <= decide;
       mnt_done <= decide && maint4;
       mnt_tag_error <= decide && maint4 && n_mnt_error;
       mnt_repeat <= decide && maint4 && n_mnt_repeat;
@@ -1011,38 +687,49 @@ module hl_tag #(
     terr_syndrome <= n_syndrome;
     terr_addr <= n_terr_addr;
     terr_addr_valid <= !n_uncorrectable;
-
-    log_op <= kind4;
-    log_line_addr <= maint4 ? n_mnt_line : line_reg[4];
-    log_port <= (port_op4 || kind4 == `HL_OP_FILL) ? port_reg[4] : {`HL_PORT_W{1'b0}};
-    log_index <= port_op4 ? index_reg[4] : {`HL_IDX_W{1'b0}};
-    log_result <= n_result;
-    log_way <= wide_way;
-    log_placed <= n_placed;
-    log_alloc_mask <= wide_alloc;
-    log_victim_valid <= n_victim_valid;
-    log_victim_sb <= n_victim_sb;
-    log_victim_lines <= n_victim_lines;
-    log_victim_dirty <= n_victim_dirty;
-    log_victim_zero <= n_victim_zero;
-    log_victim_slots <= n_victim_slots;
-    log_class <= n_class;
-    log_slot <= n_slot;
-    log_zero <= n_class == `HL_CLASS_NONE;
-    log_extract <= n_extract;
-    log_invalidate_ways <= wide_invalidate;
-    log_fill_dirty <= kind4 == `HL_OP_FILL && fill_dirty_reg[4];
-    log_fill_poison <= kind4 == `HL_OP_FILL && fill_poison_reg[4];
-    log_fill_comp <= kind4 == `HL_OP_FILL && fill_comp_reg[4];
-    log_fill_zdet <= kind4 == `HL_OP_FILL && fill_zdet_reg[4];
-    log_wmask <= kind4 == `HL_OP_WRITE ? wmask_reg[4] : {`HL_MASK_W{1'b0}};
-    log_wdata <= kind4 == `HL_OP_WRITE ? wdata_reg[4] : {`HL_LINE_W{1'b0}};
-    log_mnt <= mnt_reg[4][MNT_CLEAR] ? 3'd4 : {1'b0, mnt_reg[4][1:0]};
-    log_set <= wide_set;
-    log_wb <= n_mnt_wb;
-    log_drop <= n_mnt_drop;
-    log_repeat <= n_mnt_repeat;
   end
+
+  // log of every decision, read by the bound logger
+
+  hl_tag_log #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
+      .MNT_W(MNT_W)
+  ) u_log (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(decide),
+      .kind(kind4),
+      .set(set_reg[4]),
+      .line_addr(line_reg[4]),
+      .port(port_reg[4]),
+      .index(index_reg[4]),
+      .mnt(mnt_reg[4]),
+      .wmask(wmask_reg[4]),
+      .wdata(wdata_reg[4]),
+      .fill_dirty(fill_dirty_reg[4]),
+      .fill_poison(fill_poison_reg[4]),
+      .fill_comp(fill_comp_reg[4]),
+      .fill_zdet(fill_zdet_reg[4]),
+      .alloc_mask(port_op4 ? port_mask4 : alloc_mask4_reg),
+      .result(n_result),
+      .way(n_way),
+      .placed(n_placed),
+      .victim_valid(n_victim_valid),
+      .victim_sb(n_victim_sb),
+      .victim_lines(n_victim_lines),
+      .victim_dirty(n_victim_dirty),
+      .victim_zero(n_victim_zero),
+      .victim_slots(n_victim_slots),
+      .line_class(n_class),
+      .slot(n_slot),
+      .extract(n_extract),
+      .invalidate(n_invalidate),
+      .mnt_line(n_mnt_line),
+      .mnt_wb(n_mnt_wb),
+      .mnt_drop(n_mnt_drop),
+      .mnt_repeat(n_mnt_repeat)
+  );
 
   assign res_set = set_reg[5];
   assign mq_write = kind_reg[5] == `HL_OP_WRITE;
@@ -1056,53 +743,32 @@ module hl_tag #(
 
   // data operation issue, victim read ahead of the fill write
 
-  // an extraction read names the MSHR its miss takes in this cycle, so its data finds it
   localparam INDEX_LO = `HL_PORT_W + 1 + `HL_LINE_ADDR_W + `HL_MASK_W + `HL_LINE_W +
       `HL_MACROS_PER_WAY + WAY_W + SET_W + `HL_DOP_W;
-  wire extract_issue = dop_b_data_reg[`HL_DOP_W-1:0] == `HL_DOP_EXTRACT;
-  wire [DOP_ENTRY_W-1:0] dop_b_issue = dop_b_data_reg | (extract_issue ?
-      {{(DOP_ENTRY_W - INDEX_LO - `HL_MSHR_ID_W) {1'b0}}, mq_alloc_id, {INDEX_LO{1'b0}}} :
-      {DOP_ENTRY_W{1'b0}});
 
-  // a fill with a dirty victim decides two data operations in one cycle, so a short queue
-  // spreads them, and the admission count of owed operations bounds it
-
-  wire [DOP_ENTRY_W-1:0] queue_head;
-  wire queue_empty;
+  wire [DOP_ENTRY_W-1:0] issue;
   /* verilator lint_off UNUSEDSIGNAL */
   wire queue_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [$clog2(DOPQ_DEPTH + 1)-1:0] queue_count;
-  wire bypass = queue_empty;
-  wire [DOP_ENTRY_W-1:0] issue = !queue_empty ? queue_head : dop_a_reg ? dop_a_data_reg
-      : dop_b_issue;
 
-  hl_bank_mpq #(
-      .WIDTH (DOP_ENTRY_W),
-      .DEPTH (DOPQ_DEPTH),
-      .PUSHES(2)
-  ) u_dop_queue (
+  hl_tag_issue #(
+      .WIDTH(DOP_ENTRY_W),
+      .INDEX_LO(INDEX_LO),
+      .DEPTH(DOPQ_DEPTH)
+  ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
-      .push({dop_b_reg && !(bypass && !dop_a_reg), dop_a_reg && !bypass}),
-      .push_data({dop_b_issue, dop_a_data_reg}),
-      .pop(!queue_empty),
-      .head(queue_head),
-      .empty(queue_empty),
-      .count(queue_count),
+      .a_valid(dop_a_reg),
+      .a_data(dop_a_data_reg),
+      .b_valid(dop_b_reg),
+      .b_data(dop_b_data_reg),
+      .alloc_id(mq_alloc_id),
+      .issue_valid(dop_valid),
+      .issue_data(issue),
+      .backlog(dop_backlog),
       .overflow(queue_overflow)
   );
 
-  assign dop_valid = !queue_empty || dop_a_reg || dop_b_reg;
-
-  // operations decided but not yet taken by the data array
-  reg [3:0] backlog;
-  always @* begin
-    backlog = 4'd0;
-    backlog[$clog2(DOPQ_DEPTH+1)-1:0] = queue_count;
-    backlog = backlog + {3'd0, dop_a_reg} + {3'd0, dop_b_reg};
-  end
-  assign dop_backlog = backlog;
   assign {
     dop_class,
     dop_victims,

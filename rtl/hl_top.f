@@ -34,7 +34,12 @@ rtl/hl_secded_dec.v
 rtl/hl_secded_enc.v
 rtl/hl_tag.v
 rtl/hl_tag_decide.v
+rtl/hl_tag_issue.v
+rtl/hl_tag_log.v
 rtl/hl_tag_mnt.v
+rtl/hl_tag_read.v
+rtl/hl_tag_sample.v
+rtl/hl_tag_wq.v
 rtl/hl_top.v
 rtl/hl_wb.v
 rtl/hl_xbar_rsp.v

@@ -967,19 +967,19 @@ module tb;
     int set = set_of(e.op.line);
     int count = $countones(e.mnt_wb);
     bit [2:0] command = e.op.mnt_clear ? 3'd4 : {1'b0, e.op.mnt_op};
-    if (dut.log_mnt != command || int'(dut.log_set) != set ||
-        dut.log_wb != e.mnt_wb || dut.log_drop != e.mnt_drop || dut.log_repeat != e.mnt_repeat) begin
+    if (dut.u_log.log_mnt != command || int'(dut.u_log.log_set) != set ||
+        dut.u_log.log_wb != e.mnt_wb || dut.u_log.log_drop != e.mnt_drop || dut.u_log.log_repeat != e.mnt_repeat) begin
       fail($sformatf(
            "log mnt %0d/%0d set %0d/%0d wb %b/%b drop %b/%b repeat %0d/%0d: %s",
-           dut.log_mnt,
+           dut.u_log.log_mnt,
            command,
-           dut.log_set,
+           dut.u_log.log_set,
            set,
-           dut.log_wb,
+           dut.u_log.log_wb,
            e.mnt_wb,
-           dut.log_drop,
+           dut.u_log.log_drop,
            e.mnt_drop,
-           dut.log_repeat,
+           dut.u_log.log_repeat,
            e.mnt_repeat,
            where
            ));
@@ -1018,30 +1018,30 @@ module tb;
     string where = describe(e);
     bit [2:0] op = e.op.kind;
     bit [33:0] line = op == OP_MAINT ? e.mnt_line : e.op.line;
-    if (dut.log_op != op || dut.log_line_addr != line || dut.log_port != e.op.port ||
-        dut.log_result != e.result) begin
+    if (dut.u_log.log_op != op || dut.u_log.log_line_addr != line || dut.u_log.log_port != e.op.port ||
+        dut.u_log.log_result != e.result) begin
       fail($sformatf(
            "log op %0d/%0d line %h/%h port %0d/%0d result %0d/%0d: %s",
-           dut.log_op,
+           dut.u_log.log_op,
            op,
-           dut.log_line_addr,
+           dut.u_log.log_line_addr,
            line,
-           dut.log_port,
+           dut.u_log.log_port,
            e.op.port,
-           dut.log_result,
+           dut.u_log.log_result,
            e.result,
            where
            ));
     end
-    if (op != OP_FILL && dut.log_index != e.op.index) begin
-      fail($sformatf("log index %h/%h: %s", dut.log_index, e.op.index, where));
+    if (op != OP_FILL && dut.u_log.log_index != e.op.index) begin
+      fail($sformatf("log index %h/%h: %s", dut.u_log.log_index, e.op.index, where));
     end
-    if (e.way >= 0 && int'(dut.log_way) != e.way) begin
-      fail($sformatf("log way %0d/%0d: %s", dut.log_way, e.way, where));
+    if (e.way >= 0 && int'(dut.u_log.log_way) != e.way) begin
+      fail($sformatf("log way %0d/%0d: %s", dut.u_log.log_way, e.way, where));
     end
-    if (dut.log_invalidate_ways != e.invalidate) begin
-      fail($sformatf("log invalidate ways %h/%h: %s", dut.log_invalidate_ways, e.invalidate, where
-           ));
+    if (dut.u_log.log_invalidate_ways != e.invalidate) begin
+      fail($sformatf(
+           "log invalidate ways %h/%h: %s", dut.u_log.log_invalidate_ways, e.invalidate, where));
     end
     if (terr_valid != (e.terr != 0) ||
         (e.terr != 0 && (terr_uncorrectable != (e.terr == 2) || int'(terr_way) != e.terr_way))) begin
@@ -1057,45 +1057,47 @@ module tb;
            ));
     end
     if (op == OP_WRITE) begin
-      if (dut.log_wmask != e.op.wmask || !masked_equal(dut.log_wdata, e.op.wdata, e.op.wmask)) begin
-        fail($sformatf("log wmask %h/%h or its data differs: %s", dut.log_wmask, e.op.wmask, where
-             ));
+      if (dut.u_log.log_wmask != e.op.wmask || !masked_equal(
+              dut.u_log.log_wdata, e.op.wdata, e.op.wmask
+          )) begin
+        fail($sformatf(
+             "log wmask %h/%h or its data differs: %s", dut.u_log.log_wmask, e.op.wmask, where));
       end
-    end else if (dut.log_wmask != '0 || dut.log_wdata != '0) begin
-      fail($sformatf("log wmask %h and wdata not 0: %s", dut.log_wmask, where));
+    end else if (dut.u_log.log_wmask != '0 || dut.u_log.log_wdata != '0) begin
+      fail($sformatf("log wmask %h and wdata not 0: %s", dut.u_log.log_wmask, where));
     end
 
     // fills
     if (op == OP_FILL) begin
-      if (dut.log_placed != e.placed ||
-          (e.terr != 2 && (dut.log_alloc_mask & WAY_MASK) != e.alloc) ||
-          dut.log_victim_valid != e.victim_valid || dut.log_fill_dirty != e.op.fill_dirty ||
-          dut.log_fill_poison != e.op.fill_poison) begin
+      if (dut.u_log.log_placed != e.placed ||
+          (e.terr != 2 && (dut.u_log.log_alloc_mask & WAY_MASK) != e.alloc) ||
+          dut.u_log.log_victim_valid != e.victim_valid || dut.u_log.log_fill_dirty != e.op.fill_dirty ||
+          dut.u_log.log_fill_poison != e.op.fill_poison) begin
         fail($sformatf(
              "log placed %0d/%0d alloc %h/%h victim %0d/%0d dirty %0d/%0d poison %0d/%0d: %s",
-             dut.log_placed,
+             dut.u_log.log_placed,
              e.placed,
-             dut.log_alloc_mask,
+             dut.u_log.log_alloc_mask,
              e.alloc,
-             dut.log_victim_valid,
+             dut.u_log.log_victim_valid,
              e.victim_valid,
-             dut.log_fill_dirty,
+             dut.u_log.log_fill_dirty,
              e.op.fill_dirty,
-             dut.log_fill_poison,
+             dut.u_log.log_fill_poison,
              e.op.fill_poison,
              where
              ));
       end
-      if (e.victim_valid && (dut.log_victim_sb != e.victim_sb ||
-                             dut.log_victim_lines != e.victim_lines ||
-                             dut.log_victim_dirty != e.victim_dirty)) begin
+      if (e.victim_valid && (dut.u_log.log_victim_sb != e.victim_sb ||
+                             dut.u_log.log_victim_lines != e.victim_lines ||
+                             dut.u_log.log_victim_dirty != e.victim_dirty)) begin
         fail($sformatf(
              "log victim sb %h/%h lines %b/%b dirty %b/%b: %s",
-             dut.log_victim_sb,
+             dut.u_log.log_victim_sb,
              e.victim_sb,
-             dut.log_victim_lines,
+             dut.u_log.log_victim_lines,
              e.victim_lines,
-             dut.log_victim_dirty,
+             dut.u_log.log_victim_dirty,
              e.victim_dirty,
              where
              ));
@@ -1284,7 +1286,7 @@ module tb;
       bit read = was(1) && half_of(hist_line[slot(1)]) == half;
       bit write = was(5) && hist_tag_write[slot(5)] && half_of(hist_line[slot(5)]) == half;
       bit hold = queue_hold(half);
-      int dut_count = half == 0 ? int'(dut.wq_count_reg[0]) : int'(dut.wq_count_reg[1]);
+      int dut_count = half == 0 ? int'(dut.u_write_queue.count_reg[0]) : int'(dut.u_write_queue.count_reg[1]);
       if (dut_count != wq_count[half] || wq_hold[half] != hold) begin
         fail($sformatf(
              "half %0d in cycle %0d: queued writes %0d/%0d, hold %0d/%0d",
@@ -1315,10 +1317,13 @@ module tb;
       return;
     end
     check_queues();
-    if (dut.log_valid) begin
+    if (dut.u_log.log_valid) begin
       if (expect_q.size() == 0) begin
         fail($sformatf(
-             "unexpected decision op %0d line %h in cycle %0d", dut.log_op, dut.log_line_addr, cycle
+             "unexpected decision op %0d line %h in cycle %0d",
+             dut.u_log.log_op,
+             dut.u_log.log_line_addr,
+             cycle
              ));
       end else begin
         expect_t e = expect_q.pop_front();
@@ -1343,7 +1348,7 @@ module tb;
       end
     end
     check_dop();
-    if (mnt_done != (dut.log_valid && dut.log_op == OP_MAINT) || (!mnt_done && (mnt_tag_error ||
+    if (mnt_done != (dut.u_log.log_valid && dut.u_log.log_op == OP_MAINT) || (!mnt_done && (mnt_tag_error ||
                                                                               mnt_repeat))) begin
       fail($sformatf(
            "maintenance done %0d tag error %0d repeat %0d in cycle %0d",
@@ -1353,7 +1358,7 @@ module tb;
            cycle
            ));
     end
-    if (!dut.log_valid && terr_valid) begin
+    if (!dut.u_log.log_valid && terr_valid) begin
       fail($sformatf("tag error reported without a decision in cycle %0d", cycle));
     end
     for (int k = 0; k < `HL_EV_W; k++) if (ev_pulse[k]) ev_seen[k]++;

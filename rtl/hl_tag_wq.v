@@ -1,0 +1,136 @@
+`include "hl_defs.vh"
+
+module hl_tag_wq #(
+    parameter NUM_SETS = 1024,
+    parameter NUM_WAYS = 16,
+    parameter ENTRY_W = 32,
+    parameter DEPTH = 6,
+    parameter SET_W = $clog2(NUM_SETS),
+    parameter EN_W = NUM_WAYS * ENTRY_W
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // cycle-1 lookup
+    input wire read_valid,
+    input wire read_odd,
+
+    // operations in cycles 1 to 4 that may write their half, bit 0 cycle 1
+    input wire [3:0] stage_writer,
+    input wire [3:0] stage_odd,
+
+    // cycle-5 tag write
+    input wire [SET_W-1:0] new_set,
+    input wire [NUM_WAYS-1:0] new_ways,
+    input wire [EN_W-1:0] new_entry,
+
+    // RAM side per half, bit 0 even
+    output reg [1:0] half_read,
+    output reg [1:0] half_write,
+    output wire [2*SET_W-1:0] write_set,
+    output wire [2*NUM_WAYS-1:0] write_ways,
+    output wire [2*EN_W-1:0] write_entry,
+
+    // merge into the cycle-2 lookup
+    input wire [SET_W-1:0] merge_set,
+    output reg [NUM_WAYS-1:0] merge_ways,
+    output reg [EN_W-1:0] merge_entry,
+
+    // admission hold per half, bit 0 even
+    output reg [1:0] hold
+);
+
+  localparam SLOTS = 2 * DEPTH;
+  localparam CNT_W = $clog2(DEPTH + 1);
+
+  reg [CNT_W-1:0] count_reg[0:1];
+  reg [SET_W-1:0] set_reg[0:SLOTS-1];
+  reg [NUM_WAYS-1:0] ways_reg[0:SLOTS-1];
+  reg [EN_W-1:0] entry_reg[0:SLOTS-1];
+
+  // head or bypass per half
+
+  wire new_write = |new_ways;
+  reg [1:0] half_pop;
+  reg [1:0] half_push;
+  reg [SET_W-1:0] head_set[0:1];
+  reg [NUM_WAYS-1:0] head_ways[0:1];
+  reg [EN_W-1:0] head_entry[0:1];
+  reg [CNT_W-1:0] push_index[0:1];
+  integer h;
+  always @* begin
+    for (h = 0; h < 2; h = h + 1) begin
+      half_read[h]  = read_valid && read_odd == h[0];
+      half_write[h] = !half_read[h] && (count_reg[h] != 0 || new_write && new_set[0] == h[0]);
+      half_pop[h]   = half_write[h] && count_reg[h] != 0;
+      half_push[h]  = new_write && new_set[0] == h[0] && !(half_write[h] && !half_pop[h]);
+      push_index[h] = count_reg[h] - {{(CNT_W - 1) {1'b0}}, half_pop[h]};
+      if (count_reg[h] != 0) begin
+        head_set[h]   = set_reg[h*DEPTH];
+        head_ways[h]  = ways_reg[h*DEPTH];
+        head_entry[h] = entry_reg[h*DEPTH];
+      end else begin
+        head_set[h]   = new_set;
+        head_ways[h]  = new_ways;
+        head_entry[h] = new_entry;
+      end
+    end
+  end
+
+  assign write_set   = {head_set[1], head_set[0]};
+  assign write_ways  = {head_ways[1], head_ways[0]};
+  assign write_entry = {head_entry[1], head_entry[0]};
+
+  // shift queues
+
+  integer q;
+  always @(posedge clk) begin
+    for (h = 0; h < 2; h = h + 1) begin
+      for (q = 0; q < DEPTH; q = q + 1) begin
+        if (half_push[h] && push_index[h] == q[CNT_W-1:0]) begin
+          set_reg[h*DEPTH+q]   <= new_set;
+          ways_reg[h*DEPTH+q]  <= new_ways;
+          entry_reg[h*DEPTH+q] <= new_entry;
+        end else if (half_pop[h] && q < DEPTH - 1) begin
+          set_reg[h*DEPTH+q]   <= set_reg[h*DEPTH+q+1];
+          ways_reg[h*DEPTH+q]  <= ways_reg[h*DEPTH+q+1];
+          entry_reg[h*DEPTH+q] <= entry_reg[h*DEPTH+q+1];
+        end
+      end
+      if (!rst_n) begin
+        count_reg[h] <= {CNT_W{1'b0}};
+      end else begin
+        count_reg[h] <= push_index[h] + {{(CNT_W - 1) {1'b0}}, half_push[h]};
+      end
+    end
+  end
+
+  // queued writes plus the tag writers still in the pipeline, per half
+  reg [3:0] pressure[0:1];
+  integer u;
+  always @* begin
+    for (h = 0; h < 2; h = h + 1) begin
+      pressure[h] = {{(4 - CNT_W) {1'b0}}, count_reg[h]} + {3'd0, new_write && new_set[0] == h[0]};
+      for (u = 0; u < 4; u = u + 1) begin
+        pressure[h] = pressure[h] + {3'd0, stage_writer[u] && stage_odd[u] == h[0]};
+      end
+      hold[h] = pressure[h] >= DEPTH;
+    end
+  end
+
+  // queued writes of the set that cycle 1 read around, the youngest last
+  integer b;
+  always @* begin
+    merge_ways  = {NUM_WAYS{1'b0}};
+    merge_entry = {EN_W{1'b0}};
+    for (q = 0; q < SLOTS; q = q + 1) begin
+      for (b = 0; b < NUM_WAYS; b = b + 1) begin
+        if (q % DEPTH < count_reg[q/DEPTH] && set_reg[q] == merge_set && ways_reg[q][b]) begin
+          merge_ways[b] = 1'b1;
+          merge_entry[b*ENTRY_W+:ENTRY_W] = entry_reg[q][b*ENTRY_W+:ENTRY_W];
+        end
+      end
+    end
+  end
+
+endmodule
