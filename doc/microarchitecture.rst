@@ -259,21 +259,51 @@ placed in the following modules.
      - 5
      - data-operation queue toward ``hl_data``
 
+Every tag and RRPV write decided in cycle 4 is forwarded to the younger
+operations in cycles 1 to 4 of the same set, so none decides on a stale copy.
+A forwarded entry carries no error.
+
+Tag write queues
+----------------
+
 Each way's tags are two single-port RAMs, one for the even and one for the
 odd sets, each ``NUM_SETS / 2`` deep. A tag write decided in cycle 4 and
-registered in cycle 5 goes to a write queue of six entries for its half. In
-every cycle, a half that the cycle-1 lookup does not read writes its oldest
-queued entry, and a cycle-5 write to a half with an empty queue and no lookup
-goes straight to the RAM. Writes to one half are performed in decision order.
-A lookup therefore never waits for a write, and a tag write costs no admission
-slot.
+registered in cycle 5 goes to the write queue of its half, which has five
+entries. In every cycle, a half that the cycle-1 lookup does not read writes
+its oldest queued entry, and a cycle-5 write to a half with an empty queue and
+no lookup goes straight to the RAM. Writes to one half are performed in
+decision order. A lookup therefore never waits for a write, and a tag write
+costs no admission slot.
 
 A lookup can read the RAM before a queued write of its set has drained. In
 cycle 2 every queued write of the operation's set is merged way by way, the
-youngest winning, and the cycle-5 write takes priority over the queue. Every
-tag and RRPV write decided in cycle 4 is also forwarded to the younger
-operations in cycles 1 to 4 of the same set, so none decides on a stale copy.
-A forwarded entry carries no error.
+youngest winning, and the cycle-5 write takes priority over the queue.
+
+Five entries are enough because of the admission hold (``wq_hold``, see
+Admission). For one half in a cycle ``t``, let ``Q`` be its queued writes,
+``W`` be 1 when the cycle-5 tag write goes to the half, and ``P`` be the
+number of operations other than reads in cycles 1 to 4 on the half. The hold
+is asserted while ``S = Q + W + P`` is six or more. A read never writes a tag
+entry, which is why reads are not counted. Admission applies the hold in the
+cycle in which it admits, and the admitted operation is in cycle 1 in the next
+cycle.
+
+1. ``S`` never exceeds six. From one cycle to the next, ``W + P`` loses the
+   operation that leaves cycle 4 and gains at most the operation admitted in
+   ``t``, while ``Q`` gains ``W`` and loses the write made in ``t``. ``S``
+   therefore grows by at most one, and only when an operation is admitted to
+   the half, which the hold prevents at six.
+2. ``Q`` never exceeds five. When cycle 1 does not read the half, the half
+   writes one entry whenever ``Q + W`` is not zero, so ``Q`` in ``t + 1`` is
+   at most ``S - 1``, which is five. When cycle 1 reads the half, ``Q`` in
+   ``t + 1`` is ``Q + W``. The reading operation was admitted in ``t - 1``
+   with ``S`` at five or less. If it is a read, ``S`` has not grown since, so
+   ``Q + W`` is at most five. Otherwise it is counted in ``P``, so ``Q + W``
+   is at most ``S - 1``, which is five again.
+
+The bound is reached. In the 1,024-set run of ``make test-tag_unit`` the odd
+queue holds five writes. The tag checker asserts that no queue holds more than
+five writes and that no write is queued into a full queue.
 
 Admission
 =========

@@ -1203,7 +1203,8 @@ joins the queue when the half is read or the queue is not empty. From these
 counts the testbench computes the hold of each half, which is asserted when
 the queued writes, the tag write in cycle 5 and the operations other than
 reads in cycles 1 to 4 reach six. The queued-write count and ``wq_hold`` of
-each half are compared with the unit in every cycle.
+each half are compared with the unit in every cycle, and a count above five,
+the depth of a queue, fails the test.
 
 The queues are filled by rounds that fill every way of up to three sets per
 half clean, some of them poisoned, and then write every line of one half in

@@ -153,7 +153,7 @@ module hl_tag #(
   localparam LINES = `HL_LINES_PER_SB;
   localparam ROW_W = NUM_WAYS * LINES * `HL_RRPV_W;
   localparam EN_W = NUM_WAYS * ENTRY_W;
-  localparam WQ_DEPTH = 6;
+  localparam WQ_DEPTH = 5;
   localparam MNT_W = 4;
   localparam MNT_RANGE = 2;
   localparam MNT_CLEAR = 3;

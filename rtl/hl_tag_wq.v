@@ -4,7 +4,7 @@ module hl_tag_wq #(
     parameter NUM_SETS = 1024,
     parameter NUM_WAYS = 16,
     parameter ENTRY_W = 32,
-    parameter DEPTH = 6,
+    parameter DEPTH = 5,
     parameter SET_W = $clog2(NUM_SETS),
     parameter EN_W = NUM_WAYS * ENTRY_W
 ) (
@@ -106,6 +106,9 @@ module hl_tag_wq #(
   end
 
   // queued writes plus the tag writers still in the pipeline, per half
+  // A half holds admission from one more than the depth. The count may reach that value, but the
+  // queue itself then holds at most the depth, because a lookup in cycle 1 that blocks the drain
+  // was admitted below it.
   reg [3:0] pressure[0:1];
   integer u;
   always @* begin
@@ -114,7 +117,7 @@ module hl_tag_wq #(
       for (u = 0; u < 4; u = u + 1) begin
         pressure[h] = pressure[h] + {3'd0, stage_writer[u] && stage_odd[u] == h[0]};
       end
-      hold[h] = pressure[h] >= DEPTH;
+      hold[h] = pressure[h] > DEPTH;
     end
   end
 

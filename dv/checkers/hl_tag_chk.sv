@@ -144,6 +144,10 @@ module hl_tag_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(half_push[0] && wq_count_even == WQ_DEPTH) && !(half_push[1] && wq_count_odd == WQ_DEPTH));
 
+  a_write_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wq_count_even <= WQ_DEPTH && wq_count_odd <= WQ_DEPTH);
+
   a_dop_queue :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow);
 

@@ -303,7 +303,8 @@ module tb;
   bit hist_tag_write[8];
 
   // tag write queues per half of the sets, bit 0 of the set
-  localparam WQ_DEPTH = 6;
+  localparam WQ_DEPTH = 5;
+  localparam WQ_HOLD = WQ_DEPTH + 1;
   int wq_count[2] = '{0, 0};
 
   // model of the tags and replacement rows
@@ -792,7 +793,7 @@ module tb;
       if (was(back) && hist_kind[slot(back)] != OP_READ && half_of(hist_line[slot(back)]) == half)
         pressure++;
     end
-    return pressure >= WQ_DEPTH;
+    return pressure >= WQ_HOLD;
   endfunction
 
   function automatic bit legal(op_t op);
@@ -1300,6 +1301,9 @@ module tb;
       end
       if (hold) n_hold_cycles[half]++;
       if (wq_count[half] > wq_peak[half]) wq_peak[half] = wq_count[half];
+      if (wq_count[half] > WQ_DEPTH) begin
+        fail($sformatf("half %0d in cycle %0d: %0d writes queued", half, cycle, wq_count[half]));
+      end
       if (read) begin
         if (write) wq_count[half]++;
       end else if (wq_count[half] != 0) begin

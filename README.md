@@ -179,7 +179,6 @@ took 175 s with three rows at a time.
 | Narrow memory mix | Of the 256 combinations of line kinds in a superblock, the memory contents mix gives 52, with at most two 16 B lines and one zero line, so tests build full 16 B ways with full-line writes. |
 | Aging follows evictions only | A set ages only when a fill evicts, and adds nothing while any of its lines is at RRPV 7, so a way of four recently hit lines stays resident while cheaper candidates exist. This follows from the placement rules, and the model agrees. |
 | `hl_bank` is about 1,170 lines | It is past the size at which a unit is split. |
-| The tag write queues never use their sixth entry | The admission hold keeps each queue at five writes or fewer (`doc/verification.rst`, Tag unit test), so one entry per half of the sets in every bank is unused. |
 | Hits under misses at the target exactly | `make test-top_hit_under_miss` measures 1.000 hits per cycle per bank against a target of 1.0, so one lost cycle fails it. A hit that follows an operation on its own set keeps its MSHR reservation until its decision. |
 | `top_poison_stream` fails on an assertion (listed in `KNOWN_FAIL`) | A stream of reads that find uncorrectable data errors in every bank pushes more poison operations into a bank's internal operation queue than its 16 entries hold, and the bank checker's `a_iq` assertion fires 48 times, so a poison or scrub operation can be lost. The top-level tests ignored the simulator's exit status until the harness was corrected, which is why the test passed before. The queue needs room for every operation that holds an error record, or admission must hold reads while it lacks that room. |
 | Planted faults not killed | Ten rows of `dv/mutants/table.tsv` survive and are listed in `dv/mutants/known.tsv` as equivalent by reading, because their equivalence proofs did not finish or do not apply. Nine rows are `line-gone` and three `no-build`. |
