@@ -64,7 +64,13 @@ Units
      - bank-to-port response crossbar
    * - ``hl_csr``
      - 1
-     - APB registers, counters, error log, injection, interrupt
+     - APB decode and register file, injection, maintenance command
+       generator (``hl_csr_mnt``), error log and interrupt (``hl_csr_err``),
+       event counters (``hl_csr_cnt``)
+   * - ``hl_pwr``
+     - 1
+     - set dueling engine per bank (``hl_pwr_duel``), way power sequencer
+       (``hl_pwr_ways``)
 
 Shared leaf modules sit behind wrappers: ``hl_ram_sp`` and ``hl_ram_1r1w``
 (flops up to 4,096 bits, ASAP7 macros above), ``hl_clock_gate``,
@@ -151,6 +157,19 @@ the module ports.
      - ``hl_bank``
      - ``part_mask``, ``inj_*``
      - levels, ``inj_done`` pulse back
+   * - ``hl_csr``
+     - ``hl_pwr``
+     - ``pwr_start``, ``pwr_ways_off``, ``sweep_done``
+     - events, ``pwr_start`` only while no command or change runs
+   * - ``hl_pwr``
+     - ``hl_csr``
+     - ``pwr_busy``, ``pwr_done``, ``sweep_*`` requests, ``way_off``,
+       ``way_sleep``, ``ways_masked``
+     - levels, ``pwr_done`` and ``sweep_start`` pulses
+   * - ``hl_pwr``
+     - ``hl_bank``
+     - ``way_off``, ``way_sleep``
+     - levels, the same in every bank
    * - ``hl_bank``, ``hl_wb``
      - ``hl_csr``
      - ``ev_*`` counter pulses, ``err_*`` error reports
@@ -1024,7 +1043,8 @@ ignored on a miss.
 Ports of hl_pwr
 ---------------
 
-``hl_pwr`` holds one dueling engine (``hl_pwr_duel``) per bank. Every per-bank
+``hl_pwr`` holds one dueling engine (``hl_pwr_duel``) per bank and the way
+power sequencer (``hl_pwr_ways``). Every per-bank dueling
 signal is a vector with one slice per bank, bank 0 in the low slice. Cycles are
 those of the bank's tag pipeline, and ``T`` is the cycle of the request that
 completed the epoch.
@@ -1089,6 +1109,42 @@ bank can use it for an extraction as well as a miss. Fills, scrubs, poison and
 maintenance operations and requests that end with a tag error must not assert
 ``duel_valid``. The counts stay on their outputs until the next epoch
 completes.
+
+The sequencer signals are shared by all banks and have one bit per way where
+their width is ``NUM_WAYS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``pwr_start``, ``pwr_ways_off``
+     - in
+     - 1, ``NUM_WAYS``
+     - a power change starts, with ``PWR_CTRL.WAYS_OFF`` as written
+   * - ``pwr_busy``, ``pwr_done``
+     - out
+     - 1, 1
+     - a change runs, and its last cycle
+   * - ``sweep_start``, ``sweep_clear``, ``sweep_ways``
+     - out
+     - 1, 1, ``NUM_WAYS``
+     - a sweep of every set of every bank starts, a clear (1) or a
+       clean-and-invalidate (0), on these ways
+   * - ``sweep_done``
+     - in
+     - 1
+     - the generator completed the sweep
+   * - ``way_off``, ``way_sleep``
+     - out
+     - ``NUM_WAYS``
+     - ways that lookups ignore, and the sleep pins of their RAMs
+   * - ``ways_masked``
+     - out
+     - ``NUM_WAYS``
+     - ways taken out of every effective partition mask
 
 Compressed storage
 ==================
@@ -1275,13 +1331,16 @@ writes nothing, answers SLVERR and queues a poison operation.
 Maintenance and power control
 =============================
 
-The register block (``hl_csr``) holds the maintenance and power registers and
-two units behind them. The command generator (``hl_csr_mnt``) turns a command
+The register block (``hl_csr``) holds the maintenance registers and
+``PWR_CTRL``, and the command generator (``hl_csr_mnt``) that turns a command
 into operations on the four maintenance channels and decides when it is
-complete. The way power sequencer (``hl_pwr_ways``) holds the way state and
-starts the generator for its sweeps. A software command and a power change
-never share the generator, because ``START`` of either is rejected while one
-runs.
+complete. The way power sequencer (``hl_pwr_ways``) sits in the power unit
+(``hl_pwr``) beside set dueling. It holds the way state and asks the
+generator for its sweeps over ``sweep_start``, ``sweep_clear`` and
+``sweep_ways``, which ``hl_top`` routes back into ``hl_csr``. The generator
+takes a sweep request in the cycle it arrives and reports its completion on
+``sweep_done``. A software command and a power change never share the
+generator, because ``START`` of either is rejected while one runs.
 
 Command generator
 -----------------

@@ -54,8 +54,9 @@ Unit tests
        of range commands across all banks and at the top of the address space,
        with a slow bank and with random ready, empty commands, set and way
        scope, ``REJECTED``, completion only after the tracked write-backs,
-       ``MNT_STATUS.ERROR``, power-down and power-up with the effective masks,
-       reset in a command and in a power change
+       ``MNT_STATUS.ERROR``, power-down and power-up with the effective masks
+       through ``hl_pwr_ways`` wired as in ``hl_top``, reset in a command and
+       in a power change
    * - ``pwr_unit``
      - set dueling of all four banks at 1,024, 64 and 2 sets against a model
        of the rules in the testbench: directed epochs on both sides of the

@@ -72,9 +72,18 @@ module hl_csr #(
     input wire [`HL_NUM_MASTERS*WB_SLOTS-1:0] wb_busy,
     input wire [`HL_NUM_MASTERS*WB_SLOTS-1:0] wb_freed,
 
-    // way power, the same in every bank
-    output wire [NUM_WAYS-1:0] way_off,
-    output wire [NUM_WAYS-1:0] way_sleep
+    // power unit, PWR_CTRL and the sweeps it runs through the generator
+    output wire pwr_start,
+    output wire [NUM_WAYS-1:0] pwr_ways_off,
+    input wire pwr_busy,
+    input wire pwr_done,
+    input wire sweep_start,
+    input wire sweep_clear,
+    input wire [NUM_WAYS-1:0] sweep_ways,
+    output wire sweep_done,
+    input wire [NUM_WAYS-1:0] way_off,
+    input wire [NUM_WAYS-1:0] way_sleep,
+    input wire [NUM_WAYS-1:0] ways_masked
 );
 
   // register map
@@ -114,7 +123,6 @@ module hl_csr #(
   localparam [3:0] CTRL_RESET = 4'hC;
   localparam NUM_COUNTERS = 7;
   localparam COUNTER_SLOTS = 8;
-  localparam NUM_ERR_SOURCES = `HL_NUM_BANKS + `HL_NUM_MASTERS;
   localparam integer SET_LOG_VALUE = $clog2(NUM_SETS);
   localparam [7:0] SET_LOG = SET_LOG_VALUE[7:0];
   localparam integer WAYS_VALUE = NUM_WAYS - 1;
@@ -129,14 +137,6 @@ module hl_csr #(
   localparam SB_W = `HL_LINE_ADDR_W - 2;
   localparam [1:0] MNT_OP_NONE = 2'd0;
   localparam [1:0] MNT_OP_CLEAN_INVALIDATE = 2'd3;
-
-  // irq status bits
-  localparam IRQ_ECC_CORRECTED = 0;
-  localparam IRQ_ECC_UNCORRECTABLE = 1;
-  localparam IRQ_MEM_READ_ERROR = 2;
-  localparam IRQ_MEM_WRITE_ERROR = 3;
-  localparam IRQ_MNT_DONE = 4;
-  localparam IRQ_PWR_DONE = 5;
   localparam IRQ_W = 6;
 
   function [31:0] apply_strobes;
@@ -160,7 +160,6 @@ module hl_csr #(
   wire [31:0] write_mask = {
     {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
   };
-  wire [IRQ_W-1:0] write_ones = s_apb_pwdata[IRQ_W-1:0] & {IRQ_W{s_apb_pstrb[0]}};
 
   wire counter_hit = (word[9:5] == COUNTER_REGION) && (word[2:0] != NUM_COUNTERS);
   wire [`HL_BANK_W-1:0] counter_bank = word[4:3];
@@ -306,180 +305,6 @@ module hl_csr #(
     end
   endgenerate
 
-  // error report fields per source, banks first
-  reg [NUM_ERR_SOURCES-1:0] source_valid;
-  reg [NUM_ERR_SOURCES*`HL_ERR_TYPE_W-1:0] source_type;
-  integer i;
-
-  always @* begin
-    for (i = 0; i < `HL_NUM_BANKS; i = i + 1) begin
-      source_valid[i] = bank_err_valid[i];
-      source_type[i*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W] = bank_err_type[i*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W];
-    end
-    for (i = 0; i < `HL_NUM_MASTERS; i = i + 1) begin
-      source_valid[`HL_NUM_BANKS+i] = wb_err_valid[i];
-      source_type[(`HL_NUM_BANKS+i)*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W] =
-          wb_err_type[i*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W];
-    end
-  end
-
-  // classify and count this cycle's reports
-  reg [2:0] error_count;
-  reg [2:0] corrected_count;
-  reg [2:0] uncorrectable_count;
-  reg [IRQ_W-1:0] irq_set;
-  reg [`HL_ERR_TYPE_W-1:0] report_type;
-  integer j;
-
-  always @* begin
-    error_count = 3'd0;
-    corrected_count = 3'd0;
-    uncorrectable_count = 3'd0;
-    irq_set = {IRQ_W{1'b0}};
-    for (j = 0; j < NUM_ERR_SOURCES; j = j + 1) begin
-      report_type = source_type[j*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W];
-      if (source_valid[j]) begin
-        error_count = error_count + 3'd1;
-        case (report_type)
-          `HL_ERR_TAG_CORRECTED, `HL_ERR_DATA_CORRECTED: begin
-            corrected_count = corrected_count + 3'd1;
-            irq_set[IRQ_ECC_CORRECTED] = 1'b1;
-          end
-          `HL_ERR_TAG_UNCORRECTABLE, `HL_ERR_DATA_UNCORRECTABLE: begin
-            uncorrectable_count = uncorrectable_count + 3'd1;
-            irq_set[IRQ_ECC_UNCORRECTABLE] = 1'b1;
-          end
-          `HL_ERR_MEM_READ: begin
-            uncorrectable_count = uncorrectable_count + 3'd1;
-            irq_set[IRQ_MEM_READ_ERROR] = 1'b1;
-          end
-          `HL_ERR_MEM_WRITE: begin
-            uncorrectable_count = uncorrectable_count + 3'd1;
-            irq_set[IRQ_MEM_WRITE_ERROR] = 1'b1;
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // first report by source order, bank 0 first and write-back unit 1 last
-  // write-back reports carry no bank, set, way, macro or syndrome
-  reg [`HL_ERR_TYPE_W-1:0] first_type;
-  reg [`HL_BANK_W-1:0] first_bank;
-  reg [`HL_WAY_LOG_W-1:0] first_way;
-  reg [1:0] first_macro;
-  reg [`HL_SYNDROME_W-1:0] first_syndrome;
-  reg [`HL_SET_LOG_W-1:0] first_set;
-  reg [`HL_ADDR_W-1:0] first_addr;
-  reg first_addr_valid;
-  integer n;
-
-  always @* begin
-    first_type = `HL_ERR_NONE;
-    first_bank = {`HL_BANK_W{1'b0}};
-    first_way = {`HL_WAY_LOG_W{1'b0}};
-    first_macro = 2'b0;
-    first_syndrome = {`HL_SYNDROME_W{1'b0}};
-    first_set = {`HL_SET_LOG_W{1'b0}};
-    first_addr = {`HL_ADDR_W{1'b0}};
-    first_addr_valid = 1'b0;
-    for (n = `HL_NUM_MASTERS - 1; n >= 0; n = n - 1) begin
-      if (wb_err_valid[n]) begin
-        first_type = wb_err_type[n*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W];
-        first_addr = wb_err_addr[n*`HL_ADDR_W+:`HL_ADDR_W];
-        first_addr_valid = 1'b1;
-      end
-    end
-    for (n = `HL_NUM_BANKS - 1; n >= 0; n = n - 1) begin
-      if (bank_err_valid[n]) begin
-        first_type = bank_err_type[n*`HL_ERR_TYPE_W+:`HL_ERR_TYPE_W];
-        first_bank = n[`HL_BANK_W-1:0];
-        first_way = bank_err_way[n*`HL_WAY_LOG_W+:`HL_WAY_LOG_W];
-        first_macro = bank_err_macro[n*2+:2];
-        first_syndrome = bank_err_syndrome[n*`HL_SYNDROME_W+:`HL_SYNDROME_W];
-        first_set = bank_err_set[n*`HL_SET_LOG_W+:`HL_SET_LOG_W];
-        first_addr = bank_err_addr[n*`HL_ADDR_W+:`HL_ADDR_W] & {`HL_ADDR_W{bank_err_addr_valid[n]}};
-        first_addr_valid = bank_err_addr_valid[n];
-      end
-    end
-  end
-
-  // error log
-  reg err_valid_reg;
-  reg err_overflow_reg;
-  reg [`HL_ERR_TYPE_W-1:0] err_type_reg;
-  reg [`HL_BANK_W-1:0] err_bank_reg;
-  reg [`HL_WAY_LOG_W-1:0] err_way_reg;
-  reg [1:0] err_macro_reg;
-  reg [`HL_SYNDROME_W-1:0] err_syndrome_reg;
-  reg [`HL_SET_LOG_W-1:0] err_set_reg;
-  reg [`HL_ADDR_W-1:0] err_addr_reg;
-  reg err_addr_valid_reg;
-
-  // A report in the cycle that software clears VALID is logged, because the
-  // clear comes first in register order.
-  wire clear_err_valid = write_err_status & write_ones[0];
-  wire clear_err_overflow = write_err_status & write_ones[1];
-  wire log_free = ~err_valid_reg | clear_err_valid;
-  wire log_capture = log_free & (error_count != 3'd0);
-  wire log_overflow = (error_count > 3'd1) | (~log_free & (error_count != 3'd0));
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-      err_overflow_reg <= 1'b0;
-      err_type_reg <= `HL_ERR_NONE;
-      err_bank_reg <= {`HL_BANK_W{1'b0}};
-      err_way_reg <= {`HL_WAY_LOG_W{1'b0}};
-      err_macro_reg <= 2'b0;
-      err_syndrome_reg <= {`HL_SYNDROME_W{1'b0}};
-      err_set_reg <= {`HL_SET_LOG_W{1'b0}};
-      err_addr_reg <= {`HL_ADDR_W{1'b0}};
-      err_addr_valid_reg <= 1'b0;
-    end else begin
-      err_valid_reg <= log_capture | (err_valid_reg & ~clear_err_valid);
-      err_overflow_reg <= log_overflow | (err_overflow_reg & ~clear_err_overflow);
-      if (log_capture) begin
-        err_type_reg <= first_type;
-        err_bank_reg <= first_bank;
-        err_way_reg <= first_way;
-        err_macro_reg <= first_macro;
-        err_syndrome_reg <= first_syndrome;
-        err_set_reg <= first_set;
-        err_addr_reg <= first_addr;
-        err_addr_valid_reg <= first_addr_valid;
-      end
-    end
-  end
-
-  // error counts, one cycle behind the log
-  reg [2:0] corrected_inc_reg;
-  reg [2:0] uncorrectable_inc_reg;
-  reg [31:0] err_corrected_reg;
-  reg [31:0] err_uncorrectable_reg;
-
-  wire [32:0] corrected_sum = {1'b0, err_corrected_reg} + {30'd0, corrected_inc_reg};
-  wire [32:0] uncorrectable_sum = {1'b0, err_uncorrectable_reg} + {30'd0, uncorrectable_inc_reg};
-  wire [31:0] corrected_saturated = corrected_sum[32] ? 32'hFFFF_FFFF : corrected_sum[31:0];
-  wire [31:0] uncorrectable_saturated =
-      uncorrectable_sum[32] ? 32'hFFFF_FFFF : uncorrectable_sum[31:0];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      corrected_inc_reg <= 3'd0;
-      uncorrectable_inc_reg <= 3'd0;
-      err_corrected_reg <= 32'd0;
-      err_uncorrectable_reg <= 32'd0;
-    end else begin
-      corrected_inc_reg <= corrected_count;
-      uncorrectable_inc_reg <= uncorrectable_count;
-      err_corrected_reg <= write_err_corrected ? {29'd0, corrected_inc_reg} : corrected_saturated;
-      err_uncorrectable_reg <=
-          write_err_uncorrectable ? {29'd0, uncorrectable_inc_reg} : uncorrectable_saturated;
-    end
-  end
-
   // maintenance and power registers
   reg [1:0] mnt_op_reg;
   reg mnt_range_reg;
@@ -544,18 +369,13 @@ module hl_csr #(
   // starts, one command or power change at a time
   wire generator_busy;
   wire generator_done;
-  wire pwr_busy;
-  wire pwr_done;
-  wire sweep_start;
-  wire sweep_clear;
-  wire [NUM_WAYS-1:0] sweep_ways;
-  wire [NUM_WAYS-1:0] ways_masked;
 
   wire engine_busy = generator_busy | pwr_busy;
   wire mnt_start_write = write_mnt_ctrl & s_apb_pstrb[3] & s_apb_pwdata[31];
   wire mnt_start = mnt_start_write & ~engine_busy & (mnt_op_written != MNT_OP_NONE);
   wire pwr_start_write = write_pwr_ctrl & s_apb_pstrb[3] & s_apb_pwdata[31];
-  wire pwr_start = pwr_start_write & ~engine_busy;
+  assign pwr_start = pwr_start_write & ~engine_busy;
+  assign pwr_ways_off = pwr_ways_off_written[NUM_WAYS-1:0];
   wire start_rejected = (mnt_start_write & ~mnt_start) | (pwr_start_write & ~pwr_start);
 
   // generator input, a software command or a power sweep of every set
@@ -602,23 +422,8 @@ module hl_csr #(
       .wb_freed(wb_freed)
   );
 
-  hl_pwr_ways #(
-      .NUM_WAYS(NUM_WAYS)
-  ) u_pwr_ways (
-      .clk(clk),
-      .rst_n(rst_n),
-      .pwr_start(pwr_start),
-      .pwr_ways_off(pwr_ways_off_written[NUM_WAYS-1:0]),
-      .pwr_busy(pwr_busy),
-      .pwr_done(pwr_done),
-      .sweep_start(sweep_start),
-      .sweep_clear(sweep_clear),
-      .sweep_ways(sweep_ways),
-      .sweep_done(generator_done & pwr_busy),
-      .way_off(way_off),
-      .way_sleep(way_sleep),
-      .ways_masked(ways_masked)
-  );
+  // the power unit watches the generator only while it runs a sweep
+  assign sweep_done = generator_done & pwr_busy;
 
   wire mnt_running = generator_busy & ~pwr_busy;
   wire mnt_done = generator_done & ~pwr_busy;
@@ -636,12 +441,72 @@ module hl_csr #(
     end
   endgenerate
 
+  // error log and interrupt
+  wire error_seen;
+  wire [IRQ_W-1:0] irq_status;
+  wire [IRQ_W-1:0] irq_enable;
+  wire err_valid;
+  wire err_overflow;
+  wire [`HL_ERR_TYPE_W-1:0] err_type;
+  wire [`HL_BANK_W-1:0] err_bank;
+  wire [`HL_WAY_LOG_W-1:0] err_way;
+  wire [1:0] err_macro;
+  wire [`HL_SYNDROME_W-1:0] err_syndrome;
+  wire [`HL_SET_LOG_W-1:0] err_set;
+  wire [`HL_ADDR_W-1:0] err_addr;
+  wire err_addr_valid;
+  wire [31:0] err_corrected;
+  wire [31:0] err_uncorrectable;
+
+  hl_csr_err #(
+      .IRQ_W(IRQ_W)
+  ) u_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_data(s_apb_pwdata),
+      .write_strobe(s_apb_pstrb),
+      .write_irq_status(write_irq_status),
+      .write_irq_enable(write_irq_enable),
+      .write_err_status(write_err_status),
+      .write_err_corrected(write_err_corrected),
+      .write_err_uncorrectable(write_err_uncorrectable),
+      .bank_err_valid(bank_err_valid),
+      .bank_err_type(bank_err_type),
+      .bank_err_set(bank_err_set),
+      .bank_err_way(bank_err_way),
+      .bank_err_macro(bank_err_macro),
+      .bank_err_syndrome(bank_err_syndrome),
+      .bank_err_addr(bank_err_addr),
+      .bank_err_addr_valid(bank_err_addr_valid),
+      .wb_err_valid(wb_err_valid),
+      .wb_err_type(wb_err_type),
+      .wb_err_addr(wb_err_addr),
+      .error_seen(error_seen),
+      .mnt_done(mnt_done),
+      .pwr_done(pwr_done),
+      .irq_status(irq_status),
+      .irq_enable(irq_enable),
+      .err_valid(err_valid),
+      .err_overflow(err_overflow),
+      .err_type(err_type),
+      .err_bank(err_bank),
+      .err_way(err_way),
+      .err_macro(err_macro),
+      .err_syndrome(err_syndrome),
+      .err_set(err_set),
+      .err_addr(err_addr),
+      .err_addr_valid(err_addr_valid),
+      .err_corrected(err_corrected),
+      .err_uncorrectable(err_uncorrectable),
+      .irq(irq)
+  );
+
   // maintenance status
   reg mnt_error_reg;
   reg mnt_rejected_reg;
 
   wire [1:0] mnt_status_clear = write_mnt_status ? s_apb_pwdata[1:0] : 2'b00;
-  wire mnt_error_seen = engine_busy & ((error_count != 3'd0) | (|mnt_error));
+  wire mnt_error_seen = engine_busy & (error_seen | (|mnt_error));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -653,28 +518,6 @@ module hl_csr #(
     end
   end
 
-  // interrupt
-  reg [IRQ_W-1:0] irq_status_reg;
-  reg [IRQ_W-1:0] irq_enable_reg;
-  reg irq_reg;
-
-  wire [IRQ_W-1:0] irq_clear = write_irq_status ? write_ones : {IRQ_W{1'b0}};
-  wire [IRQ_W-1:0] irq_events = irq_set | ({{(IRQ_W - 1) {1'b0}}, mnt_done} << IRQ_MNT_DONE) |
-      ({{(IRQ_W - 1) {1'b0}}, pwr_done} << IRQ_PWR_DONE);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      irq_status_reg <= {IRQ_W{1'b0}};
-      irq_enable_reg <= {IRQ_W{1'b0}};
-      irq_reg <= 1'b0;
-    end else begin
-      irq_status_reg <= irq_events | (irq_status_reg & ~irq_clear);
-      if (write_irq_enable) irq_enable_reg <= s_apb_pwdata[IRQ_W-1:0];
-      irq_reg <= |(irq_status_reg & irq_enable_reg);
-    end
-  end
-
-  assign irq = irq_reg;
 
   // error injection
   reg inj_armed_reg;
@@ -712,50 +555,24 @@ module hl_csr #(
   assign inj_target_data = inj_target_reg;
   assign inj_mask = inj_mask_reg;
 
-  // event counters, inputs registered once
-  reg [`HL_NUM_BANKS*`HL_EV_W-1:0] ev_pulse_reg;
-  reg [`HL_NUM_BANKS*`HL_HIT_MACROS_W-1:0] ev_hit_macros_reg;
-  wire [`HL_NUM_BANKS*COUNTER_SLOTS*32-1:0] counters;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ev_pulse_reg <= {`HL_NUM_BANKS * `HL_EV_W{1'b0}};
-      ev_hit_macros_reg <= {`HL_NUM_BANKS * `HL_HIT_MACROS_W{1'b0}};
-    end else begin
-      ev_pulse_reg <= ev_pulse;
-      ev_hit_macros_reg <= ev_hit_macros;
-    end
-  end
+  // event counters
+  wire [`HL_APB_DATA_W-1:0] counter_value;
 
-  genvar b, k;
-  generate
-    for (b = 0; b < `HL_NUM_BANKS; b = b + 1) begin : g_bank
-      for (k = 0; k < NUM_COUNTERS; k = k + 1) begin : g_count
-        reg [31:0] count_reg;
-        wire [`HL_HIT_MACROS_W-1:0] increment;
-
-        if (k < `HL_EV_W) begin : g_pulse
-          assign increment = {{(`HL_HIT_MACROS_W - 1) {1'b0}}, ev_pulse_reg[b*`HL_EV_W+k]};
-        end else begin : g_macros
-          assign increment = ev_hit_macros_reg[b*`HL_HIT_MACROS_W+:`HL_HIT_MACROS_W];
-        end
-
-        always @(posedge clk) begin
-          if (!rst_n) count_reg <= 32'd0;
-          else if (write_counter[b*COUNTER_SLOTS+k])
-            count_reg <= apply_strobes(count_reg, s_apb_pwdata, write_mask);
-          else count_reg <= count_reg + {{(32 - `HL_HIT_MACROS_W) {1'b0}}, increment};
-        end
-
-        assign counters[(b*COUNTER_SLOTS+k)*32+:32] = count_reg;
-      end
-
-      // the spare slot of each bank keeps the read index a full decode
-      for (k = NUM_COUNTERS; k < COUNTER_SLOTS; k = k + 1) begin : g_spare
-        assign counters[(b*COUNTER_SLOTS+k)*32+:32] = 32'd0;
-      end
-    end
-  endgenerate
+  hl_csr_cnt #(
+      .NUM_COUNTERS (NUM_COUNTERS),
+      .COUNTER_SLOTS(COUNTER_SLOTS)
+  ) u_cnt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ev_pulse(ev_pulse),
+      .ev_hit_macros(ev_hit_macros),
+      .write_counter(write_counter),
+      .write_data(s_apb_pwdata),
+      .write_mask(write_mask),
+      .counter_slot(counter_slot),
+      .counter_value(counter_value)
+  );
 
   // read mux, sampled in the setup phase
   reg [`HL_APB_DATA_W-1:0] read_value;
@@ -773,18 +590,16 @@ module hl_csr #(
       WORD_PARAMS: read_value = {10'd0, MSHRS_MINUS_ONE, 3'd0, WAYS_MINUS_ONE, SET_LOG};
       WORD_PART_MASK, WORD_PART_MASK + 10'd1, WORD_PART_MASK + 10'd2, WORD_PART_MASK + 10'd3:
       read_value = {16'd0, part_register[word[1:0]*`HL_WAY_MASK_W+:`HL_WAY_MASK_W]};
-      WORD_IRQ_STATUS: read_value = {26'd0, irq_status_reg};
-      WORD_IRQ_ENABLE: read_value = {26'd0, irq_enable_reg};
-      WORD_ERR_STATUS: read_value = {30'd0, err_overflow_reg, err_valid_reg};
+      WORD_IRQ_STATUS: read_value = {{(32 - IRQ_W) {1'b0}}, irq_status};
+      WORD_IRQ_ENABLE: read_value = {{(32 - IRQ_W) {1'b0}}, irq_enable};
+      WORD_ERR_STATUS: read_value = {30'd0, err_overflow, err_valid};
       WORD_ERR_INFO:
-      read_value = {
-        7'd0, err_syndrome_reg, 2'd0, err_macro_reg, err_way_reg, 2'd0, err_bank_reg, err_type_reg
-      };
-      WORD_ERR_SET: read_value = {22'd0, err_set_reg};
-      WORD_ERR_ADDR_LO: read_value = err_addr_reg[31:0];
-      WORD_ERR_ADDR_HI: read_value = {err_addr_valid_reg, 23'd0, err_addr_reg[39:32]};
-      WORD_ERR_CORRECTED: read_value = err_corrected_reg;
-      WORD_ERR_UNCORRECTABLE: read_value = err_uncorrectable_reg;
+      read_value = {7'd0, err_syndrome, 2'd0, err_macro, err_way, 2'd0, err_bank, err_type};
+      WORD_ERR_SET: read_value = {22'd0, err_set};
+      WORD_ERR_ADDR_LO: read_value = err_addr[31:0];
+      WORD_ERR_ADDR_HI: read_value = {err_addr_valid, 23'd0, err_addr[39:32]};
+      WORD_ERR_CORRECTED: read_value = err_corrected;
+      WORD_ERR_UNCORRECTABLE: read_value = err_uncorrectable;
       WORD_INJ_CTRL: read_value = {26'd0, inj_bank_reg, 2'd0, inj_target_reg, inj_armed_reg};
       WORD_INJ_MASK_LO: read_value = inj_mask_reg[31:0];
       WORD_INJ_MASK_HI: read_value = inj_mask_reg[63:32];
@@ -799,7 +614,7 @@ module hl_csr #(
       WORD_PWR_CTRL: read_value = {pwr_busy, 15'd0, pwr_ways_off_reg};
       WORD_PWR_STATUS: read_value = {16'd0, way_sleep_wide};
       default: begin
-        if (counter_hit) read_value = counters[counter_slot*32+:32];
+        if (counter_hit) read_value = counter_value;
         else read_mapped = 1'b0;
       end
     endcase

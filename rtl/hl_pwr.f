@@ -1,3 +1,4 @@
 +incdir+rtl
 rtl/hl_pwr_duel.v
+rtl/hl_pwr_ways.v
 rtl/hl_pwr.v

@@ -2,6 +2,7 @@
 
 module hl_pwr #(
     parameter NUM_SETS = 1024,
+    parameter NUM_WAYS = 16,
     parameter SET_W = $clog2(NUM_SETS),
     parameter COUNT_W = 13,
     parameter MACRO_COUNT_W = 15
@@ -27,7 +28,24 @@ module hl_pwr #(
     output wire [`HL_NUM_BANKS*COUNT_W-1:0] duel_log_hit_c,
     output wire [`HL_NUM_BANKS*COUNT_W-1:0] duel_log_hit_n,
     output wire [`HL_NUM_BANKS*MACRO_COUNT_W-1:0] duel_log_macro_c,
-    output wire [`HL_NUM_BANKS*MACRO_COUNT_W-1:0] duel_log_macro_n
+    output wire [`HL_NUM_BANKS*MACRO_COUNT_W-1:0] duel_log_macro_n,
+
+    // way power change from PWR_CTRL
+    input wire pwr_start,
+    input wire [NUM_WAYS-1:0] pwr_ways_off,
+    output wire pwr_busy,
+    output wire pwr_done,
+
+    // sweeps through the maintenance command generator
+    output wire sweep_start,
+    output wire sweep_clear,
+    output wire [NUM_WAYS-1:0] sweep_ways,
+    input wire sweep_done,
+
+    // way state, the same in every bank
+    output wire [NUM_WAYS-1:0] way_off,
+    output wire [NUM_WAYS-1:0] way_sleep,
+    output wire [NUM_WAYS-1:0] ways_masked
 );
 
   genvar b;
@@ -62,5 +80,24 @@ module hl_pwr #(
       );
     end
   endgenerate
+
+  // way power sequencer
+  hl_pwr_ways #(
+      .NUM_WAYS(NUM_WAYS)
+  ) u_ways (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pwr_start(pwr_start),
+      .pwr_ways_off(pwr_ways_off),
+      .pwr_busy(pwr_busy),
+      .pwr_done(pwr_done),
+      .sweep_start(sweep_start),
+      .sweep_clear(sweep_clear),
+      .sweep_ways(sweep_ways),
+      .sweep_done(sweep_done),
+      .way_off(way_off),
+      .way_sleep(way_sleep),
+      .ways_masked(ways_masked)
+  );
 
 endmodule

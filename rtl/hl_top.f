@@ -7,6 +7,8 @@ rtl/hl_bank_mpq.v
 rtl/hl_clock_gate.v
 rtl/hl_cmp.v
 rtl/hl_csr.v
+rtl/hl_csr_cnt.v
+rtl/hl_csr_err.v
 rtl/hl_csr_mnt.v
 rtl/hl_data.v
 rtl/hl_data_evq.v

@@ -343,8 +343,24 @@ module hl_top #(
   wire [NUM_BANKS*DUEL_MACRO_COUNT_W-1:0] duel_log_macro_n;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // way power, the same ways in every bank, and the sweeps through the generator
+  wire pwr_start;
+  wire [NUM_WAYS-1:0] pwr_ways_off;
+  wire pwr_busy;
+  wire pwr_done;
+  wire sweep_start;
+  wire sweep_clear;
+  wire [NUM_WAYS-1:0] sweep_ways;
+  wire sweep_done;
+  wire [NUM_WAYS-1:0] pwr_way_off;
+  wire [NUM_WAYS-1:0] pwr_way_sleep;
+  wire [NUM_WAYS-1:0] ways_masked;
+  wire [NUM_BANKS*NUM_WAYS-1:0] way_off = {NUM_BANKS{pwr_way_off}};
+  wire [NUM_BANKS*NUM_WAYS-1:0] way_sleep = {NUM_BANKS{pwr_way_sleep}};
+
   hl_pwr #(
       .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS),
       .SET_W(SET_W),
       .COUNT_W(DUEL_COUNT_W),
       .MACRO_COUNT_W(DUEL_MACRO_COUNT_W)
@@ -366,7 +382,18 @@ module hl_top #(
       .duel_log_hit_c(duel_log_hit_c),
       .duel_log_hit_n(duel_log_hit_n),
       .duel_log_macro_c(duel_log_macro_c),
-      .duel_log_macro_n(duel_log_macro_n)
+      .duel_log_macro_n(duel_log_macro_n),
+      .pwr_start(pwr_start),
+      .pwr_ways_off(pwr_ways_off),
+      .pwr_busy(pwr_busy),
+      .pwr_done(pwr_done),
+      .sweep_start(sweep_start),
+      .sweep_clear(sweep_clear),
+      .sweep_ways(sweep_ways),
+      .sweep_done(sweep_done),
+      .way_off(pwr_way_off),
+      .way_sleep(pwr_way_sleep),
+      .ways_masked(ways_masked)
   );
 
   // maintenance channels and write-back tracking
@@ -384,12 +411,6 @@ module hl_top #(
   wire [NUM_BANKS-1:0] mnt_error;
   wire [NUM_MASTERS*WB_SLOTS-1:0] wb_busy;
   wire [NUM_MASTERS*WB_SLOTS-1:0] wb_freed;
-
-  // way power, the same ways in every bank
-  wire [NUM_WAYS-1:0] csr_way_off;
-  wire [NUM_WAYS-1:0] csr_way_sleep;
-  wire [NUM_BANKS*NUM_WAYS-1:0] way_off = {NUM_BANKS{csr_way_off}};
-  wire [NUM_BANKS*NUM_WAYS-1:0] way_sleep = {NUM_BANKS{csr_way_sleep}};
 
   // banks
   generate
@@ -621,8 +642,17 @@ module hl_top #(
       .mnt_error(mnt_error),
       .wb_busy(wb_busy),
       .wb_freed(wb_freed),
-      .way_off(csr_way_off),
-      .way_sleep(csr_way_sleep)
+      .pwr_start(pwr_start),
+      .pwr_ways_off(pwr_ways_off),
+      .pwr_busy(pwr_busy),
+      .pwr_done(pwr_done),
+      .sweep_start(sweep_start),
+      .sweep_clear(sweep_clear),
+      .sweep_ways(sweep_ways),
+      .sweep_done(sweep_done),
+      .way_off(pwr_way_off),
+      .way_sleep(pwr_way_sleep),
+      .ways_masked(ways_masked)
   );
 
 endmodule

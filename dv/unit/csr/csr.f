@@ -1,8 +1,5 @@
-+incdir+rtl
-rtl/hl_csr.v
-rtl/hl_csr_mnt.v
+-f rtl/hl_csr.f
 rtl/hl_pwr_ways.v
-rtl/hl_fifo.v
 dv/checkers/hl_csr_chk.sv
 dv/checkers/hl_csr_mnt_chk.sv
 dv/checkers/hl_pwr_ways_chk.sv

@@ -100,8 +100,17 @@ module tb;
   reg [NUM_BANKS-1:0] mnt_error = '0;
   reg [NUM_MASTERS*WB_SLOTS-1:0] wb_busy = '0;
   reg [NUM_MASTERS*WB_SLOTS-1:0] wb_freed = '0;
+  wire pwr_start;
+  wire [15:0] pwr_ways_off;
+  wire pwr_busy;
+  wire pwr_done;
+  wire sweep_start;
+  wire sweep_clear;
+  wire [15:0] sweep_ways;
+  wire sweep_done;
   wire [15:0] way_off;
   wire [15:0] way_sleep;
+  wire [15:0] ways_masked;
 
   hl_csr dut (
       .clk(clk),
@@ -152,12 +161,49 @@ module tb;
       .mnt_error(mnt_error),
       .wb_busy(wb_busy),
       .wb_freed(wb_freed),
+      .pwr_start(pwr_start),
+      .pwr_ways_off(pwr_ways_off),
+      .pwr_busy(pwr_busy),
+      .pwr_done(pwr_done),
+      .sweep_start(sweep_start),
+      .sweep_clear(sweep_clear),
+      .sweep_ways(sweep_ways),
+      .sweep_done(sweep_done),
       .way_off(way_off),
-      .way_sleep(way_sleep)
+      .way_sleep(way_sleep),
+      .ways_masked(ways_masked)
+  );
+
+  // way power sequencer, wired as at the top level
+  hl_pwr_ways u_pwr_ways (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pwr_start(pwr_start),
+      .pwr_ways_off(pwr_ways_off),
+      .pwr_busy(pwr_busy),
+      .pwr_done(pwr_done),
+      .sweep_start(sweep_start),
+      .sweep_clear(sweep_clear),
+      .sweep_ways(sweep_ways),
+      .sweep_done(sweep_done),
+      .way_off(way_off),
+      .way_sleep(way_sleep),
+      .ways_masked(ways_masked)
   );
 
   // smallest legal sizes
   wire [4*16-1:0] small_part_mask;
+  wire small_pwr_start;
+  wire [3:0] small_pwr_ways_off;
+  wire small_pwr_busy;
+  wire small_pwr_done;
+  wire small_sweep_start;
+  wire small_sweep_clear;
+  wire [3:0] small_sweep_ways;
+  wire small_sweep_done;
+  wire [3:0] small_way_off;
+  wire [3:0] small_way_sleep;
+  wire [3:0] small_ways_masked;
 
   hl_csr #(
       .NUM_SETS (2),
@@ -212,8 +258,35 @@ module tb;
       .mnt_error(4'd0),
       .wb_busy('0),
       .wb_freed('0),
-      .way_off(),
-      .way_sleep()
+      .pwr_start(small_pwr_start),
+      .pwr_ways_off(small_pwr_ways_off),
+      .pwr_busy(small_pwr_busy),
+      .pwr_done(small_pwr_done),
+      .sweep_start(small_sweep_start),
+      .sweep_clear(small_sweep_clear),
+      .sweep_ways(small_sweep_ways),
+      .sweep_done(small_sweep_done),
+      .way_off(small_way_off),
+      .way_sleep(small_way_sleep),
+      .ways_masked(small_ways_masked)
+  );
+
+  hl_pwr_ways #(
+      .NUM_WAYS(4)
+  ) u_small_pwr_ways (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pwr_start(small_pwr_start),
+      .pwr_ways_off(small_pwr_ways_off),
+      .pwr_busy(small_pwr_busy),
+      .pwr_done(small_pwr_done),
+      .sweep_start(small_sweep_start),
+      .sweep_clear(small_sweep_clear),
+      .sweep_ways(small_sweep_ways),
+      .sweep_done(small_sweep_done),
+      .way_off(small_way_off),
+      .way_sleep(small_way_sleep),
+      .ways_masked(small_ways_masked)
   );
 
   task automatic check(input bit condition, input string message);
@@ -649,7 +722,7 @@ module tb;
     expect_reg(ERR_UNCORRECTABLE, 32'h0, "ERR_UNCORRECTABLE after RC");
 
     // saturation, starting near the top
-    dut.err_corrected_reg = 32'hFFFF_FFFE;
+    dut.u_err.err_corrected_reg = 32'hFFFF_FFFE;
     for (int i = 0; i < 3; i++) begin
       bank_error(i, `HL_ERR_TAG_CORRECTED, 10'd0, 4'd0, 2'd0, 9'd0, 40'd0, 1'b0);
     end

@@ -103,7 +103,18 @@ module tb;
       .duel_log_hit_c(duel_log_hit_c),
       .duel_log_hit_n(duel_log_hit_n),
       .duel_log_macro_c(duel_log_macro_c),
-      .duel_log_macro_n(duel_log_macro_n)
+      .duel_log_macro_n(duel_log_macro_n),
+      .pwr_start(1'b0),
+      .pwr_ways_off('0),
+      .pwr_busy(),
+      .pwr_done(),
+      .sweep_start(),
+      .sweep_clear(),
+      .sweep_ways(),
+      .sweep_done(1'b0),
+      .way_off(),
+      .way_sleep(),
+      .ways_masked()
   );
 
   // reference model, one per bank

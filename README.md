@@ -14,14 +14,14 @@ alone.
       |  |  |  |                                   |
   +---v--v--v--v----------------------------+  +---v----+
   | hl_port x4: burst split, per-bank queues|  | hl_csr |--> irq
-  |   read reorder buffer, write assembly   |  +--------+  registers, maintenance,
-  +---+----------+----------+----------+----+              way power
-      | request crossbar (AxQOS per bank)   |
-  +---v---+  +---v---+  +---v---+  +---v---+
-  |hl_bank|  |hl_bank|  |hl_bank|  |hl_bank|   admission, hl_tag, hl_repl,
-  |   0   |  |   1   |  |   2   |  |   3   |   hl_pred, hl_data, hl_dcmp,
-  +---+---+  +---+---+  +---+---+  +---+---+   hl_mshr with its fill buffer
-      |          |          |          |        and hl_cmp, hl_pwr for dueling
+  |   read reorder buffer, write assembly   |  +---+----+  registers, maintenance,
+  +---+----------+----------+----------+----+      |       error log, counters
+      | request crossbar (AxQOS per bank)   |  +---v----+
+  +---v---+  +---v---+  +---v---+  +---v---+  | hl_pwr |  set dueling, way power
+  |hl_bank|  |hl_bank|  |hl_bank|  |hl_bank|  +--------+
+  |   0   |  |   1   |  |   2   |  |   3   |   admission, hl_tag, hl_repl,
+  +---+---+  +---+---+  +---+---+  +---+---+   hl_pred, hl_data, hl_dcmp,
+      |          |          |          |        hl_mshr, hl_cmp
       +----+-----+          +----+-----+
       | hl_wb 0  |          | hl_wb 1  |        victim buffer, hazards,
       +----+-----+          +----+-----+        hl_dcmp for dirty victims
@@ -170,7 +170,6 @@ took 175 s with three rows at a time.
 | Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible, a poison or scrub operation can take its urgent cycle, and an operation short of victim-buffer credits or queue room waits. `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
 | Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. Invalidate is tested only without traffic to its scope. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
 | Sleep and wake-up | The RAM models keep their contents while asleep and have no wake-up time, so lost contents are never simulated and power-up clears start right after sleep is released. A macro that needs a wake-up time needs a wait added there. |
-| Way power sequencing sits beside the register block | `hl_pwr_ways` is instantiated in `hl_csr`, because it drives the maintenance command generator, while set dueling is in `hl_pwr`. |
 | No formal proofs, no coverage target | The SymbiYosys proofs and the line and branch coverage target are not written. |
 | Timing misses the clock by 307 ps in the synthesis tool's estimate (`make synth`) | The worst path runs from a port's bank request queue through the admission choice into the tag pipeline's cycle-1 registers. The holds added for maintenance operations and full sample queues sit on it. Earlier worst paths were removed in the RTL: the fill buffer's offer (70 ps), now registered, the APB address into the error counters (156 ps), now decoded in the APB setup phase, and the admission choice into the predictor's sample-place counter (128 ps), now registered. Registering the admission choice itself is the next step. The netlist report before buffering misses by 2,055 ps. Layout, the equivalence check and the gate-level test are not built. |
 | Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another. The write-back rate with compressed victims is not measured. |
