@@ -247,8 +247,10 @@ Sources are served in this order: poison and scrub operations, fills from the
 fill buffer, maintenance operations, and port requests by AxQOS with round robin
 among equals and promotion after ``QOS_WAIT_LIMIT`` cycles. A port request is
 admitted only when it can reserve one MSHR, one read target, one place in the
-response queue, one error record (see Errors) and a place in the bank's
-data-operation queue. That queue
+response queue, one error record and one place in each of the two internal
+operation queues (see Errors), and a place in the bank's
+data-operation queue. Fills and maintenance operations reserve a place in the
+tag scrub queue. That queue
 holds eight operations, passes them to the data arrays while ``dq_ready`` is
 high and is bypassed when empty. Admission counts against it the operations
 reserved in cycles 1 to 4, the tag pipeline's backlog and the queue itself. A
@@ -287,16 +289,17 @@ operation and a clear name ``mnt_set`` and ``mnt_way``.
 A waiting operation is admissible when no port request in cycles 1 to 5, no
 MSHR and no fill-buffer entry holds a line of its superblock (range) or of its
 set (set and way, clear). It also needs room in the tag write queue of its half
-(``wq_hold``), four victim-buffer entries and one data operation, which it
-reserves as a fill reserves them for its victims, and the decision returns the
-entries it does not use. Without the first condition a write merged into an
+(``wq_hold``), four victim-buffer entries, one data operation and a place in
+the tag scrub queue, which it reserves as a fill reserves them, and the
+decision returns the entries it does not use. Without the first condition a write merged into an
 MSHR before a clean would reach memory only after the command completed.
 
 From the cycle in which an operation waits, port requests to its superblock or
 set are not eligible. A port shows the bank only the head of its request queue
 for that bank, so the requests behind a held head wait as well and each port
-keeps its order. Fills and poison and scrub operations are never held, because
-they are what empties the MSHRs and the fill buffer. A held request cannot
+keeps its order. Fills and poison and scrub operations are never held by a
+waiting maintenance operation, because they are what empties the MSHRs and the
+fill buffer. A held request cannot
 merge into an MSHR of the superblock either, so an MSHR that a port with an
 empty allocation mask would otherwise keep alive drains.
 
@@ -1266,6 +1269,55 @@ record. The poison operation then marks only the lines left in its mask that
 are still in the way with the same superblock. A record is returned with the
 last error event of its operation, or by ``done_valid`` when the operation
 passes its check without an error, and records are reused in order.
+
+Internal operation queues
+-------------------------
+
+Poison and scrub operations wait in two queues of the bank (``hl_bank_iq``).
+The tag scrub queue holds 8 entries, one for each tag error reported in cycle
+5. A set gets no second entry while a scrub of it is queued or in cycles 1 to 5.
+The data error queue holds 16 entries, one for each data operation whose check
+found an error. The error events of one operation arrive back to back and all
+go into the entry opened by the first. An uncorrectable event gives the entry
+its poison operation and mask, and each corrected macro adds a scrub of that
+macro. The entry is admitted as its poison operation first and then as one
+data scrub per corrected macro, lowest macro first, and leaves the queue with
+its last operation. Only operations with an error record (read hits and write
+hits) open entries. A victim read or an extraction read queues nothing,
+because its lines have left the way at its decision. Tag scrubs are admitted
+ahead of the data error queue.
+
+No operation is admitted unless every place it may fill is held for it, so
+neither queue can overflow. The places are held as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Holder
+     - Queue
+     - Held from
+     - Held until
+   * - every admitted operation
+     - tag scrub
+     - admission
+     - cycle 5, where its tag error report is queued or not
+   * - every port request
+     - data error
+     - admission
+     - cycle 5, or, when it takes an error record there, until the operation
+       passes its check without an error or its first error event opens its
+       entry
+
+A fill, a maintenance operation or a port request is admitted only while the
+queued tag scrubs and the admitted operations in cycles 1 to 5 together number
+fewer than 8. A port request also needs the queued data entries, the port
+requests in cycles 1 to 5 and the records still waiting for their outcome to
+number fewer than 16. Admission holds these sources, reads included, while a
+place is missing. A tag scrub operation frees its entry as it takes its place.
+A poison or data scrub operation is admitted only while the tag scrub queue is
+empty, when at most five places are held, so it always finds one. Each sum is
+formed from registers and is at most the size of its queue in every cycle, which
+``a_iq_tag_claim`` and ``a_iq_data_claim`` in the bank checker assert.
 
 A victim read that finds a double-bit error sends the line to the write-back
 unit with its poison flag set, so ``m_axi_wuser`` marks it in memory even when

@@ -37,8 +37,6 @@ TOP_TESTS := top_regs top_reset top_first_access top_bursts top_order top_partia
 
 TESTS += $(TOP_TESTS)
 
-# a stream of uncorrectable errors overflows the bank's internal operation queue (README, known issues)
-KNOWN_FAIL += top_poison_stream
 
 .PHONY: $(addprefix test-,$(TOP_TESTS))
 

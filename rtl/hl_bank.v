@@ -119,7 +119,8 @@ module hl_bank #(
   `HL_SYNDROME_W
   + `HL_ADDR_W + 1;
   localparam ERRQ_DEPTH = 8;
-  localparam IQ_DEPTH = 16;
+  localparam IQ_TAG_DEPTH = 8;
+  localparam IQ_DATA_DEPTH = 16;
   localparam PRIO_W = `HL_QOS_W + 1;
   localparam [WAIT_W-1:0] WAIT_LIMIT = QOS_WAIT_LIMIT;
   localparam [RSP_CNT_W:0] RSP_LIMIT = RSPQ_DEPTH;
@@ -295,6 +296,8 @@ module hl_bank #(
   wire [`HL_LINE_ADDR_W-1:0] iq_line_addr;
   wire [`HL_LINES_PER_SB-1:0] iq_lines;
   wire iq_scrub_queued;
+  wire iq_tag_room;
+  wire iq_data_room;
   // overflow flags are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire iq_overflow;
@@ -303,6 +306,8 @@ module hl_bank #(
   wire rspq_overflow;
   wire errq_overflow;
   wire dopq_overflow;
+  wire [$clog2(IQ_TAG_DEPTH + 1):0] iq_tag_claim;
+  wire [$clog2(IQ_DATA_DEPTH + 1):0] iq_data_claim;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // predictor wiring
@@ -380,7 +385,7 @@ module hl_bank #(
   // formed in cycle 3, before the older decision can be forwarded
   wire maint_urgent;
   wire fill_go = open_slot && !iq_go && fill_valid && !wq_hold[fill_set[0]] && fill_credit && dq_two
-      && !(last_valid_reg && last_set_reg == fill_set) && !(sq_full && fill_sampled)
+      && iq_tag_room && !(last_valid_reg && last_set_reg == fill_set) && !(sq_full && fill_sampled)
       && !maint_urgent;
 
   // maintenance operations
@@ -398,10 +403,10 @@ module hl_bank #(
   wire maint_done;
   wire maint_repeat;
   wire maint_tag_error;
-  wire maint_room = open_slot && !wq_hold[maint_set[0]] && fill_credit && dq_one;
+  wire maint_room = open_slot && !wq_hold[maint_set[0]] && fill_credit && dq_one && iq_tag_room;
   wire maint_go = open_slot && !iq_go && !fill_go && maint_request;
   wire port_open = open_slot && !iq_go && !fill_go && !maint_go && dq_one && rsp_ok && mshr_ok
-      && target_ok && record_ok;
+      && target_ok && record_ok && iq_tag_room && iq_data_room;
 
   reg [WAIT_W-1:0] wait_reg[0:`HL_NUM_PORTS-1];
   reg [PRIO_W*`HL_NUM_PORTS-1:0] prio;
@@ -1045,11 +1050,18 @@ module hl_bank #(
       .BANK_ID(BANK_ID),
       .NUM_SETS(NUM_SETS),
       .NUM_WAYS(NUM_WAYS),
-      .DEPTH(IQ_DEPTH),
+      .TAG_DEPTH(IQ_TAG_DEPTH),
+      .DATA_DEPTH(IQ_DATA_DEPTH),
       .REC_DEPTH(REC_DEPTH)
   ) u_iq (
       .clk(clk),
       .rst_n(rst_n),
+      .adm_valid(adm_valid),
+      .port_go(port_go),
+      .tag_room(iq_tag_room),
+      .data_room(iq_data_room),
+      .tag_claim(iq_tag_claim),
+      .data_claim(iq_data_claim),
       .scrub_valid(tag_report),
       .scrub_set(res_set),
       .scrub_queued(iq_scrub_queued),

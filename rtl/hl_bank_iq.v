@@ -4,14 +4,25 @@ module hl_bank_iq #(
     parameter BANK_ID = 0,
     parameter NUM_SETS = 1024,
     parameter NUM_WAYS = 16,
-    parameter DEPTH = 8,
+    parameter TAG_DEPTH = 8,
+    parameter DATA_DEPTH = 16,
     parameter REC_DEPTH = 32,
     parameter SET_W = $clog2(NUM_SETS),
     parameter WAY_W = $clog2(NUM_WAYS),
-    parameter REC_W = $clog2(REC_DEPTH)
+    parameter REC_W = $clog2(REC_DEPTH),
+    parameter TAG_CNT_W = $clog2(TAG_DEPTH + 1),
+    parameter DATA_CNT_W = $clog2(DATA_DEPTH + 1)
 ) (
     input wire clk,
     input wire rst_n,
+
+    // admissions, every one may report a tag error in cycle 5
+    input wire adm_valid,
+    input wire port_go,
+    output wire tag_room,
+    output wire data_room,
+    output wire [TAG_CNT_W:0] tag_claim,
+    output wire [DATA_CNT_W:0] data_claim,
 
     // tag scrub from the decision
     input wire scrub_valid,
@@ -69,12 +80,18 @@ module hl_bank_iq #(
 );
 
   localparam LINES = `HL_LINES_PER_SB;
+  localparam MACROS = `HL_MACROS_PER_WAY;
+  localparam STAGES = `HL_TAG_WRITE_STAGE;
   localparam integer BANK_INDEX = BANK_ID;
   localparam [1:0] BANK_BITS = BANK_INDEX[1:0];
-  localparam PTR_W = $clog2(DEPTH);
-  localparam CNT_W = $clog2(DEPTH + 1);
-  localparam integer LAST_INDEX = DEPTH - 1;
-  localparam [PTR_W-1:0] LAST = LAST_INDEX[PTR_W-1:0];
+  localparam TAG_PTR_W = $clog2(TAG_DEPTH);
+  localparam DATA_PTR_W = $clog2(DATA_DEPTH);
+  localparam integer TAG_LAST_INDEX = TAG_DEPTH - 1;
+  localparam integer DATA_LAST_INDEX = DATA_DEPTH - 1;
+  localparam [TAG_PTR_W-1:0] TAG_LAST = TAG_LAST_INDEX[TAG_PTR_W-1:0];
+  localparam [DATA_PTR_W-1:0] DATA_LAST = DATA_LAST_INDEX[DATA_PTR_W-1:0];
+  localparam [TAG_CNT_W:0] TAG_LIMIT = TAG_DEPTH;
+  localparam [DATA_CNT_W:0] DATA_LIMIT = DATA_DEPTH;
   localparam integer REC_FULL_INDEX = REC_DEPTH;
   localparam [REC_W:0] REC_FULL = REC_FULL_INDEX[REC_W:0];
 
@@ -155,37 +172,68 @@ module hl_bank_iq #(
   wire [LINES-1:0] head_cancel = rec_cancel_reg[ecc_record]
       | ((dw_valid && dw_set == ecc_set && dw_way == ecc_way) ? dw_lines : {LINES{1'b0}});
 
-  // operations from errors, one poison per failing operation
+  // events of one recorded operation
 
-  reg poisoned_reg;
+  // The events of an operation arrive back to back, and all of them go into one data entry,
+  // opened by the first. Events of unrecorded operations (victim and extraction reads) queue
+  // nothing, because their lines have already left the way.
+  reg open_reg;
+  reg [DATA_PTR_W-1:0] open_slot_reg;
+  wire event_first = ecc_recorded && !open_reg;
 
-  wire poison_op = ecc_recorded && ecc_uncorrectable && !poisoned_reg;
-  wire scrub_data_op = ecc_valid && !ecc_uncorrectable && ecc_kind !=
-  `HL_DOP_SCRUB
-  && ecc_kind != `HL_DOP_VICTIM;
+  // records whose operation may still open a data entry
+  reg [REC_W:0] rec_waiting_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      poisoned_reg <= 1'b0;
-    end else if (ecc_recorded) begin
-      poisoned_reg <= !ecc_last && (poisoned_reg || ecc_uncorrectable);
+      open_reg <= 1'b0;
+      rec_waiting_reg <= {(REC_W + 1) {1'b0}};
+    end else begin
+      if (ecc_recorded) begin
+        open_reg <= !ecc_last;
+      end
+      rec_waiting_reg <= rec_waiting_reg + {{REC_W{1'b0}}, rec_push}
+          - {{REC_W{1'b0}}, done_valid} - {{REC_W{1'b0}}, event_first};
     end
   end
 
-  // operation queue
+  // reservations
 
-  reg [DEPTH-1:0] busy_reg;
-  reg [`HL_OP_W-1:0] kind_reg[0:DEPTH-1];
-  reg [SET_W-1:0] set_reg[0:DEPTH-1];
-  reg [WAY_W-1:0] way_reg[0:DEPTH-1];
-  reg [1:0] macro_reg[0:DEPTH-1];
-  reg [`HL_LINE_ADDR_W-1:0] line_reg[0:DEPTH-1];
-  reg [LINES-1:0] lines_reg[0:DEPTH-1];
-  reg [PTR_W-1:0] head_reg;
-  reg [PTR_W-1:0] tail_reg;
-  reg [CNT_W-1:0] count_reg;
+  // Every admitted operation holds a place in the tag scrub queue until its decision in cycle 5.
+  // Every port request holds a place in the data queue until cycle 5, and then its record holds
+  // it until the operation is checked or opens its entry. The counts never overtake the queues.
+  reg [STAGES-1:0] adm_stage_reg;
+  reg [STAGES-1:0] port_stage_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      adm_stage_reg  <= {STAGES{1'b0}};
+      port_stage_reg <= {STAGES{1'b0}};
+    end else begin
+      adm_stage_reg  <= {adm_stage_reg[STAGES-2:0], adm_valid};
+      port_stage_reg <= {port_stage_reg[STAGES-2:0], port_go};
+    end
+  end
 
-  wire push_scrub = scrub_valid;
+  reg [TAG_CNT_W:0] tag_owed;
+  reg [DATA_CNT_W:0] data_owed;
+  integer s;
+  always @* begin
+    tag_owed  = {(TAG_CNT_W + 1) {1'b0}};
+    data_owed = {{(DATA_CNT_W - REC_W) {1'b0}}, rec_waiting_reg};
+    for (s = 0; s < STAGES; s = s + 1) begin
+      tag_owed  = tag_owed + {{TAG_CNT_W{1'b0}}, adm_stage_reg[s]};
+      data_owed = data_owed + {{DATA_CNT_W{1'b0}}, port_stage_reg[s]};
+    end
+  end
+
+  // tag scrub queue
+
+  reg [TAG_DEPTH-1:0] tag_busy_reg;
+  reg [SET_W-1:0] tag_set_reg[0:TAG_DEPTH-1];
+  reg [`HL_LINE_ADDR_W-1:0] tag_line_reg[0:TAG_DEPTH-1];
+  reg [TAG_PTR_W-1:0] tag_head_reg;
+  reg [TAG_PTR_W-1:0] tag_tail_reg;
+  reg [TAG_CNT_W-1:0] tag_count_reg;
 
   // a tag scrub names its set by the first line of superblock tag 0 in that set and bank, so
   // its record carries the set like every other record
@@ -199,85 +247,175 @@ module hl_bank_iq #(
     end
     scrub_sb[1:0] = scrub_sb[1:0] ^ BANK_BITS;
   end
-  wire [`HL_LINE_ADDR_W-1:0] scrub_line = {scrub_sb, {`HL_LINE_IDX_W{1'b0}}};
-  wire push_ecc = poison_op || scrub_data_op;
-  wire do_pop = pop && count_reg != {CNT_W{1'b0}};
-  wire [PTR_W-1:0] tail_next = tail_reg == LAST ? {PTR_W{1'b0}} : tail_reg + 1'b1;
-  wire [PTR_W-1:0] ecc_slot = push_scrub ? tail_next : tail_reg;
-  wire [PTR_W-1:0] tail_after = push_ecc ? (ecc_slot == LAST ? {PTR_W{1'b0}} : ecc_slot + 1'b1)
-      : ecc_slot;
 
-  integer q;
+  wire tag_valid = tag_count_reg != {TAG_CNT_W{1'b0}};
+  wire tag_pop = pop && tag_valid;
+
   always @(posedge clk) begin
-    for (q = 0; q < DEPTH; q = q + 1) begin
-      if (dw_valid && set_reg[q] == dw_set && way_reg[q] == dw_way) begin
-        lines_reg[q] <= lines_reg[q] & ~dw_lines;
-      end
-    end
-    if (push_scrub) begin
-      kind_reg[tail_reg]  <= `HL_OP_SCRUB_TAG;
-      set_reg[tail_reg]   <= scrub_set;
-      way_reg[tail_reg]   <= {WAY_W{1'b0}};
-      macro_reg[tail_reg] <= 2'd0;
-      line_reg[tail_reg]  <= scrub_line;
-      lines_reg[tail_reg] <= {LINES{1'b0}};
-    end
-    if (push_ecc) begin
-      kind_reg[ecc_slot]  <= poison_op ? `HL_OP_POISON : `HL_OP_SCRUB_DATA;
-      set_reg[ecc_slot]   <= ecc_set;
-      way_reg[ecc_slot]   <= ecc_way;
-      macro_reg[ecc_slot] <= ecc_macro;
-      line_reg[ecc_slot]  <= ecc_line_addr;
-      lines_reg[ecc_slot] <= poison_op ? ~head_cancel : {LINES{1'b0}};
+    if (scrub_valid) begin
+      tag_set_reg[tag_tail_reg]  <= scrub_set;
+      tag_line_reg[tag_tail_reg] <= {scrub_sb, {`HL_LINE_IDX_W{1'b0}}};
     end
   end
 
   integer b;
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg  <= {DEPTH{1'b0}};
-      head_reg  <= {PTR_W{1'b0}};
-      tail_reg  <= {PTR_W{1'b0}};
-      count_reg <= {CNT_W{1'b0}};
+      tag_busy_reg  <= {TAG_DEPTH{1'b0}};
+      tag_head_reg  <= {TAG_PTR_W{1'b0}};
+      tag_tail_reg  <= {TAG_PTR_W{1'b0}};
+      tag_count_reg <= {TAG_CNT_W{1'b0}};
     end else begin
-      for (b = 0; b < DEPTH; b = b + 1) begin
-        if (do_pop && head_reg == b[PTR_W-1:0]) begin
-          busy_reg[b] <= 1'b0;
+      for (b = 0; b < TAG_DEPTH; b = b + 1) begin
+        if (tag_pop && tag_head_reg == b[TAG_PTR_W-1:0]) begin
+          tag_busy_reg[b] <= 1'b0;
         end
-        if ((push_scrub && tail_reg == b[PTR_W-1:0]) || (push_ecc && ecc_slot == b[PTR_W-1:0]))
-        begin
-          busy_reg[b] <= 1'b1;
+        if (scrub_valid && tag_tail_reg == b[TAG_PTR_W-1:0]) begin
+          tag_busy_reg[b] <= 1'b1;
         end
       end
-      tail_reg <= tail_after;
-      if (do_pop) begin
-        head_reg <= head_reg == LAST ? {PTR_W{1'b0}} : head_reg + 1'b1;
+      if (scrub_valid) begin
+        tag_tail_reg <= tag_tail_reg == TAG_LAST ? {TAG_PTR_W{1'b0}} : tag_tail_reg + 1'b1;
       end
-      count_reg <= count_reg + {{(CNT_W - 1) {1'b0}}, push_scrub}
-          + {{(CNT_W - 1) {1'b0}}, push_ecc} - {{(CNT_W - 1) {1'b0}}, do_pop};
+      if (tag_pop) begin
+        tag_head_reg <= tag_head_reg == TAG_LAST ? {TAG_PTR_W{1'b0}} : tag_head_reg + 1'b1;
+      end
+      tag_count_reg <= tag_count_reg + {{(TAG_CNT_W - 1) {1'b0}}, scrub_valid}
+          - {{(TAG_CNT_W - 1) {1'b0}}, tag_pop};
     end
   end
-
-  assign overflow = ({1'b0, count_reg} + {{CNT_W{1'b0}}, push_scrub}
-      + {{CNT_W{1'b0}}, push_ecc} - {{CNT_W{1'b0}}, do_pop}) > DEPTH[CNT_W:0];
 
   // pending tag scrub of a set
   integer p;
   always @* begin
     scrub_queued = 1'b0;
-    for (p = 0; p < DEPTH; p = p + 1) begin
-      if (busy_reg[p] && kind_reg[p] == `HL_OP_SCRUB_TAG && set_reg[p] == scrub_set) begin
+    for (p = 0; p < TAG_DEPTH; p = p + 1) begin
+      if (tag_busy_reg[p] && tag_set_reg[p] == scrub_set) begin
         scrub_queued = 1'b1;
       end
     end
   end
 
-  assign head_valid = count_reg != {CNT_W{1'b0}};
-  assign head_kind = kind_reg[head_reg];
-  assign head_set = set_reg[head_reg];
-  assign head_way = way_reg[head_reg];
-  assign head_macro = macro_reg[head_reg];
-  assign head_line_addr = line_reg[head_reg];
-  assign head_lines = lines_reg[head_reg];
+  // data error queue
+
+  // An entry is admitted as a poison operation first, when it has one, and then as one data
+  // scrub per corrected macro, lowest first. It leaves with its last operation.
+  reg [SET_W-1:0] data_set_reg[0:DATA_DEPTH-1];
+  reg [WAY_W-1:0] data_way_reg[0:DATA_DEPTH-1];
+  reg [`HL_LINE_ADDR_W-1:0] data_line_reg[0:DATA_DEPTH-1];
+  reg [LINES-1:0] data_lines_reg[0:DATA_DEPTH-1];
+  reg [DATA_DEPTH-1:0] data_poison_reg;
+  reg [MACROS-1:0] data_scrub_reg[0:DATA_DEPTH-1];
+  reg [DATA_PTR_W-1:0] data_head_reg;
+  reg [DATA_PTR_W-1:0] data_tail_reg;
+  reg [DATA_CNT_W-1:0] data_count_reg;
+
+  wire [DATA_PTR_W-1:0] event_slot = open_reg ? open_slot_reg : data_tail_reg;
+  wire [MACROS-1:0] event_macro = {{(MACROS - 1) {1'b0}}, 1'b1} << ecc_macro;
+  wire [MACROS-1:0] head_scrub = data_scrub_reg[data_head_reg];
+  wire [MACROS-1:0] head_scrub_low = head_scrub & (~head_scrub + 1'b1);
+  wire head_poison = data_poison_reg[data_head_reg];
+  wire head_open = open_reg && open_slot_reg == data_head_reg;
+  wire data_valid = data_count_reg != {DATA_CNT_W{1'b0}} && !head_open;
+  wire data_pop = pop && !tag_valid && data_valid;
+  wire data_leave = data_pop && (head_poison ? head_scrub == {MACROS{1'b0}}
+      : (head_scrub & ~head_scrub_low) == {MACROS{1'b0}});
+
+  always @(posedge clk) begin
+    if (ecc_recorded) begin
+      open_slot_reg <= event_slot;
+    end
+  end
+
+  integer q;
+  always @(posedge clk) begin
+    for (q = 0; q < DATA_DEPTH; q = q + 1) begin
+      if (dw_valid && data_set_reg[q] == dw_set && data_way_reg[q] == dw_way) begin
+        data_lines_reg[q] <= data_lines_reg[q] & ~dw_lines;
+      end
+    end
+    if (data_pop && !head_poison) begin
+      data_scrub_reg[data_head_reg] <= head_scrub & ~head_scrub_low;
+    end
+    if (event_first) begin
+      data_set_reg[event_slot]   <= ecc_set;
+      data_way_reg[event_slot]   <= ecc_way;
+      data_line_reg[event_slot]  <= ecc_line_addr;
+      data_lines_reg[event_slot] <= ecc_uncorrectable ? ~head_cancel : {LINES{1'b0}};
+      data_scrub_reg[event_slot] <= ecc_uncorrectable ? {MACROS{1'b0}} : event_macro;
+    end else if (ecc_recorded) begin
+      if (ecc_uncorrectable && !data_poison_reg[event_slot]) begin
+        data_lines_reg[event_slot] <= ~head_cancel;
+      end
+      if (!ecc_uncorrectable) begin
+        data_scrub_reg[event_slot] <= data_scrub_reg[event_slot] | event_macro;
+      end
+    end
+  end
+
+  integer d;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      data_poison_reg <= {DATA_DEPTH{1'b0}};
+      data_head_reg   <= {DATA_PTR_W{1'b0}};
+      data_tail_reg   <= {DATA_PTR_W{1'b0}};
+      data_count_reg  <= {DATA_CNT_W{1'b0}};
+    end else begin
+      for (d = 0; d < DATA_DEPTH; d = d + 1) begin
+        if (data_pop && data_head_reg == d[DATA_PTR_W-1:0]) begin
+          data_poison_reg[d] <= 1'b0;
+        end
+        if (event_first && event_slot == d[DATA_PTR_W-1:0]) begin
+          data_poison_reg[d] <= ecc_uncorrectable;
+        end else if (ecc_recorded && ecc_uncorrectable && event_slot == d[DATA_PTR_W-1:0]) begin
+          data_poison_reg[d] <= 1'b1;
+        end
+      end
+      if (event_first) begin
+        data_tail_reg <= data_tail_reg == DATA_LAST ? {DATA_PTR_W{1'b0}} : data_tail_reg + 1'b1;
+      end
+      if (data_leave) begin
+        data_head_reg <= data_head_reg == DATA_LAST ? {DATA_PTR_W{1'b0}} : data_head_reg + 1'b1;
+      end
+      data_count_reg <= data_count_reg + {{(DATA_CNT_W - 1) {1'b0}}, event_first}
+          - {{(DATA_CNT_W - 1) {1'b0}}, data_leave};
+    end
+  end
+
+  // rooms for the next admission, from registers only
+  assign tag_claim = {1'b0, tag_count_reg} + tag_owed;
+  assign data_claim = {1'b0, data_count_reg} + data_owed;
+  assign tag_room = tag_claim < TAG_LIMIT;
+  assign data_room = data_claim < DATA_LIMIT;
+
+  assign overflow = ({1'b0, tag_count_reg} + {{TAG_CNT_W{1'b0}}, scrub_valid}
+      - {{TAG_CNT_W{1'b0}}, tag_pop}) > TAG_LIMIT
+      || ({1'b0, data_count_reg} + {{DATA_CNT_W{1'b0}}, event_first}
+      - {{DATA_CNT_W{1'b0}}, data_leave}) > DATA_LIMIT;
+
+  // head, tag scrubs first
+  reg [1:0] scrub_macro;
+  integer m;
+  always @* begin
+    scrub_macro = 2'd0;
+    for (m = MACROS - 1; m >= 0; m = m - 1) begin
+      if (head_scrub_low[m]) scrub_macro = m[1:0];
+    end
+  end
+
+  reg [`HL_OP_W-1:0] kind;
+  always @* begin
+    if (tag_valid) kind = `HL_OP_SCRUB_TAG;
+    else if (head_poison) kind = `HL_OP_POISON;
+    else kind = `HL_OP_SCRUB_DATA;
+  end
+
+  assign head_valid = tag_valid || data_valid;
+  assign head_kind = kind;
+  assign head_set = tag_valid ? tag_set_reg[tag_head_reg] : data_set_reg[data_head_reg];
+  assign head_way = tag_valid ? {WAY_W{1'b0}} : data_way_reg[data_head_reg];
+  assign head_macro = tag_valid || head_poison ? 2'd0 : scrub_macro;
+  assign head_line_addr = tag_valid ? tag_line_reg[tag_head_reg] : data_line_reg[data_head_reg];
+  assign head_lines = tag_valid || !head_poison ? {LINES{1'b0}} : data_lines_reg[data_head_reg];
 
 endmodule

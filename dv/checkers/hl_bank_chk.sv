@@ -3,8 +3,12 @@
 module hl_bank_chk #(
     parameter RSPQ_DEPTH = 16,
     parameter VB_ENTRIES = 16,
-    parameter RSP_CNT_W  = $clog2(RSPQ_DEPTH + 1),
-    parameter VB_CNT_W   = $clog2(VB_ENTRIES + 1)
+    parameter IQ_TAG_DEPTH = 8,
+    parameter IQ_DATA_DEPTH = 16,
+    parameter RSP_CNT_W = $clog2(RSPQ_DEPTH + 1),
+    parameter VB_CNT_W = $clog2(VB_ENTRIES + 1),
+    parameter IQ_TAG_CNT_W = $clog2(IQ_TAG_DEPTH + 1),
+    parameter IQ_DATA_CNT_W = $clog2(IQ_DATA_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,6 +37,8 @@ module hl_bank_chk #(
     input logic errq_overflow,
     input logic dopq_overflow,
     input logic iq_overflow,
+    input logic [IQ_TAG_CNT_W:0] iq_tag_claim,
+    input logic [IQ_DATA_CNT_W:0] iq_data_claim,
     input logic rec_overflow,
     input logic rec_mismatch,
     input logic wbq_valid,
@@ -149,6 +155,13 @@ module hl_bank_chk #(
   a_iq :
   assert property (@(posedge clk) disable iff (!rst_n) !iq_overflow);
 
+  // internal queue places held by queued and admitted operations stay inside the queues
+  a_iq_tag_claim :
+  assert property (@(posedge clk) disable iff (!rst_n) iq_tag_claim <= IQ_TAG_DEPTH);
+
+  a_iq_data_claim :
+  assert property (@(posedge clk) disable iff (!rst_n) iq_data_claim <= IQ_DATA_DEPTH);
+
   a_records :
   assert property (@(posedge clk) disable iff (!rst_n) !rec_overflow && !rec_mismatch);
 
@@ -162,7 +175,9 @@ endmodule
 
 bind hl_bank hl_bank_chk #(
     .RSPQ_DEPTH(RSPQ_DEPTH),
-    .VB_ENTRIES(VB_ENTRIES)
+    .VB_ENTRIES(VB_ENTRIES),
+    .IQ_TAG_DEPTH(IQ_TAG_DEPTH),
+    .IQ_DATA_DEPTH(IQ_DATA_DEPTH)
 ) u_bank_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -191,6 +206,8 @@ bind hl_bank hl_bank_chk #(
     .errq_overflow(errq_overflow),
     .dopq_overflow(dopq_overflow),
     .iq_overflow(iq_overflow),
+    .iq_tag_claim(iq_tag_claim),
+    .iq_data_claim(iq_data_claim),
     .rec_overflow(rec_overflow),
     .rec_mismatch(rec_mismatch),
     .wbq_valid(wbq_valid),

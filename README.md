@@ -181,7 +181,6 @@ took 175 s with three rows at a time.
 | `hl_tag` and `hl_bank` are about 1,130 and 1,170 lines | Both are past the size at which a unit is split. |
 | The tag write queues never use their sixth entry | The admission hold keeps each queue at five writes or fewer (`doc/verification.rst`, Tag unit test), so one entry per half of the sets in every bank is unused. |
 | Hits under misses at the target exactly | `make test-top_hit_under_miss` measures 1.000 hits per cycle per bank against a target of 1.0, so one lost cycle fails it. A hit that follows an operation on its own set keeps its MSHR reservation until its decision. |
-| `top_poison_stream` fails on an assertion (listed in `KNOWN_FAIL`) | A stream of reads that find uncorrectable data errors in every bank pushes more poison operations into a bank's internal operation queue than its 16 entries hold, and the bank checker's `a_iq` assertion fires 48 times, so a poison or scrub operation can be lost. The top-level tests ignored the simulator's exit status until the harness was corrected, which is why the test passed before. The queue needs room for every operation that holds an error record, or admission must hold reads while it lacks that room. |
 | Planted faults not killed | Ten rows of `dv/mutants/table.tsv` survive and are listed in `dv/mutants/known.tsv` as equivalent by reading, because their equivalence proofs did not finish or do not apply. Nine rows are `line-gone` and three `no-build`. |
 | Predictor limits | The 16-bit partial tag lets lines that differ only in higher tag bits share a history entry, `CTRL.PRED_EN` must change only while the banks are idle, and traffic concentrated on one sampled set is held at admission while the sample queue is full. The dueling tests run with `PRED_EN` clear, so the predictor and dueling together are covered by `top_pred_modes`, `top_pred_reset` and the random runs only. The sampler rate is checked at 16 sets only. |
 | Reference model limits | The model does not check read data, response codes, counters or latency. The scoreboard checks read data and responses. The testbench logs a register write when its APB task returns, a few cycles after the register changed, so tests change `CTRL` and `SIG_SRC` only while no request is in flight. A missing counter write is found 256 cycles after its sample, and writes still queued at the end of a log are counted, not failed, except in `top_pred_sample_queue`. After an MSHR may have left without a fill, a later fill is accepted if it matches either miss. |
