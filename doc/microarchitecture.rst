@@ -32,8 +32,10 @@ Units
        write assembly and B ordering
    * - ``hl_bank``
      - 4
-     - admission arbiter with per-bank AxQOS arbitration, reservations,
-       holds, internal operation queues, response queue
+     - admission arbiter with per-bank AxQOS arbitration, reservations and
+       holds (``hl_bank_adm``, ``hl_bank_mnt``), internal operation queues and
+       error records (``hl_bank_err``, ``hl_bank_iq``), response queue and
+       read-hit decompressor (``hl_bank_rsp``), data-operation queue
    * - ``hl_tag``
      - 4
      - tag RAMs, tag pipeline, SECDED, hit detection, forwarding, decision

@@ -113,28 +113,17 @@ module hl_bank #(
   localparam TGT_CNT_W = $clog2(NUM_TARGETS + 1);
   localparam RSP_CNT_W = $clog2(RSPQ_DEPTH + 1);
   localparam VB_CNT_W = $clog2(VB_ENTRIES + 1);
-  localparam WAIT_W = $clog2(QOS_WAIT_LIMIT + 1);
-  localparam RSP_W = `HL_PORT_W + `HL_IDX_W + `HL_LINE_W + 1;
-  localparam ERR_W = `HL_ERR_TYPE_W + `HL_SET_LOG_W + `HL_WAY_LOG_W + 2 +
-  `HL_SYNDROME_W
-  + `HL_ADDR_W + 1;
-  localparam ERRQ_DEPTH = 8;
   localparam IQ_TAG_DEPTH = 8;
   localparam IQ_DATA_DEPTH = 16;
   localparam PRIO_W = `HL_QOS_W + 1;
-  localparam [WAIT_W-1:0] WAIT_LIMIT = QOS_WAIT_LIMIT;
-  localparam [RSP_CNT_W:0] RSP_LIMIT = RSPQ_DEPTH;
-  localparam [VB_CNT_W:0] VB_LIMIT = VB_ENTRIES;
-  localparam [VB_CNT_W:0] FILL_CREDITS = 4;
   localparam DOPQ_DEPTH = 8;
   localparam DOPQ_CNT_W = $clog2(DOPQ_DEPTH + 1);
-  localparam [4:0] DOPQ_ROOM = DOPQ_DEPTH;
   localparam REC_DEPTH = 32;
   localparam REC_W = $clog2(REC_DEPTH);
-  localparam [REC_W:0] REC_LIMIT = REC_DEPTH;
   localparam DOP_W = `HL_CLASS_W + `HL_VICS_W + `HL_DOP_W + SET_W + WAY_W + `HL_MACROS_PER_WAY + `HL_LINE_W +
   `HL_MASK_W
   + `HL_LINE_ADDR_W + 1 + `HL_PORT_W + `HL_IDX_W + 1 + REC_W;
+
 
   // unit wiring
 
@@ -144,17 +133,17 @@ module hl_bank #(
   wire sq_full;
 
   wire adm_valid;
-  reg [`HL_OP_W-1:0] adm_kind;
-  reg [SET_W-1:0] adm_set;
-  reg [`HL_LINE_ADDR_W-1:0] adm_line_addr;
-  reg [`HL_PORT_W-1:0] adm_port;
-  reg [`HL_IDX_W-1:0] adm_index;
-  reg [`HL_SIG_W-1:0] adm_signature;
-  reg [`HL_LINE_W-1:0] adm_wdata;
-  reg [`HL_MASK_W-1:0] adm_wmask;
-  reg [WAY_W-1:0] adm_way;
-  reg [1:0] adm_macro;
-  reg [`HL_LINES_PER_SB-1:0] adm_lines;
+  wire [`HL_OP_W-1:0] adm_kind;
+  wire [SET_W-1:0] adm_set;
+  wire [`HL_LINE_ADDR_W-1:0] adm_line_addr;
+  wire [`HL_PORT_W-1:0] adm_port;
+  wire [`HL_IDX_W-1:0] adm_index;
+  wire [`HL_SIG_W-1:0] adm_signature;
+  wire [`HL_LINE_W-1:0] adm_wdata;
+  wire [`HL_MASK_W-1:0] adm_wmask;
+  wire [WAY_W-1:0] adm_way;
+  wire [1:0] adm_macro;
+  wire [`HL_LINES_PER_SB-1:0] adm_lines;
 
   wire dop_valid;
   wire [`HL_DOP_W-1:0] dop_kind;
@@ -295,10 +284,9 @@ module hl_bank #(
   wire [1:0] iq_macro;
   wire [`HL_LINE_ADDR_W-1:0] iq_line_addr;
   wire [`HL_LINES_PER_SB-1:0] iq_lines;
-  wire iq_scrub_queued;
   wire iq_tag_room;
   wire iq_data_room;
-  // overflow flags are read by the bound checker only
+  // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire iq_overflow;
   wire rec_overflow;
@@ -308,6 +296,14 @@ module hl_bank #(
   wire dopq_overflow;
   wire [$clog2(IQ_TAG_DEPTH + 1):0] iq_tag_claim;
   wire [$clog2(IQ_DATA_DEPTH + 1):0] iq_data_claim;
+  wire [2:0] in_flight;
+  wire [`HL_NUM_PORTS-1:0] eligible;
+  wire [PRIO_W*`HL_NUM_PORTS-1:0] prio;
+  wire [RSP_CNT_W:0] rsp_reserved;
+  wire [VB_CNT_W:0] vb_credit;
+  wire wbq_credit;
+  wire maint_go;
+  wire [`HL_NUM_PORTS-1:0] maint_hold;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // predictor wiring
@@ -324,140 +320,63 @@ module hl_bank #(
   wire pred_op_fill;
   wire pred_op_hit;
   wire [`HL_SIZE_W-1:0] pred_op_size;
+  // admission
 
-  // reservations
-
-  reg [4:0] port_op_sr;
-  reg [7:0] dop_sr;
-  reg [4:0] scrub_sr;
-  reg [SET_W-1:0] scrub_set_sr[0:4];
-  reg last_valid_reg;
-  reg [SET_W-1:0] last_set_reg;
-  reg [RSP_CNT_W:0] rsp_reserved_reg;
-  reg [VB_CNT_W:0] vb_credit_reg;
-
+  wire iq_go;
+  wire fill_go;
+  wire port_go;
+  wire sv_take;
   wire [RSP_CNT_W-1:0] rspq_count;
-  wire [RSP_CNT_W:0] rsp_used = {1'b0, rspq_count} + rsp_reserved_reg;
-  wire sv_take = sv_rsp_valid && rsp_used < RSP_LIMIT;
-  wire rsp_ok = (rsp_used + {{RSP_CNT_W{1'b0}}, sv_take}) < RSP_LIMIT;
-
-  // port requests in cycles 1 to 5, and those of them that may still take an MSHR and a target:
-  // every request in cycles 1 to 3, one in cycle 4 unless it is known to hit without one, and a
-  // miss in cycle 5
-  reg [2:0] in_flight;
-  reg [2:0] miss_owed;
-  integer f;
-  always @* begin
-    in_flight = 3'd0;
-    for (f = 0; f < 5; f = f + 1) begin
-      in_flight = in_flight + {2'b00, port_op_sr[f]};
-    end
-    miss_owed = {2'b00, port_op_sr[0]} + {2'b00, port_op_sr[1]} + {2'b00, port_op_sr[2]}
-        + {2'b00, port_op_sr[3] && !plain_hit4} + {2'b00, mq_valid};
-  end
-
-  wire mshr_ok = {{MSHR_CNT_W{1'b0}}, miss_owed} < {3'b000, mshr_free};
-  wire target_ok = {{TGT_CNT_W{1'b0}}, miss_owed} < {3'b000, target_free};
-  wire record_ok = rec_count + {{(REC_W - 2) {1'b0}}, in_flight} < REC_LIMIT;
-  wire wbq_credit = vb_credit_reg != {(VB_CNT_W + 1) {1'b0}};
-  wire fill_credit = vb_credit_reg >= FILL_CREDITS + {{VB_CNT_W{1'b0}}, mshr_wbq_valid};
-
-  // data operations owed to the bank queue: up to two per fill and one per request or data
-  // scrub in cycles 1 to 4, the decided ones still in the tag unit, and those already queued
-  wire [3:0] dop_pending = {2'b00, dop_sr[1:0]} + {2'b00, dop_sr[3:2]} + {2'b00, dop_sr[5:4]}
-      + {2'b00, dop_sr[7:6]} + dop_backlog;
   wire [DOPQ_CNT_W-1:0] dopq_count;
-  wire [4:0] dop_owed = {1'b0, dop_pending} + {{(5 - DOPQ_CNT_W) {1'b0}}, dopq_count};
-  wire dq_one = dop_owed + 5'd1 <= DOPQ_ROOM;
-  wire dq_two = dop_owed + 5'd2 <= DOPQ_ROOM;
-  wire wbq_take = mshr_wbq_valid && wbq_ready && wbq_credit;
-
-  // admission: internal operations, fills, then ports by qos
-
-  wire [SET_W-1:0] fill_set = fill_line_addr[`HL_LINE_IDX_W+2+:SET_W];
-  wire fill_sampled = sampled_set(fill_set);
   wire [1:0] wq_hold;
-  wire open_slot = tag_init_done;
-  wire iq_go = open_slot && iq_valid && !wq_hold[iq_set[0]]
-      && (iq_kind != `HL_OP_SCRUB_DATA || dq_one);
-
-  // a fill never follows an operation on its set in the next cycle, because placement costs are
-  // formed in cycle 3, before the older decision can be forwarded
-  wire maint_urgent;
-  wire fill_go = open_slot && !iq_go && fill_valid && !wq_hold[fill_set[0]] && fill_credit && dq_two
-      && iq_tag_room && !(last_valid_reg && last_set_reg == fill_set) && !(sq_full && fill_sampled)
-      && !maint_urgent;
-
-  // maintenance operations
-  wire maint_request;
-  wire [`HL_NUM_PORTS-1:0] maint_hold;
   wire [`HL_LINE_ADDR_W-1:0] maint_probe_line_addr;
   wire [`HL_LINE_ADDR_W-1:0] maint_probe_mask;
   wire maint_probe_hit;
   wire [1:0] maint_op;
   wire maint_range;
   wire maint_clear;
-  wire [`HL_LINE_ADDR_W-1:0] maint_line_addr;
-  wire [SET_W-1:0] maint_set;
-  wire [WAY_W-1:0] maint_way;
   wire maint_done;
   wire maint_repeat;
   wire maint_tag_error;
-  wire maint_room = open_slot && !wq_hold[maint_set[0]] && fill_credit && dq_one && iq_tag_room;
-  wire maint_go = open_slot && !iq_go && !fill_go && maint_request;
-  wire port_open = open_slot && !iq_go && !fill_go && !maint_go && dq_one && rsp_ok && mshr_ok
-      && target_ok && record_ok && iq_tag_room && iq_data_room;
 
-  reg [WAIT_W-1:0] wait_reg[0:`HL_NUM_PORTS-1];
-  reg [PRIO_W*`HL_NUM_PORTS-1:0] prio;
-  reg [PRIO_W-1:0] top_prio;
-  reg [`HL_NUM_PORTS-1:0] top;
-  reg [`HL_NUM_PORTS-1:0] port_held;
-  integer e;
-  always @* begin
-    for (e = 0; e < `HL_NUM_PORTS; e = e + 1) begin
-      port_held[e] = wq_hold[req_line_addr[e*`HL_LINE_ADDR_W+`HL_LINE_IDX_W+2]]
-          || sq_full && sampled_set(req_line_addr[e*`HL_LINE_ADDR_W+`HL_LINE_IDX_W+2+:SET_W]);
-    end
-  end
-
-  wire [`HL_NUM_PORTS-1:0] eligible = req_valid & ~probe_hit & ~port_held & ~maint_hold;
-  wire [`HL_NUM_PORTS-1:0] grant;
-  integer p;
-  always @* begin
-    top_prio = {PRIO_W{1'b0}};
-    for (p = 0; p < `HL_NUM_PORTS; p = p + 1) begin
-      prio[p*PRIO_W+:PRIO_W] = {wait_reg[p] == WAIT_LIMIT, req_qos[p*`HL_QOS_W+:`HL_QOS_W]};
-      if (eligible[p] && prio[p*PRIO_W+:PRIO_W] > top_prio) begin
-        top_prio = prio[p*PRIO_W+:PRIO_W];
-      end
-    end
-    for (p = 0; p < `HL_NUM_PORTS; p = p + 1) begin
-      top[p] = port_open && eligible[p] && prio[p*PRIO_W+:PRIO_W] == top_prio;
-    end
-  end
-
-  hl_arb_rr #(
-      .N(`HL_NUM_PORTS)
-  ) u_port_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(top),
-      .advance(|top),
-      .grant(grant)
-  );
-
-  wire port_go = |grant;
-  assign req_ready = grant;
-  assign fill_take = fill_go;
-  assign adm_valid = iq_go || fill_go || maint_go || port_go;
-
-  hl_bank_mnt #(
+  hl_bank_adm #(
       .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS)
-  ) u_mnt (
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .NUM_TARGETS(NUM_TARGETS),
+      .VB_ENTRIES(VB_ENTRIES),
+      .RSPQ_DEPTH(RSPQ_DEPTH),
+      .QOS_WAIT_LIMIT(QOS_WAIT_LIMIT),
+      .REC_DEPTH(REC_DEPTH),
+      .DOPQ_DEPTH(DOPQ_DEPTH)
+  ) u_adm (
       .clk(clk),
       .rst_n(rst_n),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req_write(req_write),
+      .req_line_addr(req_line_addr),
+      .req_index(req_index),
+      .req_signature(req_signature),
+      .req_qos(req_qos),
+      .req_wdata(req_wdata),
+      .req_wmask(req_wmask),
+      .iq_valid(iq_valid),
+      .iq_kind(iq_kind),
+      .iq_set(iq_set),
+      .iq_way(iq_way),
+      .iq_macro(iq_macro),
+      .iq_line_addr(iq_line_addr),
+      .iq_lines(iq_lines),
+      .iq_tag_room(iq_tag_room),
+      .iq_data_room(iq_data_room),
+      .iq_go(iq_go),
+      .fill_valid(fill_valid),
+      .fill_line_addr(fill_line_addr),
+      .fill_data(fill_data),
+      .fill_port(fill_port),
+      .fill_signature(fill_signature),
+      .fill_go(fill_go),
       .mnt_valid(mnt_valid),
       .mnt_ready(mnt_ready),
       .mnt_op(mnt_op),
@@ -466,130 +385,64 @@ module hl_bank #(
       .mnt_line_addr(mnt_line_addr),
       .mnt_set(mnt_set),
       .mnt_way(mnt_way),
-      .req_line_addr(req_line_addr),
-      .req_hold(maint_hold),
-      .port_go(port_go),
-      .port_line_addr(adm_line_addr),
-      .probe_line_addr(maint_probe_line_addr),
-      .probe_mask(maint_probe_mask),
-      .probe_hit(maint_probe_hit),
-      .room(maint_room),
-      .go(maint_go),
-      .request(maint_request),
-      .urgent(maint_urgent),
-      .op(maint_op),
-      .range(maint_range),
-      .clear(maint_clear),
-      .line_addr(maint_line_addr),
-      .set(maint_set),
-      .way(maint_way),
-      .done(maint_done),
-      .repeat_pass(maint_repeat),
-      .tag_error(maint_tag_error),
       .mnt_passed(mnt_passed),
-      .mnt_error(mnt_error)
+      .mnt_error(mnt_error),
+      .maint_go(maint_go),
+      .maint_op(maint_op),
+      .maint_range(maint_range),
+      .maint_clear(maint_clear),
+      .maint_probe_line_addr(maint_probe_line_addr),
+      .maint_probe_mask(maint_probe_mask),
+      .maint_probe_hit(maint_probe_hit),
+      .maint_done(maint_done),
+      .maint_repeat(maint_repeat),
+      .maint_tag_error(maint_tag_error),
+      .tag_init_done(tag_init_done),
+      .wq_hold(wq_hold),
+      .plain_hit4(plain_hit4),
+      .sq_full(sq_full),
+      .dop_backlog(dop_backlog),
+      .dopq_count(dopq_count),
+      .res_release(res_release),
+      .res_vb_return(res_vb_return),
+      .mq_valid(mq_valid),
+      .mshr_free(mshr_free),
+      .target_free(target_free),
+      .probe_hit(probe_hit),
+      .rec_count(rec_count),
+      .rspq_count(rspq_count),
+      .sv_rsp_valid(sv_rsp_valid),
+      .sv_take(sv_take),
+      .drsp_direct(drsp_direct),
+      .dcmp_read(dcmp_read),
+      .mshr_wbq_valid(mshr_wbq_valid),
+      .mshr_wbq_ready(mshr_wbq_ready),
+      .wbq_valid(wbq_valid),
+      .wbq_ready(wbq_ready),
+      .vb_release(vb_release),
+      .adm_valid(adm_valid),
+      .adm_kind(adm_kind),
+      .adm_set(adm_set),
+      .adm_line_addr(adm_line_addr),
+      .adm_port(adm_port),
+      .adm_index(adm_index),
+      .adm_signature(adm_signature),
+      .adm_wdata(adm_wdata),
+      .adm_wmask(adm_wmask),
+      .adm_way(adm_way),
+      .adm_macro(adm_macro),
+      .adm_lines(adm_lines),
+      .port_go(port_go),
+      .in_flight(in_flight),
+      .eligible(eligible),
+      .prio(prio),
+      .maint_hold(maint_hold),
+      .rsp_reserved(rsp_reserved),
+      .vb_credit(vb_credit),
+      .wbq_credit(wbq_credit)
   );
 
-  integer w;
-  always @(posedge clk) begin
-    for (w = 0; w < `HL_NUM_PORTS; w = w + 1) begin
-      if (!rst_n || !req_valid[w] || grant[w]) begin
-        wait_reg[w] <= {WAIT_W{1'b0}};
-      end else if (wait_reg[w] != WAIT_LIMIT) begin
-        wait_reg[w] <= wait_reg[w] + 1'b1;
-      end
-    end
-  end
-
-  // admitted operation
-  integer a;
-  always @* begin
-    adm_kind = `HL_OP_READ;
-    adm_set = {SET_W{1'b0}};
-    adm_line_addr = {`HL_LINE_ADDR_W{1'b0}};
-    adm_port = {`HL_PORT_W{1'b0}};
-    adm_index = {`HL_IDX_W{1'b0}};
-    adm_signature = {`HL_SIG_W{1'b0}};
-    adm_wdata = {`HL_LINE_W{1'b0}};
-    adm_wmask = {`HL_MASK_W{1'b0}};
-    adm_way = iq_way;
-    adm_macro = iq_macro;
-    adm_lines = iq_lines;
-    if (iq_go) begin
-      adm_kind = iq_kind;
-      adm_set = iq_set;
-      adm_line_addr = iq_line_addr;
-    end else if (fill_go) begin
-      adm_kind = `HL_OP_FILL;
-      adm_set = fill_set;
-      adm_line_addr = fill_line_addr;
-      adm_port = fill_port;
-      adm_signature = fill_signature;
-      adm_wdata = fill_data;
-      adm_wmask = {`HL_MASK_W{1'b1}};
-    end else if (maint_go) begin
-      adm_kind = `HL_OP_MAINT;
-      adm_set = maint_set;
-      adm_line_addr = maint_line_addr;
-      adm_way = maint_way;
-    end else begin
-      for (a = 0; a < `HL_NUM_PORTS; a = a + 1) begin
-        if (grant[a]) begin
-          adm_kind = req_write[a] ? `HL_OP_WRITE : `HL_OP_READ;
-          adm_line_addr = req_line_addr[a*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W];
-          adm_set = adm_line_addr[`HL_LINE_IDX_W+2+:SET_W];
-          adm_port = a[`HL_PORT_W-1:0];
-          adm_index = req_index[a*`HL_IDX_W+:`HL_IDX_W];
-          adm_signature = req_signature[a*`HL_SIG_W+:`HL_SIG_W];
-          adm_wdata = req_wdata[a*`HL_LINE_W+:`HL_LINE_W];
-          adm_wmask = req_wmask[a*`HL_MASK_W+:`HL_MASK_W];
-        end
-      end
-    end
-  end
-
-  // data operations an admitted operation may issue
-  reg [1:0] adm_dops;
-  always @* begin
-    adm_dops = 2'd0;
-    if (adm_valid) begin
-      case (adm_kind)
-        `HL_OP_READ, `HL_OP_WRITE, `HL_OP_SCRUB_DATA, `HL_OP_MAINT: adm_dops = 2'd1;
-        `HL_OP_FILL: adm_dops = 2'd2;
-        default: adm_dops = 2'd0;
-      endcase
-    end
-  end
-
-  // reservation and slot state
-  integer k;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      port_op_sr <= 5'd0;
-      dop_sr <= 8'd0;
-      scrub_sr <= 5'd0;
-      last_valid_reg <= 1'b0;
-      rsp_reserved_reg <= {(RSP_CNT_W + 1) {1'b0}};
-      vb_credit_reg <= VB_LIMIT;
-    end else begin
-      port_op_sr <= {port_op_sr[3:0], port_go};
-      dop_sr <= {dop_sr[5:0], adm_dops};
-      scrub_sr <= {scrub_sr[3:0], iq_go && iq_kind == `HL_OP_SCRUB_TAG};
-      last_valid_reg <= adm_valid;
-      rsp_reserved_reg <= rsp_reserved_reg + {{RSP_CNT_W{1'b0}}, port_go}
-          - {{RSP_CNT_W{1'b0}}, res_release} - {{RSP_CNT_W{1'b0}}, drsp_direct}
-          - {{RSP_CNT_W{1'b0}}, dcmp_read};
-      vb_credit_reg <= vb_credit_reg + {{VB_CNT_W{1'b0}}, vb_release}
-          + {{(VB_CNT_W - 2) {1'b0}}, res_vb_return}
-          - (fill_go || maint_go ? FILL_CREDITS : {(VB_CNT_W + 1) {1'b0}})
-          - {{VB_CNT_W{1'b0}}, wbq_take};
-    end
-    last_set_reg <= adm_set;
-    scrub_set_sr[0] <= iq_set;
-    for (k = 1; k < 5; k = k + 1) begin
-      scrub_set_sr[k] <= scrub_set_sr[k-1];
-    end
-  end
+  assign fill_take = fill_go;
 
   // tag pipeline
 
@@ -943,224 +796,120 @@ module hl_bank #(
       .wbq_poison(wbq_poison)
   );
 
-  // whole-line write-backs need a victim-buffer credit
-  assign wbq_valid = mshr_wbq_valid && wbq_credit;
-  assign mshr_wbq_ready = wbq_ready && wbq_credit;
-
-  // compressed read hits and extraction reads pass the decompressor
-
-  // The payload of a slot is the only part of the read line that is not zero, so folding the
-  // macros together selects it.
-  localparam DCMP_TAG_W = 1 + `HL_PORT_W + `HL_IDX_W + 1;
-  localparam MACRO_DATA_W = `HL_MACRO_DATA_W;
-  wire drsp_compressed = drsp_class == `HL_CLASS_32 || drsp_class == `HL_CLASS_16;
-  assign drsp_direct = drsp_valid && !drsp_extract && !drsp_compressed;
-  wire [2*MACRO_DATA_W-1:0] drsp_payload = drsp_class == `HL_CLASS_16 ? {
-    {MACRO_DATA_W{1'b0}},
-    drsp_data[0+:MACRO_DATA_W] | drsp_data[MACRO_DATA_W+:MACRO_DATA_W]
-        | drsp_data[2*MACRO_DATA_W+:MACRO_DATA_W] | drsp_data[3*MACRO_DATA_W+:MACRO_DATA_W]
-  } : drsp_data[0+:2*MACRO_DATA_W] | drsp_data[2*MACRO_DATA_W+:2*MACRO_DATA_W];
-  wire dcmp_out_valid;
-  wire [`HL_LINE_W-1:0] dcmp_out_line;
-  wire [DCMP_TAG_W-1:0] dcmp_out_tag;
-
-  hl_dcmp #(
-      .TAG_W(DCMP_TAG_W)
-  ) u_dcmp (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(drsp_valid && (drsp_extract || drsp_compressed)),
-      .in_payload(drsp_payload),
-      .in_tag({drsp_extract, drsp_port, drsp_index, drsp_error}),
-      .out_valid(dcmp_out_valid),
-      .out_line(dcmp_out_line),
-      .out_tag(dcmp_out_tag)
-  );
-
-  wire dcmp_extract = dcmp_out_tag[DCMP_TAG_W-1];
-  assign dcmp_read = dcmp_out_valid && !dcmp_extract;
-  wire [`HL_PORT_W-1:0] dcmp_port = dcmp_out_tag[1+`HL_IDX_W+:`HL_PORT_W];
-  wire [`HL_IDX_W-1:0] dcmp_index = dcmp_out_tag[1+:`HL_IDX_W];
-  wire dcmp_error = dcmp_out_tag[0];
-  assign ext_valid = dcmp_out_valid && dcmp_extract;
-  assign ext_mshr  = dcmp_index[`HL_MSHR_ID_W-1:0];
-  assign ext_data  = dcmp_out_line;
-  assign ext_error = dcmp_error;
-  wire unused_dcmp_index = dcmp_index[`HL_IDX_W-1];
-
-  // response queue
-
-  wire [RSP_W-1:0] c5_rsp = mp_rsp_valid ? {mp_rsp_port, mp_rsp_index, mp_rsp_data, mp_rsp_error}
-      : {mq_port, mq_index, {`HL_LINE_W{1'b0}}, 1'b1};
-  wire [RSP_W-1:0] rspq_head;
-  wire rspq_empty;
+  // response queue and decompressor
 
   assign sv_rsp_ready = sv_take;
 
-  hl_bank_mpq #(
-      .WIDTH (RSP_W),
-      .DEPTH (RSPQ_DEPTH),
-      .PUSHES(4)
-  ) u_rspq (
+  hl_bank_rsp #(
+      .RSPQ_DEPTH(RSPQ_DEPTH)
+  ) u_rsp (
       .clk(clk),
       .rst_n(rst_n),
-      .push({dcmp_read, sv_take, drsp_direct, mp_rsp_valid || res_rsp_error}),
-      .push_data({
-        dcmp_port,
-        dcmp_index,
-        dcmp_out_line,
-        dcmp_error,
-        sv_rsp_port,
-        sv_rsp_index,
-        sv_rsp_data,
-        sv_rsp_error,
-        drsp_port,
-        drsp_index,
-        drsp_data,
-        drsp_error,
-        c5_rsp
-      }),
-      .pop(rsp_ready),
-      .head(rspq_head),
-      .empty(rspq_empty),
-      .count(rspq_count),
-      .overflow(rspq_overflow)
+      .drsp_valid(drsp_valid),
+      .drsp_port(drsp_port),
+      .drsp_index(drsp_index),
+      .drsp_data(drsp_data),
+      .drsp_error(drsp_error),
+      .drsp_class(drsp_class),
+      .drsp_extract(drsp_extract),
+      .drsp_direct(drsp_direct),
+      .dcmp_read(dcmp_read),
+      .ext_valid(ext_valid),
+      .ext_mshr(ext_mshr),
+      .ext_data(ext_data),
+      .ext_error(ext_error),
+      .mp_rsp_valid(mp_rsp_valid),
+      .mp_rsp_port(mp_rsp_port),
+      .mp_rsp_index(mp_rsp_index),
+      .mp_rsp_data(mp_rsp_data),
+      .mp_rsp_error(mp_rsp_error),
+      .res_rsp_error(res_rsp_error),
+      .mq_port(mq_port),
+      .mq_index(mq_index),
+      .sv_take(sv_take),
+      .sv_rsp_port(sv_rsp_port),
+      .sv_rsp_index(sv_rsp_index),
+      .sv_rsp_data(sv_rsp_data),
+      .sv_rsp_error(sv_rsp_error),
+      .rsp_valid(rsp_valid),
+      .rsp_ready(rsp_ready),
+      .rsp_port(rsp_port),
+      .rsp_index(rsp_index),
+      .rsp_data(rsp_data),
+      .rsp_error(rsp_error),
+      .rspq_count(rspq_count),
+      .rspq_overflow(rspq_overflow)
   );
 
-  assign rsp_valid = !rspq_empty;
-  assign {rsp_port, rsp_index, rsp_data, rsp_error} = rspq_head;
+  // internal operations and error reports
 
-  // internal operations
-
-  reg scrub_in_flight;
-  integer s;
-  always @* begin
-    scrub_in_flight = 1'b0;
-    for (s = 0; s < 5; s = s + 1) begin
-      if (scrub_sr[s] && scrub_set_sr[s] == res_set) begin
-        scrub_in_flight = 1'b1;
-      end
-    end
-  end
-
-  // one scrub and one report per set until the scrub has passed
-  wire tag_report = terr_valid && !iq_scrub_queued && !scrub_in_flight;
-
-  hl_bank_iq #(
+  hl_bank_err #(
       .BANK_ID(BANK_ID),
       .NUM_SETS(NUM_SETS),
       .NUM_WAYS(NUM_WAYS),
       .TAG_DEPTH(IQ_TAG_DEPTH),
       .DATA_DEPTH(IQ_DATA_DEPTH),
       .REC_DEPTH(REC_DEPTH)
-  ) u_iq (
+  ) u_err (
       .clk(clk),
       .rst_n(rst_n),
       .adm_valid(adm_valid),
       .port_go(port_go),
-      .tag_room(iq_tag_room),
-      .data_room(iq_data_room),
-      .tag_claim(iq_tag_claim),
-      .data_claim(iq_data_claim),
-      .scrub_valid(tag_report),
-      .scrub_set(res_set),
-      .scrub_queued(iq_scrub_queued),
-      .rec_push(res_record),
-      .rec_set(res_set),
-      .rec_way(res_way),
-      .rec_count(rec_count),
-      .rec_issue(tag_dop_valid && tag_dop_respond),
-      .rec_issue_set(tag_dop_set),
-      .rec_issue_way(tag_dop_way),
-      .rec_issue_index(tag_dop_record),
-      .done_valid(done_valid),
-      .done_record(done_record),
+      .iq_tag_room(iq_tag_room),
+      .iq_data_room(iq_data_room),
+      .iq_valid(iq_valid),
+      .iq_kind(iq_kind),
+      .iq_set(iq_set),
+      .iq_way(iq_way),
+      .iq_macro(iq_macro),
+      .iq_line_addr(iq_line_addr),
+      .iq_lines(iq_lines),
+      .iq_go(iq_go),
+      .res_set(res_set),
+      .res_way(res_way),
+      .res_record(res_record),
       .dw_valid(dw_valid),
-      .dw_set(res_set),
       .dw_way(dw_way),
       .dw_lines(dw_lines),
+      .terr_valid(terr_valid),
+      .terr_uncorrectable(terr_uncorrectable),
+      .terr_way(terr_way),
+      .terr_syndrome(terr_syndrome),
+      .terr_addr(terr_addr),
+      .terr_addr_valid(terr_addr_valid),
+      .tag_dop_valid(tag_dop_valid),
+      .tag_dop_respond(tag_dop_respond),
+      .tag_dop_set(tag_dop_set),
+      .tag_dop_way(tag_dop_way),
+      .tag_dop_record(tag_dop_record),
+      .rec_count(rec_count),
       .ecc_valid(ecc_valid),
       .ecc_uncorrectable(ecc_uncorrectable),
       .ecc_kind(ecc_kind),
       .ecc_set(ecc_set),
       .ecc_way(ecc_way),
       .ecc_macro(ecc_macro),
+      .ecc_syndrome(ecc_syndrome),
       .ecc_line_addr(ecc_line_addr),
       .ecc_recorded(ecc_recorded),
       .ecc_record(ecc_record),
       .ecc_last(ecc_last),
-      .head_valid(iq_valid),
-      .head_kind(iq_kind),
-      .head_set(iq_set),
-      .head_way(iq_way),
-      .head_macro(iq_macro),
-      .head_line_addr(iq_line_addr),
-      .head_lines(iq_lines),
-      .pop(iq_go),
-      .overflow(iq_overflow),
+      .done_valid(done_valid),
+      .done_record(done_record),
+      .err_valid(err_valid),
+      .err_type(err_type),
+      .err_set(err_set),
+      .err_way(err_way),
+      .err_macro(err_macro),
+      .err_syndrome(err_syndrome),
+      .err_addr(err_addr),
+      .err_addr_valid(err_addr_valid),
+      .iq_tag_claim(iq_tag_claim),
+      .iq_data_claim(iq_data_claim),
+      .iq_overflow(iq_overflow),
       .rec_overflow(rec_overflow),
-      .rec_mismatch(rec_mismatch)
+      .rec_mismatch(rec_mismatch),
+      .errq_overflow(errq_overflow)
   );
-
-  // error reports
-
-  reg [`HL_SET_LOG_W-1:0] terr_set_wide;
-  reg [`HL_WAY_LOG_W-1:0] terr_way_wide;
-  reg [`HL_SET_LOG_W-1:0] ecc_set_wide;
-  reg [`HL_WAY_LOG_W-1:0] ecc_way_wide;
-  always @* begin
-    terr_set_wide = {`HL_SET_LOG_W{1'b0}};
-    terr_set_wide[SET_W-1:0] = res_set;
-    terr_way_wide = {`HL_WAY_LOG_W{1'b0}};
-    terr_way_wide[WAY_W-1:0] = terr_way;
-    ecc_set_wide = {`HL_SET_LOG_W{1'b0}};
-    ecc_set_wide[SET_W-1:0] = ecc_set;
-    ecc_way_wide = {`HL_WAY_LOG_W{1'b0}};
-    ecc_way_wide[WAY_W-1:0] = ecc_way;
-  end
-
-  wire [ERR_W-1:0] tag_err = {
-    terr_uncorrectable ? `HL_ERR_TAG_UNCORRECTABLE : `HL_ERR_TAG_CORRECTED,
-    terr_set_wide,
-    terr_way_wide,
-    2'b00,
-    terr_syndrome,
-    terr_addr,
-    terr_addr_valid
-  };
-  wire [ERR_W-1:0] data_err = {
-    ecc_uncorrectable ? `HL_ERR_DATA_UNCORRECTABLE : `HL_ERR_DATA_CORRECTED,
-    ecc_set_wide,
-    ecc_way_wide,
-    ecc_macro,
-    ecc_syndrome,
-    ecc_line_addr,
-    {`HL_OFFSET_W{1'b0}},
-    1'b1
-  };
-  wire [ERR_W-1:0] errq_head;
-  wire errq_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(ERRQ_DEPTH + 1)-1:0] errq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  hl_bank_mpq #(
-      .WIDTH (ERR_W),
-      .DEPTH (ERRQ_DEPTH),
-      .PUSHES(2)
-  ) u_errq (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push({ecc_valid, tag_report}),
-      .push_data({data_err, tag_err}),
-      .pop(1'b1),
-      .head(errq_head),
-      .empty(errq_empty),
-      .count(errq_count),
-      .overflow(errq_overflow)
-  );
-
-  assign err_valid = !errq_empty;
-  assign {err_type, err_set, err_way, err_macro, err_syndrome, err_addr, err_addr_valid} = errq_head;
 
 endmodule

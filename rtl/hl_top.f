@@ -1,9 +1,12 @@
 +incdir+rtl
 rtl/hl_arb_rr.v
 rtl/hl_bank.v
+rtl/hl_bank_adm.v
+rtl/hl_bank_err.v
 rtl/hl_bank_iq.v
 rtl/hl_bank_mnt.v
 rtl/hl_bank_mpq.v
+rtl/hl_bank_rsp.v
 rtl/hl_clock_gate.v
 rtl/hl_cmp.v
 rtl/hl_csr.v

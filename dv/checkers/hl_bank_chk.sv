@@ -194,9 +194,9 @@ bind hl_bank hl_bank_chk #(
     .wq_hold(wq_hold),
     .adm_kind(adm_kind),
     .adm_half(adm_set[0]),
-    .rsp_reserved(rsp_reserved_reg),
+    .rsp_reserved(rsp_reserved),
     .rspq_count(rspq_count),
-    .vb_credit(vb_credit_reg),
+    .vb_credit(vb_credit),
     .in_flight(in_flight),
     .plain_hit4(plain_hit4),
     .mq_valid(mq_valid),
@@ -220,5 +220,5 @@ bind hl_bank hl_bank_chk #(
     .maint_probe_line_addr(maint_probe_line_addr),
     .maint_probe_mask(maint_probe_mask),
     .adm_line_addr(adm_line_addr),
-    .vb_credit_before(vb_credit_reg)
+    .vb_credit_before(vb_credit)
 );
