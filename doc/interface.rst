@@ -957,11 +957,16 @@ A way is powered down in three steps:
 A way is powered up in three steps:
 
 1. Its RAMs leave sleep and ``PWR_STATUS`` clears the way.
-2. Every set of every bank receives a clear operation for the way, which writes
-   its tag entry empty without using what the RAM read, because the contents
-   are undefined after sleep. A clear reports no error and writes nothing back.
+2. After the wake-up time of the RAMs, 16 cycles, every set of every bank
+   receives a clear operation for the way, which writes its tag entry empty
+   without using what the RAM read, because the contents are lost in sleep. A
+   clear reports no error and writes nothing back.
 3. When every clear has passed the tag pipeline, lookups use the way again and
    it returns to the effective masks.
+
+``PWR_STATUS`` therefore clears a way at least 16 cycles before its first
+clear is issued, and a clear ``PWR_STATUS`` bit does not mean that the way is
+in use again. Completion is shown by ``START`` and ``PWR_DONE`` only.
 
 A change that powers down some ways and powers up others performs the
 power-down first, and ``PWR_DONE`` is set once at the end.

@@ -507,9 +507,13 @@ unit never decides a write to an off way, apart from a clear, which writes the
 empty entry that the masked read already shows.
 
 ``way_sleep`` drives the sleep pin of both tag RAMs of the way. A sleeping RAM
-neither reads nor writes and loses its content, so a way leaves ``way_off``
-only after it has been cleared in every set. The RRPV row holds every way of a
-set in one word and stays awake.
+neither reads nor writes and loses its content, and it must not be written
+for the wake-up time after its sleep pin falls (see RAM wrappers). A way
+therefore leaves ``way_off`` only after it has been cleared in every set, and
+the power unit starts the clears only once the wake-up time has passed. A
+lookup still enables the RAMs of an off way, including one that is waking,
+and the cycle-2 select discards what they return. The RRPV row holds every way
+of a set in one word and stays awake.
 
 Tag entry
 =========
@@ -1289,6 +1293,49 @@ admission choice late in the cycle, and so meets the gate latch with the same
 path as the place counter it updates. The other enables are flops and port
 valids.
 
+RAM wrappers
+============
+
+Every array sits behind ``hl_ram_sp`` (one port) or ``hl_ram_1r1w`` (one read
+and one write port). An array of up to 4,096 bits is kept in flops, and a
+larger one is tiled onto the ASAP7 macro that gives the smallest total area,
+counting a fixed overhead per macro for its halo, ring and pin access. Read
+data appears in the cycle after the read and holds until the next read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``DEPTH``, ``WIDTH``
+     - 256 by 32 (``hl_ram_sp``), 64 by 64 (``hl_ram_1r1w``)
+     - words and bits per word
+   * - ``WAKE_CYCLES``
+     - ``HL_RAM_WAKE_CYCLES``, 16
+     - cycles after the sleep pin falls during which the RAM must not be
+       accessed
+
+While ``sleep`` is high the wrapper takes the enables of the array away, and
+every word is lost. After ``sleep`` falls the array needs ``WAKE_CYCLES``
+cycles before its next access. The ASAP7 ``fakeram`` and ``fakeregfile``
+macros have no sleep pin and state no wake-up time, so the default is a figure
+chosen for the model, and it must be replaced by that of the macros taped out.
+The power sequencer takes the same default (see Way power sequencer).
+
+The simulation model of sleep sits in each wrapper and is left out of
+synthesis, which defines ``SYNTHESIS``. Each word records the count of sleeps
+at its last write. A read of a word that was not written since the latest
+sleep returns X in a four-state simulator and a pattern from a seed in a
+two-state one. The seed of each wrapper is drawn from the simulator's seed,
+and a plusarg ``+ram_seed=N`` is mixed into it. A read during the wake-up
+time returns the same, and a write then is dropped.
+
+The bound checker ``hl_ram_chk`` fails a write while the RAM is asleep or
+waking. It only counts the reads during the wake-up time, and prints the count
+at the end of the run, because the tag unit enables the RAMs of every way on
+each lookup (see Way power).
+
 Errors
 ======
 
@@ -1428,7 +1475,8 @@ tag pipeline in the next cycle. The read mux returns the register itself.
      - sets ``way_sleep``
      - up wake or finish
    * - up wake
-     - clears ``way_sleep`` of the ways up
+     - clears ``way_sleep`` of the ways up, then waits ``WAKE_CYCLES``
+       cycles
      - up request
    * - up request
      - starts a clear of the ways up in every set of every bank
@@ -1448,5 +1496,8 @@ a sleeping tag RAM already ignores the way. A sweep waits for its write-backs
 like a command, and the data of the last victim is then read out of the way
 before it sleeps.
 
-The RAM wrappers model no wake-up time. A macro that needs one must get a wait
-in the up wake state before the clears start.
+The up wake state lasts ``WAKE_CYCLES + 1`` cycles, so the clear sweep is
+requested ``WAKE_CYCLES`` cycles after the first cycle with the sleep pins
+low, and its first clear reaches a tag RAM some cycles later still.
+``WAKE_CYCLES`` of ``hl_pwr`` defaults to ``HL_RAM_WAKE_CYCLES``, as that of
+the RAM wrappers does, and the two must stay equal.

@@ -19,7 +19,9 @@ Unit tests
    * - ``leaf_secded``, ``leaf_fifo``, ``leaf_ram``, ``leaf_arb``
      - SECDED at several widths with every single-bit and sampled double-bit
        errors, FIFO depths against a queue model, both RAM wrappers on flops
-       and on macros, the round-robin arbiter
+       and on macros with sleeps that lose every word (read as X, unchecked in
+       Verilator) and the wake-up time left without access under
+       ``hl_ram_chk``, the round-robin arbiter
    * - ``port_unit``
      - every burst type and size, narrow and unaligned transfers, same-ID
        order across banks, R and B backpressure, SLVERR lines, reset in traffic
@@ -63,7 +65,10 @@ Unit tests
        margin of rules 1 and 2, at the tie of rule 3 and one macro short of it,
        without read hits in one group, at the largest counts, and with a mode
        change and a reset while a decision is in flight, then random traffic on
-       leaders and followers with mode changes and resets in mid-epoch
+       leaders and followers with mode changes and resets in mid-epoch. The
+       way power sequencer powers two ways down and one up against a
+       generator model, and the clear sweep must start exactly
+       ``HL_RAM_WAKE_CYCLES`` cycles after the sleep pins fall
    * - ``refmodel_unit``
      - the reference model on hand-made operation logs in ``dv/tests/cases``
 

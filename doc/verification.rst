@@ -1333,9 +1333,10 @@ The unit test drives no scrub operations and does not test the cancel of
 poison lines by a data write in flight (see Admission). It places no
 compressed or zero line, so a victim list of more than one line, a dirty zero
 line written back by maintenance and a way holding lines of one superblock in
-several slots are left to the top-level tests. The RAM models keep their
-content while asleep, so the test shows that a clear and ``way_off`` hide what
-a sleeping RAM held only where that content is still the old entry.
+several slots are left to the top-level tests. The RAM models lose every word
+in sleep and return X for it, so the test shows that a clear and ``way_off``
+hide the lost content. The unit test does not bind ``hl_ram_chk``, so it does
+not check the wake-up time.
 
 Planted faults
 ==============

@@ -53,6 +53,9 @@
 `define HL_MACRO_CHECK_W 9
 `define HL_MACRO_W (`HL_MACRO_DATA_W + `HL_MACRO_CHECK_W)
 
+// RAM wake-up time after the sleep pin falls, in cycles
+`define HL_RAM_WAKE_CYCLES 16
+
 // way class
 `define HL_CLASS_W 2
 `define HL_CLASS_64 2'd0

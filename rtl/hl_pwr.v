@@ -3,6 +3,7 @@
 module hl_pwr #(
     parameter NUM_SETS = 1024,
     parameter NUM_WAYS = 16,
+    parameter WAKE_CYCLES = `HL_RAM_WAKE_CYCLES,
     parameter SET_W = $clog2(NUM_SETS),
     parameter COUNT_W = 13,
     parameter MACRO_COUNT_W = 15
@@ -83,7 +84,8 @@ module hl_pwr #(
 
   // way power sequencer
   hl_pwr_ways #(
-      .NUM_WAYS(NUM_WAYS)
+      .NUM_WAYS(NUM_WAYS),
+      .WAKE_CYCLES(WAKE_CYCLES)
   ) u_ways (
       .clk(clk),
       .rst_n(rst_n),

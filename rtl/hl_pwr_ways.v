@@ -1,5 +1,8 @@
+`include "hl_defs.vh"
+
 module hl_pwr_ways #(
-    parameter NUM_WAYS = 16
+    parameter NUM_WAYS = 16,
+    parameter WAKE_CYCLES = `HL_RAM_WAKE_CYCLES
 ) (
     input wire clk,
     input wire rst_n,
@@ -30,6 +33,9 @@ module hl_pwr_ways #(
   localparam [2:0] STATE_UP_REQUEST = 3'd5;
   localparam [2:0] STATE_UP_CLEAR = 3'd6;
   localparam [2:0] STATE_FINISH = 3'd7;
+  localparam WAKE_W = (WAKE_CYCLES > 0) ? $clog2(WAKE_CYCLES + 1) : 1;
+  localparam integer WAKE_VALUE = WAKE_CYCLES;
+  localparam [WAKE_W-1:0] WAKE_LAST = WAKE_VALUE[WAKE_W-1:0];
 
   reg [2:0] state_reg;
   reg [NUM_WAYS-1:0] target_reg;
@@ -38,6 +44,7 @@ module hl_pwr_ways #(
   reg [NUM_WAYS-1:0] off_reg;
   reg [NUM_WAYS-1:0] sleep_reg;
   reg [NUM_WAYS-1:0] masked_reg;
+  reg [WAKE_W-1:0] wake_reg;
 
   wire [NUM_WAYS-1:0] start_down = pwr_ways_off & ~off_reg;
   wire [NUM_WAYS-1:0] start_up = off_reg & ~pwr_ways_off;
@@ -54,10 +61,12 @@ module hl_pwr_ways #(
       off_reg    <= {NUM_WAYS{1'b0}};
       sleep_reg  <= {NUM_WAYS{1'b0}};
       masked_reg <= {NUM_WAYS{1'b0}};
+      wake_reg   <= {WAKE_W{1'b0}};
     end else begin
       case (state_reg)
         STATE_IDLE: begin
           if (pwr_start) begin
+            wake_reg <= WAKE_LAST;
             target_reg <= pwr_ways_off;
             down_reg <= start_down;
             up_reg <= start_up;
@@ -76,11 +85,15 @@ module hl_pwr_ways #(
         end
         STATE_DOWN_SLEEP: begin
           sleep_reg <= sleep_reg | down_reg;
+          wake_reg  <= WAKE_LAST;
           state_reg <= up_any ? STATE_UP_WAKE : STATE_FINISH;
         end
+        // The RAMs leave sleep at the end of the first cycle here, and no clear may reach them
+        // for WAKE_CYCLES cycles after that, so the request waits out the whole wake-up time.
         STATE_UP_WAKE: begin
           sleep_reg <= sleep_reg & ~up_reg;
-          state_reg <= STATE_UP_REQUEST;
+          if (wake_reg == {WAKE_W{1'b0}}) state_reg <= STATE_UP_REQUEST;
+          else wake_reg <= wake_reg - 1'b1;
         end
         STATE_UP_REQUEST: state_reg <= STATE_UP_CLEAR;
         STATE_UP_CLEAR: begin

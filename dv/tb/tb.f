@@ -17,6 +17,7 @@ dv/checkers/hl_port_chk.sv
 dv/checkers/hl_csr_chk.sv
 dv/checkers/hl_csr_mnt_chk.sv
 dv/checkers/hl_pwr_ways_chk.sv
+dv/checkers/hl_ram_chk.sv
 dv/checkers/hl_bank_chk.sv
 dv/checkers/hl_tag_chk.sv
 dv/checkers/hl_data_chk.sv

@@ -1,3 +1,5 @@
+`include "hl_defs.vh"
+
 module ram_case #(
     parameter DEPTH = 16,
     parameter WIDTH = 16,
@@ -11,6 +13,7 @@ module ram_case #(
 );
 
   localparam ADDR_W = $clog2(DEPTH);
+  localparam WAKE_CYCLES = `HL_RAM_WAKE_CYCLES;
 
   reg sp_en;
   reg sp_we;
@@ -69,28 +72,51 @@ module ram_case #(
     end
   endgenerate
 
-  // reference models
+  // reference models, where sleep loses every word until it is written again
   reg [WIDTH-1:0] sp_model[0:DEPTH-1];
+  reg sp_lost[0:DEPTH-1];
   reg [WIDTH-1:0] sp_expect;
+  reg sp_expect_lost;
   reg sp_expect_valid;
   reg [WIDTH-1:0] dual_model[0:DEPTH-1];
+  reg dual_lost[0:DEPTH-1];
   reg [WIDTH-1:0] dual_expect;
+  reg dual_expect_lost;
   reg dual_expect_valid;
+  integer word;
 
   always @(posedge clk) begin
+    if (sleep) begin
+      for (word = 0; word < DEPTH; word = word + 1) begin
+        sp_lost[word]   <= 1'b1;
+        dual_lost[word] <= 1'b1;
+      end
+    end
     if (sp_en && !sleep) begin
-      if (sp_we) sp_model[sp_addr] <= sp_wdata;
-      else begin
+      if (sp_we) begin
+        sp_model[sp_addr] <= sp_wdata;
+        sp_lost[sp_addr]  <= 1'b0;
+      end else begin
         sp_expect <= sp_model[sp_addr];
+        sp_expect_lost <= sp_lost[sp_addr];
         sp_expect_valid <= 1'b1;
       end
     end
-    if (wr_en && !sleep) dual_model[wr_addr] <= wr_data;
+    if (wr_en && !sleep) begin
+      dual_model[wr_addr] <= wr_data;
+      dual_lost[wr_addr]  <= 1'b0;
+    end
     if (rd_en && !sleep) begin
       dual_expect <= dual_model[rd_addr];
+      dual_expect_lost <= dual_lost[rd_addr];
       dual_expect_valid <= 1'b1;
     end
   end
+
+  // a lost word reads as X where the simulator has four states, and is not checked otherwise
+  reg four_state;
+  reg probe;
+  integer lost_reads;
 
   function automatic [WIDTH-1:0] random_word;
     input integer unused;
@@ -112,12 +138,24 @@ module ram_case #(
 
   // outputs checked every cycle, so held data is checked too
   always @(negedge clk) begin
-    if (sp_expect_valid && sp_rdata !== sp_expect) begin
+    if (sp_expect_valid && sp_expect_lost) begin
+      lost_reads = lost_reads + 1;
+      if (four_state && sp_rdata !== {WIDTH{1'bx}}) begin
+        errors = errors + 1;
+        if (errors < 10) $display("ram %0dx%0d sp: lost word read as %h", DEPTH, WIDTH, sp_rdata);
+      end
+    end else if (sp_expect_valid && sp_rdata !== sp_expect) begin
       errors = errors + 1;
       if (errors < 10)
         $display("ram %0dx%0d sp: got %h expected %h", DEPTH, WIDTH, sp_rdata, sp_expect);
     end
-    if (dual_expect_valid && rd_data !== dual_expect) begin
+    if (dual_expect_valid && dual_expect_lost) begin
+      lost_reads = lost_reads + 1;
+      if (four_state && rd_data !== {WIDTH{1'bx}}) begin
+        errors = errors + 1;
+        if (errors < 10) $display("ram %0dx%0d 1r1w: lost word read as %h", DEPTH, WIDTH, rd_data);
+      end
+    end else if (dual_expect_valid && rd_data !== dual_expect) begin
       errors = errors + 1;
       if (errors < 10)
         $display("ram %0dx%0d 1r1w: got %h expected %h", DEPTH, WIDTH, rd_data, dual_expect);
@@ -127,6 +165,11 @@ module ram_case #(
   initial begin
     done = 1'b0;
     errors = 0;
+    lost_reads = 0;
+    probe = 1'bx;
+    four_state = (probe !== 1'b0) && (probe !== 1'b1);
+    sp_expect_lost = 1'b0;
+    dual_expect_lost = 1'b0;
     sp_expect_valid = 1'b0;
     dual_expect_valid = 1'b0;
     sp_en = 1'b0;
@@ -152,10 +195,18 @@ module ram_case #(
       wr_data = random_word(0);
     end
 
-    // random traffic with sleep
+    // random traffic, now and then a sleep of one to four cycles and the wake-up time without access
     for (cycle = 0; cycle < CYCLES; cycle = cycle + 1) begin
       @(negedge clk);
-      sleep = ($urandom_range(9, 0) == 0);
+      if ($urandom_range(39, 0) == 0) begin
+        sp_en = 1'b0;
+        rd_en = 1'b0;
+        wr_en = 1'b0;
+        sleep = 1'b1;
+        repeat ($urandom_range(4, 1)) @(negedge clk);
+        sleep = 1'b0;
+        repeat (WAKE_CYCLES) @(negedge clk);
+      end
       sp_en = ($urandom_range(3, 0) != 0);
       sp_we = ($urandom_range(2, 0) == 0);
       sp_addr = random_addr(0);
@@ -178,11 +229,11 @@ module ram_case #(
       $display("ram %0dx%0d: macro kinds %0d and %0d, expected %0d and %0d", DEPTH, WIDTH, sp_kind,
                dual_kind, SP_MACRO, DUAL_MACRO);
     end
-    if (!sp_expect_valid || !dual_expect_valid) begin
+    if (!sp_expect_valid || !dual_expect_valid || lost_reads == 0) begin
       errors = errors + 1;
-      $display("ram %0dx%0d: no read was checked", DEPTH, WIDTH);
+      $display("ram %0dx%0d: no read or no lost word was checked", DEPTH, WIDTH);
     end
-    $display("ram %0dx%0d: %0d errors", DEPTH, WIDTH, errors);
+    $display("ram %0dx%0d: %0d errors, %0d reads of lost words", DEPTH, WIDTH, errors, lost_reads);
     done = 1'b1;
   end
 

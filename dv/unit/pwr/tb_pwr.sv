@@ -14,6 +14,10 @@ module tb;
   localparam LOG_DELAY = 17;
   localparam WATCHDOG = RANDOM_CYCLES + 150000;
   localparam MAX_REPORTS = 20;
+  localparam NUM_WAYS = 16;
+  localparam WAKE_CYCLES = `HL_RAM_WAKE_CYCLES;
+  localparam SWEEP_CYCLES = 20;
+  localparam POWER_LIMIT = 200;
 
   localparam [1:0] MODE_DUEL = 2'd0;
   localparam [1:0] MODE_OFF = 2'd1;
@@ -82,6 +86,16 @@ module tb;
   wire [NUM_BANKS*COUNT_W-1:0] duel_log_hit_n;
   wire [NUM_BANKS*MACRO_COUNT_W-1:0] duel_log_macro_c;
   wire [NUM_BANKS*MACRO_COUNT_W-1:0] duel_log_macro_n;
+  reg pwr_start = 1'b0;
+  reg [NUM_WAYS-1:0] pwr_ways_off = '0;
+  wire pwr_busy;
+  wire pwr_done;
+  wire sweep_start;
+  wire sweep_clear;
+  wire [NUM_WAYS-1:0] sweep_ways;
+  wire [NUM_WAYS-1:0] way_off;
+  wire [NUM_WAYS-1:0] way_sleep;
+  wire [NUM_WAYS-1:0] ways_masked;
 
   hl_pwr #(
       .NUM_SETS(NUM_SETS)
@@ -104,18 +118,49 @@ module tb;
       .duel_log_hit_n(duel_log_hit_n),
       .duel_log_macro_c(duel_log_macro_c),
       .duel_log_macro_n(duel_log_macro_n),
-      .pwr_start(1'b0),
-      .pwr_ways_off('0),
-      .pwr_busy(),
-      .pwr_done(),
-      .sweep_start(),
-      .sweep_clear(),
-      .sweep_ways(),
-      .sweep_done(1'b0),
-      .way_off(),
-      .way_sleep(),
-      .ways_masked()
+      .pwr_start(pwr_start),
+      .pwr_ways_off(pwr_ways_off),
+      .pwr_busy(pwr_busy),
+      .pwr_done(pwr_done),
+      .sweep_start(sweep_start),
+      .sweep_clear(sweep_clear),
+      .sweep_ways(sweep_ways),
+      .sweep_done(sweep_done),
+      .way_off(way_off),
+      .way_sleep(way_sleep),
+      .ways_masked(ways_masked)
   );
+
+  // way power, with a generator model that completes each sweep after SWEEP_CYCLES
+  reg sweep_done = 1'b0;
+  int sweep_left = 0;
+  int sweeps = 0;
+  bit last_sweep_clear;
+  logic [NUM_WAYS-1:0] last_sweep_ways;
+  int wake_cycle = -1;
+  int clear_cycle = -1;
+  logic [NUM_WAYS-1:0] sleep_before = '0;
+
+  always @(negedge clk) begin
+    sweep_done = 1'b0;
+    if (sweep_left > 0) begin
+      sweep_left--;
+      if (sweep_left == 0) sweep_done = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    sleep_before <= way_sleep;
+    if (rst_n && (sleep_before & ~way_sleep) != '0) wake_cycle <= cycle;
+    if (rst_n && sweep_start) begin
+      if (sweep_left != 0) report("sweep requested while one runs");
+      sweep_left <= SWEEP_CYCLES;
+      sweeps <= sweeps + 1;
+      last_sweep_clear <= sweep_clear;
+      last_sweep_ways <= sweep_ways;
+      if (sweep_clear) clear_cycle <= cycle;
+    end
+  end
 
   // reference model, one per bank
   bit model_comp[NUM_BANKS];
@@ -545,6 +590,57 @@ module tb;
     random_phase = 1'b0;
   endtask
 
+  // one power change, idle dueling traffic meanwhile
+  task automatic power_change(input logic [NUM_WAYS-1:0] ways_off);
+    int waited = 0;
+    pwr_ways_off = ways_off;
+    pwr_start = 1'b1;
+    idle(1);
+    pwr_start = 1'b0;
+    while (!pwr_done && waited < POWER_LIMIT) begin
+      idle(1);
+      waited++;
+    end
+    if (!pwr_done) report($sformatf("power change to %04h did not complete", ways_off));
+    idle(1);
+  endtask
+
+  // Ways 1 and 2 go down and way 1 comes up again. The clear sweep of the way coming up must
+  // start exactly WAKE_CYCLES cycles after its sleep pins fell.
+  task automatic run_way_power();
+    power_change(16'h0006);
+    if (sweeps != 1 || last_sweep_clear || last_sweep_ways != 16'h0006)
+      report("power-down did not sweep ways 1 and 2 with a clean-and-invalidate");
+    if (way_off != 16'h0006 || way_sleep != 16'h0006 || ways_masked != 16'h0006)
+      report($sformatf(
+             "after power-down way_off %04h, way_sleep %04h, masked %04h",
+             way_off,
+             way_sleep,
+             ways_masked
+             ));
+
+    power_change(16'h0004);
+    if (sweeps != 2 || !last_sweep_clear || last_sweep_ways != 16'h0002)
+      report("power-up did not clear way 1");
+    if (clear_cycle - wake_cycle != WAKE_CYCLES)
+      report($sformatf(
+             "clear sweep %0d cycles after the sleep pins fell, expected %0d",
+             clear_cycle - wake_cycle,
+             WAKE_CYCLES
+             ));
+    if (way_off != 16'h0004 || way_sleep != 16'h0004 || ways_masked != 16'h0004)
+      report($sformatf(
+             "after power-up way_off %04h, way_sleep %04h, masked %04h",
+             way_off,
+             way_sleep,
+             ways_masked
+             ));
+    $display("way power: clear sweep %0d cycles after the sleep pins fell",
+             clear_cycle - wake_cycle);
+
+    power_change(16'h0000);
+  endtask
+
   initial begin
     for (int set = 0; set < NUM_SETS; set++) begin
       if (is_leader_c(set)) sets_c.push_back(set);
@@ -565,6 +661,8 @@ module tb;
     @(negedge clk);
     idle(3);
     rst_n = 1'b1;
+
+    run_way_power();
 
     // rule boundaries, each against the state the previous one left
     run_directed("miss margin not passed", 100, 128, '{0, 0, 0, 50}, '{0, 0, 0, 50},

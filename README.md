@@ -104,7 +104,8 @@ synthesis tool and their options are set in `tools/tools.mk`, and
   every cleaned line, with the `MNT_DONE` interrupt.
 - Way power-down and power-up (`PWR_CTRL`): the ways leave the allocation
   masks, every set is cleaned and invalidated, and their tag and data RAMs
-  are put to sleep, and power-up clears their tags before they return.
+  are put to sleep, and power-up waits the RAMs' wake-up time and clears
+  their tags before they return. The RAM models lose every word in sleep.
   Partition masks can change under traffic.
 - Clock-gate enables for idle compressors, decompressors and predictors,
   through the clock-gate wrapper.
@@ -169,7 +170,8 @@ took 175 s with three rows at a time.
 | Maintenance throughput | A bank takes at most one maintenance operation every three cycles, and a range clean that may need another pass holds the bank's operation register for the whole pass, so a range command costs about 8 cycles per superblock per bank. No make target measures it. |
 | Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible, a poison or scrub operation can take its urgent cycle, and an operation short of victim-buffer credits or queue room waits. `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
 | Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. Invalidate is tested only without traffic to its scope. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
-| Sleep and wake-up | The RAM models keep their contents while asleep and have no wake-up time, so lost contents are never simulated and power-up clears start right after sleep is released. A macro that needs a wake-up time needs a wait added there. |
+| Reads of waking tag RAMs | The tag unit enables the tag RAMs of every way on each lookup, off ways included, so a lookup in the 16-cycle wake-up time after a power-up reads a waking RAM. The way select discards the data, which the simulation model returns as X. The bound checker `hl_ram_chk` fails writes to a sleeping or waking RAM but only counts these reads, and `top_mnt_power` makes six of them. The tag unit must keep the RAMs of an off way disabled for reads before the count can become an assertion. |
+| RAM wake-up time | The 16 cycles (`HL_RAM_WAKE_CYCLES`) are the model's figure, because the ASAP7 macros have no sleep pin and state no wake-up time. |
 | No formal proofs, no coverage target | The SymbiYosys proofs and the line and branch coverage target are not written. |
 | Timing misses the clock by 307 ps in the synthesis tool's estimate (`make synth`) | The worst path runs from a port's bank request queue through the admission choice into the tag pipeline's cycle-1 registers. The holds added for maintenance operations and full sample queues sit on it. Earlier worst paths were removed in the RTL: the fill buffer's offer (70 ps), now registered, the APB address into the error counters (156 ps), now decoded in the APB setup phase, and the admission choice into the predictor's sample-place counter (128 ps), now registered. Registering the admission choice itself is the next step. The netlist report before buffering misses by 2,055 ps. Layout, the equivalence check and the gate-level test are not built. |
 | Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another. The write-back rate with compressed victims is not measured. |
