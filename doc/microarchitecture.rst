@@ -1441,9 +1441,12 @@ completes in the cycle the vector is empty. ``WB_SLOTS`` is
 ``2 * VB_ENTRIES`` per write-back unit, so the vector is 64 bits at the full
 size.
 
-Synthesized alone (``make synth-hl_csr``), the register block with both units
-meets the 1,875 ps clock with 59 ps of slack in 1,635 um2. Its worst path runs
-from the stage's fold through the queue-room test into the group increment.
+Synthesized alone (``make synth-hl_csr``), the register block with the
+generator, the error log and the counters meets the 1,875 ps clock with
+101.6 ps of slack in 1,569 um2. Its worst path runs from the stage's fold
+through the queue-room test into the group increment. The power unit
+(``make synth-hl_pwr``) meets it with 267.7 ps in 845 um2, and its worst path
+lies in a dueling engine's product register, not in the sequencer.
 
 Way power sequencer
 -------------------

@@ -148,9 +148,11 @@ worst slack of -2,055 ps, on high-fanout nets such as the write data into the
 data macros of a bank. Synthesized alone from the same constraints, the
 compressor meets the clock with +373.7 ps (`make synth TOP=hl_cmp`), the
 decompressor with +503.0 ps (`make synth TOP=hl_dcmp`), the predictor with
-+160.7 ps (`make synth-hl_pred`), set dueling with +276 ps
-(`make synth-hl_pwr`) and the register block with its command generator with
-+59 ps (`make synth-hl_csr`). Layout has not been run.
++160.7 ps (`make synth-hl_pred`), the power unit (set dueling and the way
+power sequencer) with +267.7 ps (`make synth-hl_pwr`) and the register block
+with its command generator, error log and counters with +101.6 ps
+(`make synth-hl_csr`), the last two as the worst slack of the netlist timing
+report. Layout has not been run.
 
 Planted faults (`make mutants`): the table holds 72 drawn rows. Of the 60 that
 still apply, 47 are killed by their tests, 1 is proven equivalent, 2 are
