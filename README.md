@@ -174,6 +174,7 @@ took 175 s with three rows at a time.
 | Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. Invalidate is tested only without traffic to its scope. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
 | Reads of waking tag RAMs | The tag unit enables the tag RAMs of every way on each lookup, off ways included, so a lookup in the 16-cycle wake-up time after a power-up reads a waking RAM. The way select discards the data, which the simulation model returns as X. The bound checker `hl_ram_chk` fails writes to a sleeping or waking RAM but only counts these reads, and `top_mnt_power` makes six of them. The tag unit must keep the RAMs of an off way disabled for reads before the count can become an assertion. |
 | RAM wake-up time | The 16 cycles (`HL_RAM_WAKE_CYCLES`) are the model's figure, because the ASAP7 macros have no sleep pin and state no wake-up time. |
+| Reset while ways are asleep | Reset wakes every RAM at its first edge, and the tag unit writes set 0 in every cycle of reset and then one set per cycle, so the first writes of its reset sweep fall in the wake-up time and are lost in the model. A copy of `top_mnt_power` with an 8-cycle reset after a power-down, run outside the repository, failed `hl_ram_chk` 256 times, left X in the tags and hung its next power change. No committed test resets while a way is asleep, though `top_mnt_reset` would if its power-down finished before the reset. The reset sweep must not write a RAM before its wake-up time has passed, which can add up to 16 cycles to the time until `STATUS.INIT_DONE`. |
 | No formal proofs, no coverage target | The SymbiYosys proofs and the line and branch coverage target are not written. |
 | Timing misses the clock by 307 ps in the synthesis tool's estimate (`make synth`) | The worst path runs from a port's bank request queue through the admission choice into the tag pipeline's cycle-1 registers. The holds added for maintenance operations and full sample queues sit on it. Earlier worst paths were removed in the RTL: the fill buffer's offer (70 ps), now registered, the APB address into the error counters (156 ps), now decoded in the APB setup phase, and the admission choice into the predictor's sample-place counter (128 ps), now registered. Registering the admission choice itself is the next step. The netlist report before buffering misses by 2,055 ps. Layout, the equivalence check and the gate-level test are not built. |
 | Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another. The write-back rate with compressed victims is not measured. |
