@@ -424,6 +424,27 @@ free, either outcome is correct and the testbench accepts both.
        mask then also leaves the line unplaced. The change never loses or
        duplicates data
 
+Misses to one line
+------------------
+
+A miss takes a miss status holding register (MSHR) for its line, and a later
+miss to the line joins the MSHR while it is held. An MSHR whose line is placed
+is held until its fill passes the tag pipeline. Some MSHRs leave without a
+fill: those of a miss whose port's effective mask was empty when it passed the
+tag pipeline, and those whose memory read fails with no write merged. A read
+miss or a partial write miss reads memory and holds its MSHR at least until
+the R handshake of that read. A miss that writes the whole line reads nothing
+and may leave at once. An MSHR that leaves without a fill has left 16 cycles
+after the R handshake of its read, or for a miss that writes the whole line,
+16 cycles after the AW handshake of its write-back.
+
+A later miss that joins such an MSHR ends with it, so its line is not placed
+either and a read among its requests is answered with the MSHR's data and
+response. A later miss that passes the tag pipeline after the MSHR has left
+takes a new MSHR, reads memory again and is placed by its own mask. Which of the
+two happens is free only for a miss that passes the tag pipeline within those
+16 cycles, or before that AW handshake for a miss that wrote the whole line.
+
 Latency and bandwidth
 ---------------------
 
@@ -568,7 +589,8 @@ as a write miss is. A line whose data has become all zero comes back as a zero
 line, and one that has grown takes a larger slot or another way. The line keeps
 its poison bit through extraction and refill unless the write is a full-line
 write, and an uncorrectable error on the read of the old data poisons it like a
-master read error.
+master read error. That error also poisons the other data lines of the way, as
+Error detection says.
 
 Where requests meet
 -------------------
@@ -810,6 +832,54 @@ the same bit in the same cycle. The error counts follow the log one cycle later.
 A write with no strobe set to ``ERR_CORRECTED`` or ``ERR_UNCORRECTABLE`` clears
 nothing.
 
+Error detection
+---------------
+
+Tag entries and data macros are checked when they are read. Every lookup reads
+the tag entries of all ways of its set. Requests, fills and maintenance
+operations look up their set, and a clear does not. Each 16 B data macro is
+checked on its own, and data is read as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Macros read and checked
+   * - read hit
+     - the macros of the line's class and slot, none for a zero line
+   * - write hit performed in place
+     - the macros that the write covers only in part
+   * - write hit that extracts a line
+     - the macros of the line, none when the write covers the whole line
+   * - eviction of a dirty line, clean of a dirty line
+     - the macros of the line
+   * - eviction of a clean line, invalidation
+     - none
+
+Each macro in error is one error, logged and counted on its own, so a read of
+a 64 B line with a flipped bit in all four macros reports four corrected
+errors. A corrected data error is written back corrected, and later reads do
+not find it. An uncorrectable data error stays in its macro until the macro is
+written whole, and every read that finds it reports it again.
+
+A corrected tag error is reported once, by the first operation that finds it,
+and the entry is then rewritten. Operations that read the entry before it is
+rewritten report nothing more. An uncorrectable tag error is reported by every
+request, fill or maintenance operation that meets it, and the first of them
+invalidates the faulty ways.
+
+A partial write performed in place whose read finds an uncorrectable error
+writes nothing and is answered SLVERR, also when the line is already poisoned.
+A partial write that extracts its line is merged and answered OKAY whatever its
+read finds.
+
+An uncorrectable data error found by a read hit, by a write performed in place
+or by the read of an extraction poisons every data line that its way holds
+when the error is found, the line read included. A double-bit error in one
+macro of a 4x way therefore poisons all four lines. Zero lines of the way keep
+their data in the tag and are not poisoned. Each poisoned line keeps its poison
+through a later extraction and refill unless a full-line write clears it.
+
 Error injection
 ---------------
 
@@ -912,6 +982,28 @@ port load. A command completes when every one of its operations has passed the
 tag pipeline and every write-back that was in the victim buffer one cycle after
 the last of them passed has its B response. Memory then holds every line the
 command cleaned and every line evicted before its last operation passed.
+
+An invalidate can run while its scope takes reads and writes. It acts on each
+line when the line's operation passes the tag pipeline, and a request to the
+line falls on one side of that operation. A request held at admission behind
+the waiting operation falls after it. The outcome on each side is as follows:
+
+* A write that passes the tag pipeline before the operation is dropped with
+  the line when the line is still dirty in the tags as the operation passes.
+  When the line was evicted in between, its write-back takes the write to
+  memory.
+* A write that passes after the operation is kept. It misses and is placed as
+  any write miss.
+* A read that passes before the operation returns the cached data, and a read
+  that passes after it returns memory's data with the kept writes merged.
+
+A set-and-way operation acts only on the lines its way holds as it passes, so a
+line of the same set placed in another way, or placed in the way after the
+operation, stays. Ordering gives which side a request may fall on. An invalidate
+writes nothing to memory itself, apart from the merged data of a miss that is
+not placed. At completion memory therefore holds, for every line of the scope,
+the data it held at the start or a write-back made while the command ran, and a
+line dropped by the command reads that data until it is written again.
 
 Errors do not stop a command. Every error logged between the start and the
 completion sets ``MNT_STATUS.ERROR``, whatever request met it, and is logged
