@@ -3,6 +3,7 @@
 import argparse
 import sys
 
+import hl_ref_err
 import hl_ref_pred
 from hl_ref_mnt import MAINT_FIELDS, Maintenance
 
@@ -49,6 +50,12 @@ WRITE_FIELDS = {"wmask", "wdata"}
 ERROR_FIELDS = {"inval"}
 RESET_FIELDS = {"cycle", "bank"}
 RESET_SIZE_FIELDS = {"sets", "ways"}
+MEMORY_READ_FIELDS = {"cycle", "bank", "line", "id", "resp"}
+MEMORY_WRITE_FIELDS = {"cycle", "bank", "line", "id"}
+
+# cycles after the R handshake of its memory read by which an MSHR that leaves without a fill
+# has left, as the interface specification states
+MSHR_RELEASE_CYCLES = 16
 
 
 class Mismatch(Exception):
@@ -274,7 +281,7 @@ def parse_record(text, lineno, form=None):
 
     parsed = {}
     for key, value in fields.items():
-        if key in ("op", "result", "mnt"):
+        if key in ("op", "result", "mnt") or key in hl_ref_err.TEXT_FIELDS:
             parsed[key] = value
         else:
             parsed[key] = parse_int(value, key, lineno)
@@ -286,6 +293,12 @@ def parse_record(text, lineno, form=None):
         required = RESET_FIELDS
     elif kind in hl_ref_pred.RECORD_FIELDS:
         allowed = required = hl_ref_pred.RECORD_FIELDS[kind]
+    elif kind in hl_ref_err.RECORD_FIELDS:
+        allowed = required = hl_ref_err.RECORD_FIELDS[kind]
+    elif kind == "mrd":
+        allowed = required = MEMORY_READ_FIELDS
+    elif kind == "mwr":
+        allowed = required = MEMORY_WRITE_FIELDS
     elif kind == "op":
         op = parsed.get("op")
         result = parsed.get("result")
@@ -445,6 +458,10 @@ class Bank:
                      for _ in range(self.num_sets)]
         self.resident = {}
         self.pending = {}
+        # R handshake cycle of the memory read of an MSHR that leaves without a fill
+        self.release = {}
+        # whether the MSHR of a line reads memory, which a miss writing the whole line does not
+        self.reads = {}
 
 
 # outcomes of the misses to one line that the log cannot tell apart
@@ -486,9 +503,12 @@ class Model:
                           victims=0, dirty_victims=0, tag_errors=0, resets=0,
                           fills_64=0, fills_32=0, fills_16=0, fills_zero=0,
                           class_unknown=0, extractions=0, evicted_lines=0,
-                          zero_victims=0, multi_victims=0)
+                          zero_victims=0, multi_victims=0, memory_reads=0, mshr_released=0,
+                          mshr_release_races=0)
+        self.exact_release = False
         self.pred = hl_ref_pred.PredReplay(self, Mismatch, predictor)
         self.maintenance = Maintenance(self, Mismatch, LogError)
+        self.errors = hl_ref_err.ErrorReplay(self, Mismatch, LogError)
 
     # line data
 
@@ -517,7 +537,7 @@ class Model:
         sb_addr = line_addr >> 2
         bank = bank_of(sb_addr)
         # scrub and poison name the set only, as a tag in error gives no address
-        set_only = record["op"] in ("scrub_tag", "scrub_data", "poison")
+        set_only = record.get("op") in ("scrub_tag", "scrub_data", "poison")
         if bank != record["bank"] and not set_only:
             raise Mismatch("line 0x%09x folds to bank %d, logged in bank %d"
                            % (line_addr, bank, record["bank"]))
@@ -532,6 +552,14 @@ class Model:
             self.pred.check_late(record["cycle"])
             if record.kind in hl_ref_pred.RECORD_FIELDS:
                 self.pred.apply_record(record)
+                if record.kind == "reg":
+                    self.errors.register_write(record)
+            elif record.kind in hl_ref_err.RECORD_FIELDS:
+                self.errors.apply_record(record)
+            elif record.kind == "mrd":
+                self.apply_memory_read(record)
+            elif record.kind == "mwr":
+                self.apply_memory_write(record)
             elif record.kind == "reset":
                 self.apply_reset(record)
             else:
@@ -551,10 +579,42 @@ class Model:
         self.stats["resets"] += 1
         bank = self.banks[record["bank"]]
         self.pred.reset(bank.bank_id)
+        self.errors.reset(bank.bank_id)
         for line_addr in list(self.data):
             if bank_of(line_addr >> 2) == bank.bank_id:
                 self.forget(line_addr)
         bank.reset()
+
+    def apply_memory_read(self, record):
+        # an MSHR that will not fill leaves once its memory read has returned
+        line_addr = record["line"]
+        if line_addr >> 34 or record["resp"] not in (0, 1, 2, 3):
+            raise LogError("line %d: memory read out of range" % record.lineno)
+        bank = self.banks[bank_of(line_addr >> 2)]
+        outcomes = bank.pending.get(line_addr)
+        if outcomes is None:
+            return
+        failed = record["resp"] >= 2
+        following = set()
+        for outcome in outcomes:
+            if outcome == NO_FILL or (failed and not outcome[1]):
+                following.add(NO_FILL)
+            else:
+                following.add(outcome)
+        bank.pending[line_addr] = following
+        if NO_FILL in following:
+            bank.release[line_addr] = record["cycle"]
+        self.stats["memory_reads"] += 1
+
+    def apply_memory_write(self, record):
+        # a miss that writes the whole line and is not placed leaves with its write-back
+        line_addr = record["line"]
+        if line_addr >> 34:
+            raise LogError("line %d: memory write out of range" % record.lineno)
+        bank = self.banks[bank_of(line_addr >> 2)]
+        outcomes = bank.pending.get(line_addr)
+        if outcomes is not None and NO_FILL in outcomes and line_addr not in bank.release:
+            bank.release[line_addr] = record["cycle"]
 
     def apply_op(self, record):
         if not 0 <= record["bank"] < NUM_BANKS:
@@ -562,6 +622,7 @@ class Model:
         bank = self.banks[record["bank"]]
         op = record["op"]
         result = record["result"]
+        self.errors.before_op(bank, record)
 
         if op == "maint":
             self.maintenance.apply(bank, record)
@@ -707,7 +768,30 @@ class Model:
         outcomes = bank.pending.get(line_addr)
         if outcomes is None:
             bank.pending[line_addr] = {new}
+            bank.reads[line_addr] = not write or wmask != FULL_MASK
             return
+        release = bank.release.get(line_addr)
+        if self.exact_release and release is None and bank.reads.get(line_addr, True):
+            # the MSHR is held at least until its memory read returns
+            following = set()
+            for outcome in outcomes:
+                if outcome == NO_FILL:
+                    following.add(NO_FILL)
+                elif outcome[1]:
+                    following.add(fill_outcome(True, outcome[2] | wmask))
+                else:
+                    following.add(fill_outcome(write, wmask))
+            bank.pending[line_addr] = merge_outcomes(following)
+            return
+        if self.exact_release and release is not None and \
+                record["cycle"] > release + MSHR_RELEASE_CYCLES:
+            self.stats["mshr_released"] += 1
+            bank.pending[line_addr] = {new}
+            bank.reads[line_addr] = not write or wmask != FULL_MASK
+            del bank.release[line_addr]
+            return
+        if self.exact_release:
+            self.stats["mshr_release_races"] += 1
         following = set()
         for outcome in outcomes:
             if outcome == NO_FILL:
@@ -735,6 +819,7 @@ class Model:
             raise Mismatch("fill dirty %d, model expects %d" % (dirty, not dirty))
         self.pred.take_fill(bank, record, line_addr)
         del bank.pending[line_addr]
+        bank.release.pop(line_addr, None)
         if record["poison"]:
             self.forget(line_addr, keep=fills[dirty][2])
 
@@ -950,6 +1035,7 @@ def run(log_path, num_sets, num_ways, shadow_path=None, out=None, mix=None, pred
     model = Model(num_sets, num_ways, mix, predictor)
     form = LogForm()
     records = read_log(log_path, form)
+    model.exact_release = any(record.kind == "mrd" for record in records)
     model.pred.compression_logged = bool(form.compressed)
     for record in records:
         model.apply(record)

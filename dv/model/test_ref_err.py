@@ -1,0 +1,185 @@
+import io
+import os
+import random
+import sys
+import tempfile
+import unittest
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import hl_refmodel as ref
+
+FULL = (1 << 64) - 1
+# line 0 of superblock 0 and line 0 of superblock 0x11, both in bank 0 and set 0
+SB_A = 0x000000000
+SB_B = 0x000000044
+
+
+def small_line(value):
+    # one raw word and fifteen zero words code to 16 B
+    return value & 0xFFFFFFFF
+
+
+def wide_line(seed):
+    generator = random.Random(seed)
+    return generator.getrandbits(512)
+
+
+def write(cycle, line, result, wdata, wmask=FULL, way=0, line_class=None, slot=0, extract=None):
+    text = ("op cycle=%d bank=0 op=write line=0x%09x port=0 index=0x00 result=%s way=%d"
+            % (cycle, line, result, way))
+    if result == "hit":
+        text += " class=%d slot=%d extract=%d" % (line_class, slot, extract)
+    return text + " alloc=0x000f wmask=0x%016x wdata=0x%0128x\n" % (wmask, wdata & ref.expand_mask(wmask))
+
+
+def fill(cycle, line, way, line_class, slot, poison=0):
+    return ("op cycle=%d bank=0 op=fill line=0x%09x port=0 index=0x00 result=none way=%d "
+            "placed=1 alloc=0x000f dirty=1 poison=%d victim=0 comp=1 zdet=1 class=%d slot=%d "
+            "zero=0\n" % (cycle, line, way, poison, line_class, slot))
+
+
+def read(cycle, line, result, way=0, line_class=0, slot=0, inval=None):
+    text = ("op cycle=%d bank=0 op=read line=0x%09x port=0 index=0x00 result=%s way=%d "
+            "alloc=0x000f" % (cycle, line, result, way))
+    if result == "hit":
+        text += " class=%d slot=%d" % (line_class, slot)
+    if inval is not None:
+        text += " inval=0x%04x" % inval
+    return text + "\n"
+
+
+def fault(cycle, line, target, bits):
+    return "fault cycle=%d bank=0 line=0x%09x target=%s bits=%d\n" % (cycle, line, target, bits)
+
+
+def errcnt(cycle, corrected, uncorrectable):
+    return "errcnt cycle=%d bank=0 corrected=%d uncorrectable=%d\n" % (cycle, corrected,
+                                                                        uncorrectable)
+
+
+def two_small_lines():
+    # lines 0 and 1 of superblock A, 16 B each, in slots 0 and 1 of way 0
+    return (write(10, SB_A, "miss", small_line(0x11)) + fill(20, SB_A, 0, 2, 0) +
+            write(30, SB_A + 1, "miss", small_line(0x22)) + fill(40, SB_A + 1, 0, 2, 1))
+
+
+def one_wide_line():
+    return write(10, SB_A, "miss", wide_line(1)) + fill(20, SB_A, 0, 0, 0)
+
+
+class LogCase(unittest.TestCase):
+    def setUp(self):
+        self.folder = tempfile.TemporaryDirectory()
+
+    def tearDown(self):
+        self.folder.cleanup()
+
+    def replay(self, text):
+        path = os.path.join(self.folder.name, "test.log")
+        with open(path, "w") as handle:
+            handle.write("reset cycle=0 bank=0 sets=2 ways=4\n" + text)
+        return ref.run(path, 2, 4, out=io.StringIO(), predictor=False)
+
+    def mismatch(self, text, pattern):
+        with self.assertRaisesRegex(ref.Mismatch, pattern):
+            self.replay(text)
+
+
+class ErrorCase(LogCase):
+    def test_uncorrectable_data_counts_every_read(self):
+        text = (two_small_lines() + fault(50, SB_A, "data", 2) +
+                read(60, SB_A, "hit", 0, 2, 0) + read(70, SB_A, "hit", 0, 2, 0) +
+                read(80, SB_A + 1, "hit", 0, 2, 1))
+        model = self.replay(text + errcnt(90, 0, 2))
+        self.assertEqual(model.stats["errors_uncorrectable"], 2)
+        self.mismatch(text + errcnt(90, 0, 1), "model counts 0 and 2")
+
+    def test_corrected_macros_of_a_wide_line(self):
+        # four faulty macros, one read in part by a write in place and one written whole
+        wmask = 0xFF | (0xFFFF << 16)
+        text = (one_wide_line() + fault(30, SB_A, "data", 1) +
+                write(40, SB_A, "hit", wide_line(2), wmask, 0, 0, 0, 0) +
+                read(50, SB_A, "hit", 0, 0, 0) + read(60, SB_A, "hit", 0, 0, 0))
+        self.replay(text + errcnt(70, 3, 0))
+        self.mismatch(text + errcnt(70, 4, 0), "model counts 3 and 0")
+
+    def test_extraction_poisons_the_way(self):
+        text = (two_small_lines() + fault(50, SB_A, "data", 2) +
+                write(60, SB_A, "hit", small_line(0x33), 0xFF, 0, 2, 0, 1) +
+                fill(70, SB_A, 0, 2, 0, poison=1) +
+                write(80, SB_A + 1, "hit", small_line(0x44), 0xF, 0, 2, 1, 1))
+        model = self.replay(text + fill(90, SB_A + 1, 0, 2, 1, poison=1) + errcnt(100, 0, 1))
+        self.assertEqual(model.stats["poison_checks"], 2)
+        self.mismatch(text + fill(90, SB_A + 1, 0, 2, 1, poison=0), "without its poison")
+
+    def test_full_line_write_clears_poison(self):
+        text = (two_small_lines() + fault(50, SB_A, "data", 2) + read(60, SB_A, "hit", 0, 2, 0) +
+                write(70, SB_A + 1, "hit", small_line(0x55), FULL, 0, 2, 1, 1) +
+                fill(80, SB_A + 1, 0, 2, 1, poison=0))
+        self.replay(text)
+
+    def test_uncorrectable_tag(self):
+        text = one_wide_line() + fault(30, SB_A, "tag", 2)
+        self.replay(text + read(40, SB_B, "tag_error", inval=0x1) + errcnt(50, 0, 1))
+        self.mismatch(text + read(40, SB_B, "miss"), "not reported")
+        self.mismatch(text + read(40, SB_B, "tag_error", inval=0x2), "not reported")
+
+    def test_tag_error_without_fault(self):
+        text = one_wide_line() + fault(30, SB_A, "data", 1)
+        self.mismatch(text + read(40, SB_B, "tag_error", inval=0x1), "no uncorrectable fault")
+
+    def test_corrected_tag_counts_once(self):
+        text = (one_wide_line() + fault(30, SB_A, "tag", 1) + read(40, SB_A, "hit", 0, 0, 0) +
+                read(50, SB_A, "hit", 0, 0, 0))
+        self.replay(text + errcnt(60, 1, 0))
+        self.mismatch(text + read(55, SB_B, "tag_error", inval=0x1), "correctable|no uncorrect")
+
+    def test_counter_write_clears(self):
+        text = (two_small_lines() + fault(50, SB_A, "data", 2) + read(60, SB_A, "hit", 0, 2, 0) +
+                "reg cycle=70 bank=0 addr=0x068 data=0x00000000\n" +
+                read(80, SB_A, "hit", 0, 2, 0))
+        self.replay(text + errcnt(90, 0, 1))
+
+    def test_fault_on_a_line_not_held(self):
+        self.mismatch(fault(10, SB_A, "data", 2), "does not hold")
+
+
+def read_miss(cycle, line, alloc):
+    return ("op cycle=%d bank=0 op=read line=0x%09x port=0 index=0x00 result=miss way=0 "
+            "alloc=0x%04x\n" % (cycle, line, alloc))
+
+
+def memory_read(cycle, line, resp=0):
+    return "mrd cycle=%d bank=0 line=0x%09x id=0x00 resp=%d\n" % (cycle, line, resp)
+
+
+def clean_fill(cycle, line):
+    return ("op cycle=%d bank=0 op=fill line=0x%09x port=0 index=0x00 result=none way=0 "
+            "placed=1 alloc=0x000f dirty=0 poison=0 victim=0 comp=1 zdet=1 class=0 slot=0 "
+            "zero=0\n" % (cycle, line))
+
+
+class ReleaseCase(LogCase):
+    def test_join_while_the_read_is_out(self):
+        text = read_miss(10, SB_A, 0x0) + read_miss(20, SB_A, 0xF)
+        self.mismatch(text + memory_read(60, SB_A) + clean_fill(80, SB_A), "empty allocation")
+
+    def test_new_mshr_after_release(self):
+        text = read_miss(10, SB_A, 0x0) + memory_read(60, SB_A) + read_miss(77, SB_A, 0xF)
+        model = self.replay(text + memory_read(140, SB_A) + clean_fill(160, SB_A))
+        self.assertEqual(model.stats["mshr_released"], 1)
+
+    def test_either_inside_the_window(self):
+        text = read_miss(10, SB_A, 0x0) + memory_read(60, SB_A) + read_miss(76, SB_A, 0xF)
+        model = self.replay(text + memory_read(140, SB_A) + clean_fill(160, SB_A))
+        self.assertEqual(model.stats["mshr_release_races"], 1)
+        self.replay(text)
+
+    def test_failed_read_leaves_without_fill(self):
+        text = read_miss(10, SB_A, 0xF) + memory_read(60, SB_A, 2) + read_miss(90, SB_A, 0x0)
+        self.mismatch(text + clean_fill(120, SB_A), "empty allocation")
+
+
+if __name__ == "__main__":
+    unittest.main()
