@@ -37,4 +37,41 @@ package hl_tb_log;
     end
   endfunction
 
+  function automatic void memory_read(bit [33:0] line, bit [7:0] id, bit [1:0] resp);
+    longint unsigned now;
+    now = stamp();
+    hl_oplog_pkg::write(now, '0, $sformatf(
+                        "mrd cycle=%0d bank=0 line=0x%09h id=0x%02h resp=%0d", now, line, id, resp
+                        ));
+  endfunction
+
+  function automatic void memory_write(bit [33:0] line, bit [7:0] id);
+    longint unsigned now;
+    now = stamp();
+    hl_oplog_pkg::write(now, '0, $sformatf(
+                        "mwr cycle=%0d bank=0 line=0x%09h id=0x%02h", now, line, id));
+  endfunction
+
+  // the line whose fill took an armed error injection, and the error counters read back
+  function automatic void fault_site(int bank, bit [33:0] line, bit target, int bits);
+    longint unsigned now;
+    now = stamp();
+    hl_oplog_pkg::write(now, '0, $sformatf(
+                        "fault cycle=%0d bank=%0d line=0x%09h target=%s bits=%0d",
+                        now,
+                        bank,
+                        line,
+                        target ? "data" : "tag",
+                        bits
+                        ));
+  endfunction
+
+  function automatic void error_counts(bit [31:0] corrected, bit [31:0] uncorrectable);
+    longint unsigned now;
+    now = stamp();
+    hl_oplog_pkg::write(
+        now, '0, $sformatf(
+        "errcnt cycle=%0d bank=0 corrected=%0d uncorrectable=%0d", now, corrected, uncorrectable));
+  endfunction
+
 endpackage

@@ -136,6 +136,7 @@ module hl_tb_mem #(
       end
 
       if (rvalid && rready) begin
+        hl_tb_log::memory_read(r_current.line, r_current.id, rresp);
         read_id_open[r_current.id] = 0;
         mem_reads_open[MASTER]--;
         r_busy = 0;
@@ -188,6 +189,7 @@ module hl_tb_mem #(
         if (line_writes_open.exists(awaddr[39:6]))
           fail($sformatf(
                "master %0d AW: line %010h written again before the earlier B", MASTER, awaddr));
+        hl_tb_log::memory_write(awaddr[39:6], awid);
         line_writes_open[awaddr[39:6]] = 1;
         write_id_open[awid] = 1;
         request.id = awid;
