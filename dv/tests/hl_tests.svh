@@ -1809,6 +1809,7 @@ endtask
 `include "hl_tests_pred.svh"
 `include "hl_tests_mnt.svh"
 `include "hl_tests_work.svh"
+`include "hl_tests_err.svh"
 `endif
 
 task automatic run_test(string name);
@@ -1850,7 +1851,7 @@ task automatic run_test(string name);
     "poison-older": test_poison_older();
     "hit-under-miss": test_hit_under_miss();
 `ifndef HL_TB_BASE_TESTS
-    "cmp-grow": test_cmp_grow();
+"cmp-grow": test_cmp_grow();
     "cmp-zero": test_cmp_zero();
     "cmp-modes": test_cmp_modes();
     "cmp-evict-race": test_cmp_evict_race();
@@ -1885,6 +1886,13 @@ task automatic run_test(string name);
     "mnt-ecc": test_mnt_ecc();
     "workload": test_workload();
 `endif
-    default: fail($sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      found = 0;
+`ifndef HL_TB_BASE_TESTS
+      run_err_test(name, found);
+`endif
+      if (!found) fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask
