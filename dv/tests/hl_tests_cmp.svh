@@ -421,7 +421,10 @@ task automatic poisoned_4x_way(int bank, int set, int first_tag, int failing,
       written[i] = kind_data($urandom, KIND_4X);
       write_line_data_sync(i, lines[i], written[i]);
     end
-    if (i == failing) wait_injected();
+    if (i == failing) begin
+      wait_injected();
+      hl_tb_log::fault_site(bank, lines[i][39:6], 1, 2);
+    end
   end
   wait_fills();
 endtask
@@ -431,10 +434,12 @@ task automatic test_cmp_ecc_4x();
   line_t written[4];
   int failing;
   int record;
+  int extract;
+  if (!$value$plusargs("extract=%d", extract)) extract = 0;
   poison_allowed = 1;
   cmp_start();
   reg_write(REG_IRQ_ENABLE, 32'hf);
-  for (int round = 0; round < 2 * BANKS; round++) begin
+  for (int round = 0; round < 2 * BANKS && !extract; round++) begin
     int bank;
     bank = round % BANKS;
     failing = round < BANKS ? 0 : 2;
@@ -466,6 +471,38 @@ task automatic test_cmp_ecc_4x();
       end
     end
     foreach (lines[i]) read_line_sync(3, lines[i], EXPECT_OKAY);
+    clear_errors();
+  end
+
+  // the read of an extraction finds the error, and every line of the way is poisoned
+  for (int round = 0; round < 2 * BANKS && extract; round++) begin
+    int bank;
+    txn t;
+    bank = round % BANKS;
+    failing = round < BANKS ? 0 : 2;
+    poisoned_4x_way(bank, 1 + round, 30000, failing, lines, written);
+    t = write_burst(0, 8'h1, lines[failing] + 40'h8, 0, 3, BURST_INCR, 0, EXPECT_OKAY);
+    wait_txn(t);
+    expect_error_log(ERR_DATA_UNCORRECTABLE, bank, lines[failing], 1);
+    tick(200);
+    clear_errors();
+    foreach (lines[i])
+    expect_slverr((i + 1) % PORTS, lines[i], "4x line after a failed extraction");
+
+    // a sibling keeps its poison through its own extraction
+    t = write_burst(1, 8'h2, lines[failing^1] + 40'h20, 0, 3, BURST_INCR, 0, EXPECT_OKAY);
+    wait_txn(t);
+    expect_slverr(2, lines[failing^1], "4x sibling extracted after the failed extraction");
+
+    flush_set(lines[3], EVICT_TAGS + 2500 + 10 * round);
+    foreach (lines[i]) begin
+      record = written_back(lines[i]);
+      if (record >= 0 && !mem_write_log[record].poison)
+        fail($sformatf("poisoned 4x line %010h written back with WUSER 0", lines[i]));
+      if (record >= 0) unsettle_from_memory(lines[i][39:6]);
+      else if (i >= 2 || i == failing || i == (failing ^ 1))
+        fail($sformatf("dirty poisoned line %010h never written back", lines[i]));
+    end
     clear_errors();
   end
   final_readback();
