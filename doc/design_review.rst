@@ -65,7 +65,9 @@ targets (``make test-NAME``).
      - Extraction copies the poison bit, an uncorrectable extraction read
        poisons the refill, an in-place write whose read is uncorrectable does
        not write, and only a full-line write clears poison.
-     - ``top_poison_partial``, ``top_ecc_partial``, ``top_cmp_poison_extract``
+     - ``top_poison_partial``, ``top_ecc_partial``, ``top_cmp_poison_extract``,
+       and ``top_cmp_ecc_4x_extract`` for the other lines of the way, which
+       fails (README, known issues)
    * - R7
      - Four banks return hits for one port at once and the pipeline has
        nowhere to put them.

@@ -363,3 +363,44 @@ RRPV 7 and its sibling lower, the way costs more than a freshly placed line,
 and every later fill of another superblock finds a line at RRPV 7 in the set,
 so nothing ages. The directed tests therefore empty a set by one fill per way
 from port 0 with its partition mask narrowed to that way.
+
+Errors, invalidates and way power under traffic
+===============================================
+
+These tests drive four ports with bursts that stay inside one line, half of
+them writes, so that the testbench can hold the requests of one bank, set or
+scope while it arms an injection or settles a result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``top_err_random_1``, ``top_err_random_2``
+     - corrected and uncorrectable tag and data errors in every bank under
+       four-port traffic on the mix with compressible writes, at two seeds.
+       Each error is armed while its bank is held and lands in the fill of a
+       fresh line whose superblock holds three more lines of random kinds, and
+       the first read of the line must report it in the log with its type,
+       bank, set and address. The line and its siblings then join the traffic,
+       where reads of a poisoned way may answer SLVERR on every beat and no
+       other read may. The reference model replays the injected faults
+       (``fault`` records) and must match both error counters wherever the
+       testbench reads them with no request in flight (``errcnt`` records)
+   * - ``top_err_inv_range``, ``top_err_inv_set_way``
+     - range and set-and-way invalidates of dirty lines while four ports read
+       and write their scope. Reads of the scope open at the start or issued
+       before completion may return any value that a write or memory held. The
+       scope is then read once with nothing else in it, the shadow takes those
+       values, and the reference model must reach the same data from its own
+       drops
+   * - ``top_err_power``
+     - power-down of one way, of two ways while another powers up, and of every
+       way, each followed by a power-up, under four-port traffic with writes on
+       the mix. Every read is checked against the shadow throughout, and memory
+       is checked when every way is down
+   * - ``top_cmp_ecc_4x_extract``
+     - a double-bit error in a 4x way found by the read of an extraction, which
+       must poison the extracted line and the three other lines of the way, a
+       sibling that keeps its poison through its own extraction, and
+       ``m_axi_wuser`` on every dirty line written back

@@ -251,9 +251,9 @@ know, so that the log of a later build is never checked only in part.
 Testbench records
 -----------------
 
-The top-level testbench adds two kinds of record to the same file, through the
-logger's package, so that they keep the cycle order. They carry ``bank=0`` and
-apply to the whole block.
+The top-level testbench adds records of its own to the same file, through the
+logger's package, so that they keep the cycle order. They carry ``bank=0``,
+except ``fault``, and apply to the whole block.
 
 .. list-table::
    :header-rows: 1
@@ -271,6 +271,21 @@ apply to the whole block.
        handshake and in the order of the burst
      - ``cycle``, ``bank``, ``port``, ``write`` (0 or 1), ``line``, and the
        burst's AxREGION and AxUSER as ``region`` and ``user``
+   * - ``mrd``
+     - for every R handshake on a master port, by the memory model
+     - ``cycle``, ``bank``, ``line``, ``id`` (the ARID) and ``resp``
+   * - ``mwr``
+     - for every AW handshake on a master port, by the memory model
+     - ``cycle``, ``bank``, ``line`` and ``id`` (the AWID)
+   * - ``fault``
+     - once an armed injection has cleared ``INJ_CTRL.ARM``, by tests that
+       know which fill took it
+     - ``cycle``, ``bank`` (the injected bank), ``line``, ``target`` (``tag``
+       or ``data``) and ``bits`` (1 or 2)
+   * - ``errcnt``
+     - when a test reads ``ERR_CORRECTED`` and ``ERR_UNCORRECTABLE`` with no
+       request in flight
+     - ``cycle``, ``bank``, ``corrected`` and ``uncorrectable`` (decimal)
 
 A burst makes one line request for each run of consecutive beats in one line
 (interface specification, Bursts), so a WRAP burst that returns to its first
@@ -337,6 +352,47 @@ without placing the line, which is written back whole when dirty and dropped
 when clean. A poison operation marks the logged line when it is still resident
 in the logged way, also when the line is already poisoned.
 
+Errors
+------
+
+``dv/model/hl_ref_err.py`` replays the ``fault`` records by the rules of the
+interface specification (Error detection). A fault sits in the way that holds
+its line when the record is read, in the tag entry of that way or in the
+macros of the line's class and slot, and a data fault on a zero line is a
+mismatch. The model then counts the errors that later records find:
+
+* every read, write, fill or maintenance record with ``result=tag_error``
+  counts one uncorrectable error, and once a ``fault`` record has been read a
+  tag error in a set with no uncorrectable tag fault is a mismatch,
+* the first read, write, fill or maintenance record of the set of a tag fault
+  finds it. A correctable fault counts one corrected error, and an
+  uncorrectable one must give ``result=tag_error`` with the fault's way in
+  ``inval``,
+* a data fault counts one error per faulty macro that a record reads: a read
+  hit of the line, a write hit that extracts it without covering the whole
+  line, a write in place on the macros it covers in part, a dirty victim and a
+  maintenance write-back of the line,
+* a corrected data fault, a macro written whole, an extraction, an eviction, a
+  drop or the invalidation of the way removes the fault, and an uncorrectable
+  fault found by a write in place blocks the whole write.
+
+An uncorrectable data fault that a read hit, an extraction or a write in
+place finds poisons every data line of its way. A later fill of such a line
+must carry ``poison=1`` until a full-line write, an eviction, a drop or a tag
+error removes the line's poison. Each ``errcnt`` record must equal the
+model's counts since the last reset or counter write. The summary adds
+``faults``, ``error_count_checks``, ``errors_corrected``,
+``errors_uncorrectable`` and ``poison_checks``.
+
+``dv/model/test_ref_err.py`` builds small logs in the test. They cover an
+uncorrectable data fault counted at every read hit, corrected faults in the
+macros of a 64 B line read in part by a write in place, an extraction that
+poisons its way and a sibling refill without its poison, a full-line write
+that clears it, uncorrectable and corrected tag faults, a tag error with no
+fault, a counter write, and an MSHR of an empty mask joined while its read is
+out, replaced after its release, raced inside the 16 cycles, and one whose
+read failed.
+
 Compressed placement
 --------------------
 
@@ -374,14 +430,22 @@ their bytes in its image of the line, and the line is not resident afterwards.
 A later miss to the line joins such an MSHR whatever its own mask, and its
 writes also go to memory.
 
-The log does not show an MSHR that is freed without a fill. This happens to a
-miss with an empty mask, and to a read miss whose memory read fails with no
-write merged (with a write merged, the line is filled dirty and poisoned). A
-later miss to the line may then have joined the old MSHR or taken a new one.
-The model keeps both outcomes, accepts a fill and its ``dirty`` flag when
-either allows them, and refuses a fill when no miss that allocates can be
-outstanding. The ``dirty`` check stays exact for a line whose misses all
-allocate.
+The op records do not show an MSHR that is freed without a fill. This happens
+to a miss with an empty mask, and to a read miss whose memory read fails with no
+write merged (with a write merged, the line is filled dirty and poisoned). The
+model takes the time it leaves from the ``mrd`` and ``mwr`` records, by the
+rule of the interface specification (Misses to one line). A later miss joins
+the MSHR while its memory read is outstanding, and takes a new MSHR when it
+passes the tag pipeline more than 16 cycles after the R handshake of that read,
+or after the AW handshake of the write-back of a miss that wrote the whole
+line. A read whose ``mrd`` record has an error response turns a clean MSHR
+into one that leaves without a fill. Only a miss inside those 16 cycles, or a
+miss behind an MSHR of a whole-line write whose write-back has not started,
+keeps both outcomes, and the model then accepts a fill and its ``dirty`` flag
+when either allows them. The summary counts ``memory_reads`` (R handshakes of
+lines with a miss outstanding), ``mshr_released`` and ``mshr_release_races``.
+A log without ``mrd`` records, such as a hand-made one, keeps both outcomes
+after every such MSHR, as before these records existed.
 
 Predictor and dueling
 ---------------------
@@ -583,14 +647,16 @@ The log holds decisions, not responses, so the model does not check:
 * read data and response codes, which the testbench checks against its shadow memory,
 * whether a tag error should have happened, and which lines a poison operation
   marks beyond the logged one,
-* the ``poison`` flag of a fill, the partition mask (``alloc`` is used as
-  logged), and the ``port`` and ``index`` fields,
+* the ``poison`` flag of a fill, except for lines poisoned by a ``fault`` it
+  replays, the partition mask (``alloc`` is used as logged), and the ``port``
+  and ``index`` fields,
 * misses still outstanding at the end of the log, and when a miss that is
   never filled completes,
 * whether a memory read failed. A line whose miss had an empty mask and whose
   memory read failed is written back poisoned, but the model keeps the bytes
   known, so a shadow comparison of such a line can fail,
-* the error log, counters, latency and admission order,
+* the error log, the counters outside ``errcnt`` records, latency and
+  admission order,
 * the cycle of a counter write, beyond its order and the bound of 256
   cycles,
 * the stored payload of a compressed line, which reaches the testbench only

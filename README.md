@@ -90,7 +90,8 @@ synthesis tool and their options are set in `tools/tools.mk`, and
   compression off and `CTRL.ZERO_EN` turns zero detection off.
 - Two AXI4 master ports with a victim buffer, a write-back hazard table and
   the poison flag on `m_axi_wuser`.
-- Error handling as specified: corrected and uncorrectable tag and data errors,
+- Error handling as specified, except the poison of the other lines of a way
+  whose extraction read fails (known issues): corrected and uncorrectable tag and data errors,
   poison and scrub operations that find their line through the failing
   operation's own error record, memory read and write errors, the error log,
   error injection and the interrupt.
@@ -168,23 +169,24 @@ took 175 s with three rows at a time.
 | Workload runs are checked by the model only in their short forms | The three CI short forms (`work_gain_short`, `work_incompressible_short`, `work_buffers_short`) replay their logs through the reference model. The long runs report counters only, and the workload test does not run in Verilator. |
 | Maintenance throughput | A bank takes at most one maintenance operation every three cycles, and a range clean that may need another pass holds the bank's operation register for the whole pass, so a range command costs about 8 cycles per superblock per bank. No make target measures it. |
 | Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible, a poison or scrub operation can take its urgent cycle, and an operation short of victim-buffer credits or queue room waits. `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
-| Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. Invalidate is tested only without traffic to its scope. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
-| Sleep and wake-up | The RAM models keep their contents while asleep and have no wake-up time, so lost contents are never simulated and power-up clears start right after sleep is released. A macro that needs a wake-up time needs a wait added there. |
+| Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. An invalidate with traffic to its scope (`top_err_inv_range`, `top_err_inv_set_way`) is checked by settling the scope from reads after completion and comparing with the reference model, and the reads made while it runs are checked only against every value their bytes have held. Memory is not compared at an invalidate's completion. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
+| Sleep and wake-up | The RAM models keep their contents while asleep and have no wake-up time, so lost contents are never simulated and power-up clears start right after sleep is released. A macro that needs a wake-up time needs a wait added there. `top_err_power` powers ways down and up under traffic and checks every read, but with these models a missing clear after power-up would not show. |
 | Way power sequencing sits beside the register block | `hl_pwr_ways` is instantiated in `hl_csr`, because it drives the maintenance command generator, while set dueling is in `hl_pwr`. |
 | No formal proofs, no coverage target | The SymbiYosys proofs and the line and branch coverage target are not written. |
 | Timing misses the clock by 307 ps in the synthesis tool's estimate (`make synth`) | The worst path runs from a port's bank request queue through the admission choice into the tag pipeline's cycle-1 registers. The holds added for maintenance operations and full sample queues sit on it. Earlier worst paths were removed in the RTL: the fill buffer's offer (70 ps), now registered, the APB address into the error counters (156 ps), now decoded in the APB setup phase, and the admission choice into the predictor's sample-place counter (128 ps), now registered. Registering the admission choice itself is the next step. The netlist report before buffering misses by 2,055 ps. Layout, the equivalence check and the gate-level test are not built. |
 | Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another. The write-back rate with compressed victims is not measured. |
 | One double-bit error poisons every victim of a fill | A victim read that finds an uncorrectable error in any macro it enables marks all the lines it reads as poisoned in the write-back. |
-| Extraction read errors and siblings | The specification does not say whether the other lines of a way are poisoned when the read of an extracted line finds an uncorrectable error. `top_cmp_ecc_4x` accepts either. |
+| `top_cmp_ecc_4x_extract` fails (listed in `KNOWN_FAIL`) | When the read of an extraction finds a double-bit error in a 4x way, the specification (Error detection) poisons every data line of the way. The extracted line is poisoned, but its three siblings read OKAY and are written back with `m_axi_wuser` clear. The 2x case of `top_cmp_poison_extract` still only reports the sibling's response. |
 | Narrow memory mix | Of the 256 combinations of line kinds in a superblock, the memory contents mix gives 52, with at most two 16 B lines and one zero line, so tests build full 16 B ways with full-line writes. |
 | Aging follows evictions only | A set ages only when a fill evicts, and adds nothing while any of its lines is at RRPV 7, so a way of four recently hit lines stays resident while cheaper candidates exist. This follows from the placement rules, and the model agrees. |
 | `hl_tag` and `hl_bank` are about 1,130 and 1,170 lines | Both are past the size at which a unit is split. |
 | The tag write queues never use their sixth entry | The admission hold keeps each queue at five writes or fewer (`doc/verification.rst`, Tag unit test), so one entry per half of the sets in every bank is unused. |
 | Hits under misses at the target exactly | `make test-top_hit_under_miss` measures 1.000 hits per cycle per bank against a target of 1.0, so one lost cycle fails it. A hit that follows an operation on its own set keeps its MSHR reservation until its decision. |
 | `top_poison_stream` fails on an assertion (listed in `KNOWN_FAIL`) | A stream of reads that find uncorrectable data errors in every bank pushes more poison operations into a bank's internal operation queue than its 16 entries hold, and the bank checker's `a_iq` assertion fires 48 times, so a poison or scrub operation can be lost. The top-level tests ignored the simulator's exit status until the harness was corrected, which is why the test passed before. The queue needs room for every operation that holds an error record, or admission must hold reads while it lacks that room. |
+| Error injection under traffic | In `top_err_random_1` and `_2` each injection is armed while its bank takes no request, and its first read is made while its set and the sets of earlier uncorrectable data errors take none, so that the log entry can be checked. Other banks keep their four-port load. Reads of a superblock with an uncorrectable data error may answer SLVERR on any of its four lines, because the testbench does not know the ways. The model checks the poison of such a line only when the line is refilled. |
 | Planted faults not killed | Ten rows of `dv/mutants/table.tsv` survive and are listed in `dv/mutants/known.tsv` as equivalent by reading, because their equivalence proofs did not finish or do not apply. Nine rows are `line-gone` and three `no-build`. |
 | Predictor limits | The 16-bit partial tag lets lines that differ only in higher tag bits share a history entry, `CTRL.PRED_EN` must change only while the banks are idle, and traffic concentrated on one sampled set is held at admission while the sample queue is full. The dueling tests run with `PRED_EN` clear, so the predictor and dueling together are covered by `top_pred_modes`, `top_pred_reset` and the random runs only. The sampler rate is checked at 16 sets only. |
-| Reference model limits | The model does not check read data, response codes, counters or latency. The scoreboard checks read data and responses. The testbench logs a register write when its APB task returns, a few cycles after the register changed, so tests change `CTRL` and `SIG_SRC` only while no request is in flight. A missing counter write is found 256 cycles after its sample, and writes still queued at the end of a log are counted, not failed, except in `top_pred_sample_queue`. After an MSHR may have left without a fill, a later fill is accepted if it matches either miss. |
+| Reference model limits | The model does not check read data, response codes or latency, and checks the error counters only where a test logs an `errcnt` record (the `top_err_random_*` tests). The scoreboard checks read data and responses. The testbench logs a register write when its APB task returns, a few cycles after the register changed, so tests change `CTRL` and `SIG_SRC` only while no request is in flight. A missing counter write is found 256 cycles after its sample, and writes still queued at the end of a log are counted, not failed, except in `top_pred_sample_queue`. After an MSHR that leaves without a fill, a later miss inside the 16 cycles the specification allows for its release (Misses to one line) may take either outcome, and the model then accepts a fill that matches either miss. |
 | The Verilator build of the top-level testbench leaves tests out | `top_verilator` and `top_verilator_assert` build the testbench with `HL_TB_BASE_TESTS`, which leaves out the compression, predictor, maintenance and workload tests, because with them the largest C++ file of the build grew to about 100 MB and took over half an hour to compile. Those tests run in the simulator only, so line and branch coverage from Verilator would not see them. |
 | Test run times | On a loaded machine the workload short forms take 95 to 132 s and several maintenance tests 60 to 115 s, above the aim of about a minute per test. |
 | Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
