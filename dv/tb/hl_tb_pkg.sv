@@ -340,6 +340,10 @@ package hl_tb_pkg;
   // bytes whose value the shadow cannot predict, such as memory bytes left by a poisoned
   // write-back. Reads skip them and the dump clears them in known=, until an OKAY write.
   bit [63:0] unsettled[line_addr_t];
+
+  // A read issued before an unsettled byte was written again can still return the unpredicted
+  // value, so the byte stays unchecked for reads issued up to that write's B.
+  longint settled_at[addr_t];
   int checked_bytes;
   int ambiguous_bytes;
 
@@ -402,7 +406,10 @@ package hl_tb_pkg;
   function automatic void sb_write_done(txn t);
     if (t.bresp != RESP_OKAY) return;
     foreach (t.bytes[address]) begin
-      if (unsettled.exists(address[39:6])) unsettled[address[39:6]][address[5:0]] = 1'b0;
+      if (unsettled.exists(address[39:6]) && unsettled[address[39:6]][address[5:0]]) begin
+        unsettled[address[39:6]][address[5:0]] = 1'b0;
+        settled_at[address] = cycle;
+      end
       for (int i = 0; i < shadow[address].size(); i++) begin
         if (shadow[address][i].uid != t.uid && write_before(shadow[address][i].uid, t)) begin
           if (shadow[address][i].dead > cycle) shadow[address][i].dead = cycle;
@@ -455,6 +462,9 @@ package hl_tb_pkg;
       value = data[8*lane+:8];
       if (unsettled.exists(byte_address[39:6])) begin
         if (unsettled[byte_address[39:6]][byte_address[5:0]]) continue;
+      end
+      if (settled_at.exists(byte_address)) begin
+        if (settled_at[byte_address] >= t.issue_time) continue;
       end
       checked_bytes++;
       if (!shadow.exists(byte_address)) begin
@@ -638,6 +648,7 @@ package hl_tb_pkg;
     pending_total = 0;
     shadow.delete();
     unsettled.delete();
+    settled_at.delete();
     open_read_issue.delete();
     writes_by_uid.delete();
     for (int m = 0; m < MASTERS; m++) begin
