@@ -376,9 +376,10 @@ scope while it arms an injection or settles a result.
 
    * - Test
      - Covers
-   * - ``top_err_random_1``, ``top_err_random_2``
-     - corrected and uncorrectable tag and data errors in every bank under
-       four-port traffic on the mix with compressible writes, at two seeds.
+   * - ``top_err_random_1`` to ``top_err_random_3``
+     - corrected and uncorrectable tag and data errors, one of each kind in
+       every bank, under four-port traffic on the mix with compressible writes,
+       at three seeds.
        Each error is armed while its bank is held and lands in the fill of a
        fresh line whose superblock holds three more lines of random kinds, and
        the first read of the line must report it in the log with its type,

@@ -1,18 +1,20 @@
-ERR_TESTS := top_err_random_1 top_err_random_2 top_err_inv_range top_err_inv_set_way top_err_power top_cmp_ecc_4x_extract
+ERR_TESTS := top_err_random_1 top_err_random_2 top_err_random_3 top_err_inv_range top_err_inv_set_way top_err_power top_cmp_ecc_4x_extract
 
 TESTS += $(ERR_TESTS)
 
 # an uncorrectable extraction read poisons the extracted line but not its way's other lines (README, known issues)
 KNOWN_FAIL += top_cmp_ecc_4x_extract
 
-
 .PHONY: $(addprefix test-,$(ERR_TESTS))
 
 test-top_err_random_1:
-	@$(call top_test,top_err_random_1,$(TOP_SMALL),err-random,16,4,$(TOP_MIX_SIM) +kind_writes=50 +seed=1,$(TOP_MIX_MODEL))
+	@$(call top_test,top_err_random_1,$(TOP_SMALL),err-random,16,4,$(TOP_MIX_SIM) +kind_writes=50 +rounds=1 +seed=1,$(TOP_MIX_MODEL))
 
 test-top_err_random_2:
-	@$(call top_test,top_err_random_2,$(TOP_SMALL),err-random,16,4,$(TOP_MIX_SIM) +kind_writes=50 +seed=2,$(TOP_MIX_MODEL))
+	@$(call top_test,top_err_random_2,$(TOP_SMALL),err-random,16,4,$(TOP_MIX_SIM) +kind_writes=50 +rounds=1 +seed=2,$(TOP_MIX_MODEL))
+
+test-top_err_random_3:
+	@$(call top_test,top_err_random_3,$(TOP_SMALL),err-random,16,4,$(TOP_MIX_SIM) +kind_writes=50 +rounds=1 +seed=3,$(TOP_MIX_MODEL))
 
 test-top_err_inv_range:
 	@$(call top_test,top_err_inv_range,$(TOP_SMALL),err-inv-range,16,4,+seed=3)
