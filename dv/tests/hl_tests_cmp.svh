@@ -583,7 +583,7 @@ task automatic test_cmp_poison_extract();
     tick(200);
     clear_errors();
 
-    // whether the sibling is poisoned is not specified, so only its data is checked
+    // only the data of the sibling is checked here, its poison on 4x ways by the extract run
     t = read_line(0, lines[1], EXPECT_ANY);
     wait_txn(t);
     note($sformatf(
