@@ -4,6 +4,7 @@ module hl_data #(
     parameter NUM_SETS = 1024,
     parameter NUM_WAYS = 16,
     parameter RECORD_W = 5,
+    parameter GROUP_WAYS = 4,
     parameter SET_W = $clog2(NUM_SETS),
     parameter WAY_W = $clog2(NUM_WAYS)
 ) (
@@ -79,6 +80,8 @@ module hl_data #(
   localparam READY_FREE = 6;
   localparam EVQ_DEPTH = 4;
   localparam EVQ_COUNT_W = $clog2(EVQ_DEPTH + 1);
+  localparam GROUP_SIZE = NUM_WAYS < GROUP_WAYS ? NUM_WAYS : GROUP_WAYS;
+  localparam GROUPS = NUM_WAYS / GROUP_SIZE;
   localparam OP_W = `HL_DOP_W + SET_W + WAY_W + 4 * MACROS + `HL_LINE_W + `HL_MASK_W +
       `HL_LINE_ADDR_W + 1 + `HL_PORT_W + `HL_IDX_W + 1 + `HL_CLASS_W + `HL_VICS_W + RECORD_W;
 
@@ -226,22 +229,20 @@ module hl_data #(
   reg [`HL_CLASS_W-1:0] s2_class_reg;
   reg [`HL_VICS_W-1:0] s2_victims_reg;
   reg [RECORD_W-1:0] s2_record_reg;
-  reg [MACROS*MACRO_W-1:0] s2_code_reg;
-  reg [MACROS*SYN_W-1:0] s2_syndrome_reg;
 
+  // late writes on the macros, read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [MACROS-1:0] s3_write_reg;
-  reg [SET_W-1:0] s3_set_reg;
-  reg [WAY_W-1:0] s3_way_reg;
-  reg [MACROS*MACRO_W-1:0] s3_code_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // hazards against the pending writes of read-modify-write operations
   wire s1_hazard = s1_valid_reg & (|(s1_late_mask_reg & cand_touch)) & (s1_set_reg == cand_set) &
       (s1_way_reg == cand_way);
-  wire s2_hazard = s2_valid_reg & (|(s2_late_mask_reg & cand_touch)) & (s2_set_reg == cand_set) &
-      (s2_way_reg == cand_way);
 
-  // a late write owns the address and data bus of its macros for one cycle
-  wire s3_hazard = |(s3_write_reg & cand_touch);
+  // The late write of s2 owns its macro columns in every way in the cycle after s2, which is
+  // when an issue made now would reach the macros. The mask is taken before the error check to
+  // keep the check off the issue path, so a cancelled late write still blocks.
+  wire s3_hazard = |(s2_late_mask_reg & cand_touch);
 
   // every operation that can still report errors must find room in the event queue
   wire [EVQ_COUNT_W-1:0] evq_count;
@@ -254,7 +255,7 @@ module hl_data #(
   wire unroll_busy;
   wire victim_block = (cand_kind == `HL_DOP_VICTIM) & unroll_busy;
 
-  wire issue = cand_valid & ~s1_hazard & ~s2_hazard & ~s3_hazard & evq_room & ~victim_block;
+  wire issue = cand_valid & ~s1_hazard & ~s3_hazard & evq_room & ~victim_block;
   wire bypass = queue_empty & issue;
 
   assign queue_push = dop_valid & ~bypass;
@@ -274,40 +275,56 @@ module hl_data #(
   end
   assign dq_ready = dq_ready_reg;
 
-  // error injection, taken by the first write cycle after arming
+  // late write of s2, loaded into the macro registers with the issue of this cycle
+  // The columns, addresses and data of the late write are chosen by its mask before the error
+  // check, and only the enables wait for the check, to keep the check off the wide loads. The
+  // issue never uses a column of that mask (s3_hazard).
+  wire [MACROS-1:0] late_load;
+  wire [MACROS-1:0] late_column = s2_late_mask_reg;
+
+  // error injection, taken by the first macro write after arming
   // A late write and an issued write can meet in one cycle, and the older late write then takes
-  // the flip. inj_arm can stay high after inj_done, so the flip is spent until inj_arm falls.
+  // the flip. A late write cancelled by an error leaves the flip to a later cycle. inj_arm can
+  // stay high after inj_done, so the flip is spent until inj_arm falls.
   reg inj_spent_reg;
+  reg inj_write_reg;
   reg inj_done_reg;
   wire [MACROS-1:0] issue_read = {MACROS{issue}} & cand_read_mask;
   wire [MACROS-1:0] issue_write = {MACROS{issue}} & cand_direct_mask;
   wire inj_live = inj_arm & ~inj_spent_reg;
-  wire inj_late = inj_live & (|s3_write_reg);
-  wire inj_early_code = inj_live & ~(|s3_write_reg);
+  wire inj_late_code = inj_live & (|late_column);
+  wire inj_late = inj_late_code & (|late_load);
+  wire inj_early_code = inj_live & ~(|late_column);
   wire inj_early = inj_early_code & (|issue_write);
   wire [MACRO_W-1:0] inj_code = {{(MACRO_W - `HL_INJ_MASK_W) {1'b0}}, inj_mask};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       inj_spent_reg <= 1'b0;
+      inj_write_reg <= 1'b0;
       inj_done_reg  <= 1'b0;
     end else begin
       inj_spent_reg <= inj_arm & (inj_spent_reg | inj_late | inj_early);
-      inj_done_reg  <= inj_late | inj_early;
+      inj_write_reg <= inj_late | inj_early;
+      inj_done_reg  <= inj_write_reg;
     end
   end
   assign inj_done = inj_done_reg;
 
-  // macro buses, shared by the ways
+  // next macro access per column, the late write or the issue
   wire [MACROS*MACRO_W-1:0] cand_code;
-  reg [MACROS-1:0] bus_we;
-  reg [MACROS*SET_W-1:0] bus_addr;
-  reg [MACROS*MACRO_W-1:0] bus_wdata;
-  reg [MACROS*WAY_W-1:0] bus_way;
-  reg [MACROS-1:0] bus_en;
+  wire [MACROS*MACRO_W-1:0] s2_code;
+  reg [MACROS-1:0] next_en;
+  reg [MACROS-1:0] next_we;
+  reg [MACROS-1:0] plan_en;
+  reg [MACROS-1:0] plan_we;
+  reg [MACROS*SET_W-1:0] next_set;
+  reg [MACROS*WAY_W-1:0] next_way;
+  reg [MACROS*MACRO_W-1:0] next_code;
 
   genvar macro_index;
   genvar way_index;
+  genvar group_index;
   generate
     for (macro_index = 0; macro_index < MACROS; macro_index = macro_index + 1) begin : g_enc
       hl_secded_enc #(
@@ -321,21 +338,80 @@ module hl_data #(
 
   always @(*) begin
     for (macro = 0; macro < MACROS; macro = macro + 1) begin
-      if (s3_write_reg[macro]) begin
-        bus_en[macro] = 1'b1;
-        bus_we[macro] = 1'b1;
-        bus_addr[macro*SET_W+:SET_W] = s3_set_reg;
-        bus_way[macro*WAY_W+:WAY_W] = s3_way_reg;
-        bus_wdata[macro*MACRO_W+:MACRO_W] = s3_code_reg[macro*MACRO_W+:MACRO_W] ^
-            (inj_late ? inj_code : {MACRO_W{1'b0}});
+      next_en[macro] = late_load[macro] | issue_read[macro] | issue_write[macro];
+      next_we[macro] = late_load[macro] | issue_write[macro];
+      plan_en[macro] = late_column[macro] | issue_read[macro] | issue_write[macro];
+      plan_we[macro] = late_column[macro] | issue_write[macro];
+      if (late_column[macro]) begin
+        next_set[macro*SET_W+:SET_W] = s2_set_reg;
+        next_way[macro*WAY_W+:WAY_W] = s2_way_reg;
+        next_code[macro*MACRO_W+:MACRO_W] = s2_code[macro*MACRO_W+:MACRO_W] ^
+            (inj_late_code ? inj_code : {MACRO_W{1'b0}});
       end else begin
-        bus_en[macro] = issue_read[macro] | issue_write[macro];
-        bus_we[macro] = issue_write[macro];
-        bus_addr[macro*SET_W+:SET_W] = cand_set;
-        bus_way[macro*WAY_W+:WAY_W] = cand_way;
-        bus_wdata[macro*MACRO_W+:MACRO_W] = cand_code[macro*MACRO_W+:MACRO_W] ^
+        next_set[macro*SET_W+:SET_W] = cand_set;
+        next_way[macro*WAY_W+:WAY_W] = cand_way;
+        next_code[macro*MACRO_W+:MACRO_W] = cand_code[macro*MACRO_W+:MACRO_W] ^
             (inj_early_code ? inj_code : {MACRO_W{1'b0}});
       end
+    end
+  end
+
+  // macro registers
+  // Every way group of GROUP_SIZE ways has its own copy of the address, write enable and write
+  // data of each column, loaded only for an access to that group, so that no net drives the
+  // macros of all ways. The copies differ in their enables, so synthesis cannot join them.
+  reg [NUM_WAYS*MACROS-1:0] ram_en_reg;
+  reg [GROUPS*MACROS-1:0] ram_we_reg;
+  reg [GROUPS*MACROS*SET_W-1:0] ram_addr_reg;
+  reg [GROUPS*MACROS*MACRO_W-1:0] ram_wdata_reg;
+  wire [NUM_WAYS*MACROS-1:0] next_ram_en;
+  wire [NUM_WAYS*MACROS-1:0] plan_way;
+
+  generate
+    for (way_index = 0; way_index < NUM_WAYS; way_index = way_index + 1) begin : g_way_en
+      for (macro_index = 0; macro_index < MACROS; macro_index = macro_index + 1) begin : g_macro_en
+        wire way_match = next_way[macro_index*WAY_W+:WAY_W] == way_index;
+        assign next_ram_en[way_index*MACROS+macro_index] = next_en[macro_index] & way_match;
+        assign plan_way[way_index*MACROS+macro_index] = plan_en[macro_index] & way_match;
+      end
+    end
+
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin : g_group
+      for (macro_index = 0; macro_index < MACROS; macro_index = macro_index + 1) begin : g_column
+        localparam COPY = group_index * MACROS + macro_index;
+        reg load;
+        integer member;
+        always @(*) begin
+          load = 1'b0;
+          for (member = 0; member < GROUP_SIZE; member = member + 1) begin
+            load = load | plan_way[(group_index*GROUP_SIZE+member)*MACROS+macro_index];
+          end
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            ram_we_reg[COPY] <= 1'b0;
+          end else if (load) begin
+            ram_we_reg[COPY] <= next_we[macro_index];
+          end
+          if (load) begin
+            ram_addr_reg[COPY*SET_W+:SET_W] <= next_set[macro_index*SET_W+:SET_W];
+          end
+          if (load && plan_we[macro_index]) begin
+            ram_wdata_reg[COPY*MACRO_W+:MACRO_W] <= next_code[macro_index*MACRO_W+:MACRO_W];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ram_en_reg   <= {NUM_WAYS * MACROS{1'b0}};
+      s3_write_reg <= {MACROS{1'b0}};
+    end else begin
+      ram_en_reg   <= next_ram_en;
+      s3_write_reg <= late_load;
     end
   end
 
@@ -345,40 +421,21 @@ module hl_data #(
   generate
     for (way_index = 0; way_index < NUM_WAYS; way_index = way_index + 1) begin : g_way
       for (macro_index = 0; macro_index < MACROS; macro_index = macro_index + 1) begin : g_macro
-        wire ram_en = bus_en[macro_index] & ~way_sleep[way_index] &
-            (bus_way[macro_index*WAY_W+:WAY_W] == way_index);
+        localparam COPY = (way_index / GROUP_SIZE) * MACROS + macro_index;
 
         hl_ram_sp #(
             .DEPTH(NUM_SETS),
             .WIDTH(MACRO_W)
         ) u_ram (
             .clk(clk),
-            .en(ram_en),
-            .we(bus_we[macro_index]),
-            .addr(bus_addr[macro_index*SET_W+:SET_W]),
-            .wdata(bus_wdata[macro_index*MACRO_W+:MACRO_W]),
+            .en(ram_en_reg[way_index*MACROS+macro_index] & ~way_sleep[way_index]),
+            .we(ram_we_reg[COPY]),
+            .addr(ram_addr_reg[COPY*SET_W+:SET_W]),
+            .wdata(ram_wdata_reg[COPY*MACRO_W+:MACRO_W]),
             .rdata(ram_rdata[(way_index*MACROS+macro_index)*MACRO_W+:MACRO_W]),
             .sleep(way_sleep[way_index])
         );
       end
-    end
-  endgenerate
-
-  // stage 1: way select and syndrome
-  wire [MACROS*MACRO_W-1:0] s1_code;
-  wire [  MACROS*SYN_W-1:0] s1_syndrome;
-
-  generate
-    for (macro_index = 0; macro_index < MACROS; macro_index = macro_index + 1) begin : g_check
-      assign s1_code[macro_index*MACRO_W+:MACRO_W] =
-          ram_rdata[(s1_way_reg*MACROS+macro_index)*MACRO_W+:MACRO_W];
-
-      hl_secded_check #(
-          .DATA_W(MACRO_DATA_W)
-      ) u_check (
-          .code(s1_code[macro_index*MACRO_W+:MACRO_W]),
-          .syndrome(s1_syndrome[macro_index*SYN_W+:SYN_W])
-      );
     end
   endgenerate
 
@@ -444,12 +501,12 @@ module hl_data #(
       s2_class_reg <= s1_class_reg;
       s2_victims_reg <= s1_victims_reg;
       s2_record_reg <= s1_record_reg;
-      s2_code_reg <= s1_code;
-      s2_syndrome_reg <= s1_syndrome;
     end
   end
 
-  // stage 2: correct, merge and encode
+  // stage 2: way select, check, correct, merge and encode
+  // The macros were read in s1 from registered inputs, so their data is checked and corrected in
+  // this one stage, and a hit returns in the same cycle as with an unregistered access.
   wire s2_read = s2_kind_reg == `HL_DOP_READ;
   wire s2_extract = s2_kind_reg == `HL_DOP_EXTRACT;
   wire s2_write = s2_kind_reg == `HL_DOP_WRITE;
@@ -460,15 +517,26 @@ module hl_data #(
   wire [MACROS-1:0] s2_corrected;
   wire [MACROS-1:0] s2_uncorrectable;
   wire [MACROS*MACRO_DATA_W-1:0] s2_merged;
-  wire [MACROS*MACRO_W-1:0] s2_code;
+  wire [MACROS*MACRO_W-1:0] s2_rdata;
+  wire [MACROS*SYN_W-1:0] s2_syndrome;
 
   generate
     for (macro_index = 0; macro_index < MACROS; macro_index = macro_index + 1) begin : g_fix
+      assign s2_rdata[macro_index*MACRO_W+:MACRO_W] =
+          ram_rdata[(s2_way_reg*MACROS+macro_index)*MACRO_W+:MACRO_W];
+
+      hl_secded_check #(
+          .DATA_W(MACRO_DATA_W)
+      ) u_check (
+          .code(s2_rdata[macro_index*MACRO_W+:MACRO_W]),
+          .syndrome(s2_syndrome[macro_index*SYN_W+:SYN_W])
+      );
+
       hl_secded_dec #(
           .DATA_W(MACRO_DATA_W)
       ) u_dec (
-          .code(s2_code_reg[macro_index*MACRO_W+:MACRO_W]),
-          .syndrome(s2_syndrome_reg[macro_index*SYN_W+:SYN_W]),
+          .code(s2_rdata[macro_index*MACRO_W+:MACRO_W]),
+          .syndrome(s2_syndrome[macro_index*SYN_W+:SYN_W]),
           .data(s2_data[macro_index*MACRO_DATA_W+:MACRO_DATA_W]),
           .corrected(s2_corrected[macro_index]),
           .uncorrectable(s2_uncorrectable[macro_index])
@@ -498,22 +566,7 @@ module hl_data #(
   wire [MACROS-1:0] s2_late_write = s2_scrub ? s2_late_mask_reg & s2_corrected & ~s2_uncorrectable :
       s2_bad_any ? {MACROS{1'b0}} : s2_late_mask_reg;
 
-  // stage 3: late write
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s3_write_reg <= {MACROS{1'b0}};
-    end else begin
-      s3_write_reg <= s2_valid_reg ? s2_late_write : {MACROS{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (|s2_late_mask_reg) begin
-      s3_set_reg  <= s2_set_reg;
-      s3_way_reg  <= s2_way_reg;
-      s3_code_reg <= s2_code;
-    end
-  end
+  assign late_load = {MACROS{s2_valid_reg}} & s2_late_write;
 
   // responses and victim data
   // A write is acknowledged in the cycle its late write reaches the macros. Every later operation
@@ -655,7 +708,7 @@ module hl_data #(
       .push_line_addr(s2_line_addr_reg),
       .push_error(s2_error),
       .push_uncorrectable(s2_bad),
-      .push_syndrome(s2_syndrome_reg),
+      .push_syndrome(s2_syndrome),
       .push_recorded(s2_respond_reg),
       .push_record(s2_record_reg),
       .count(evq_count),

@@ -4,7 +4,8 @@ module hl_data_chk #(
     parameter SET_W = 10,
     parameter WAY_W = 4,
     parameter QUEUE_DEPTH = 8,
-    parameter EVQ_DEPTH = 4
+    parameter EVQ_DEPTH = 4,
+    parameter NUM_WAYS = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -43,7 +44,9 @@ module hl_data_chk #(
     input wire [`HL_MACROS_PER_WAY-1:0] s2_late_mask_reg,
     input wire [`HL_DOP_W-1:0] s2_kind_reg,
     input wire s2_bad_any,
-    input wire [`HL_MACROS_PER_WAY-1:0] s3_write_reg
+    input wire [`HL_MACROS_PER_WAY-1:0] s3_write_reg,
+    input wire [`HL_MACROS_PER_WAY-1:0] late_load,
+    input wire [NUM_WAYS*`HL_MACROS_PER_WAY-1:0] ram_en_reg
 );
 
   // dq_ready covers the operations of the next six cycles
@@ -75,11 +78,25 @@ module hl_data_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) evq_push |-> evq_count < EVQ_DEPTH)
   else $error("event queue push while full");
 
-  // the late write owns its macro buses
+  // the late write owns its macro buses, both reach the macros in the next cycle
   a_late_write_bus :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s3_write_reg & (issue_read | issue_write)) == 0)
+      (late_load & (issue_read | issue_write)) == 0)
   else $error("macro bus used by a late write and an issue");
+
+  // one way per macro column in a cycle
+  a_one_way_per_column :
+  assert property (@(posedge clk) disable iff (!rst_n) column_ways_ok(ram_en_reg))
+  else $error("two ways of one macro column enabled");
+
+  function automatic bit column_ways_ok(logic [NUM_WAYS*`HL_MACROS_PER_WAY-1:0] enables);
+    for (int column = 0; column < `HL_MACROS_PER_WAY; column++) begin
+      int count = 0;
+      for (int way = 0; way < NUM_WAYS; way++) count += enables[way*`HL_MACROS_PER_WAY+column];
+      if (count > 1) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   // no access to a macro whose read-modify-write is still to be written
   a_rmw_hazard_s1 :
@@ -135,7 +152,8 @@ bind hl_data hl_data_chk #(
     .SET_W(SET_W),
     .WAY_W(WAY_W),
     .QUEUE_DEPTH(QUEUE_DEPTH),
-    .EVQ_DEPTH(EVQ_DEPTH)
+    .EVQ_DEPTH(EVQ_DEPTH),
+    .NUM_WAYS(NUM_WAYS)
 ) u_hl_data_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -174,5 +192,7 @@ bind hl_data hl_data_chk #(
     .s2_late_mask_reg(s2_late_mask_reg),
     .s2_kind_reg(s2_kind_reg),
     .s2_bad_any(s2_bad_any),
-    .s3_write_reg(s3_write_reg)
+    .s3_write_reg(s3_write_reg),
+    .late_load(late_load),
+    .ram_en_reg(ram_en_reg)
 );

@@ -65,7 +65,7 @@ synthesis tool and their options are set in `tools/tools.mk`, and
 | `make mutants` | planted faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its test |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
 | `make synth` | full-size synthesis against the ASAP7 slow corner at 1,875 ps, outside CI |
-| `make synth-UNIT`, `make elab-UNIT` | synthesis or synthesis read of one unit alone from `rtl/UNIT.f` (`hl_pred`, `hl_pwr`, `hl_csr`), outside CI |
+| `make synth-UNIT`, `make elab-UNIT` | synthesis or synthesis read of one unit alone from `rtl/UNIT.f` (`hl_pred`, `hl_pwr`, `hl_csr`, `hl_data`), outside CI |
 | `make workloads` | the sixteen synthetic workloads of `dv/tests/cases/workloads/` on the RTL with compression on and off, failing when the mean gain is under 4 points, outside CI (about 40 minutes) |
 | `make dueling-incompressible` | all-incompressible traffic at the full size, failing when a bank still compresses after 65,536 accesses or the hit rate falls below plain SRRIP, outside CI (about 20 minutes) |
 | `make buffers-2mib` | successive buffers of half the cache on the 30/40/20/10 mix, failing when compression turns off or read hits enable more than 2.5 macros, outside CI (about 5 minutes) |
