@@ -262,7 +262,6 @@ module hl_tag #(
     end
   end
 
-
   // tag write queues, one per half of the sets
 
   // each way is split into an even-set and an odd-set RAM, so a write waits in the queue of its
@@ -312,7 +311,7 @@ module hl_tag #(
 
   // tag arrays, check and forwarding in cycles 1 to 4
 
-  wire init_done_int;
+  wire sweep_done;
   wire [SET_W-1:0] init_set;
   wire [ROW_W-1:0] rd_row;
   wire [TAG_W-1:0] tag3 = line_reg[3][`HL_LINE_ADDR_W-1-:TAG_W];
@@ -334,7 +333,8 @@ module hl_tag #(
   // because that operation may forward tag writes to it in cycle 4.
   wire read3 = kind_reg[3] == `HL_OP_READ;
   wire write3 = kind_reg[3] == `HL_OP_WRITE;
-  wire plain_valid3 = valid_reg[3] && (read3 || write3) && !(valid_reg[4] && set_reg[4] == set_reg[3]);
+  wire plain_valid3 = valid_reg[3] && (read3 || write3)
+      && !(valid_reg[4] && set_reg[4] == set_reg[3]);
 
   hl_tag_read #(
       .NUM_SETS(NUM_SETS),
@@ -344,7 +344,7 @@ module hl_tag #(
   ) u_read (
       .clk(clk),
       .rst_n(rst_n),
-      .init_done(init_done_int),
+      .init_done(sweep_done),
       .init_set(init_set),
       .read_set(set_reg[1]),
       .way_off(way_off),
@@ -385,7 +385,7 @@ module hl_tag #(
       .row4(row4)
   );
 
-  assign init_done = init_done_int;
+  assign init_done = sweep_done;
 
   // replacement state and placement
 
@@ -411,9 +411,9 @@ module hl_tag #(
       .rd_en(valid_reg[1]),
       .rd_set(set_reg[1]),
       .rd_row(rd_row),
-      .wr_en(!init_done_int || wr_row_en_reg),
-      .wr_set(!init_done_int ? init_set : set_reg[5]),
-      .wr_row(!init_done_int ? {ROW_W{1'b0}} : row5),
+      .wr_en(!sweep_done || wr_row_en_reg),
+      .wr_set(!sweep_done ? init_set : set_reg[5]),
+      .wr_row(!sweep_done ? {ROW_W{1'b0}} : row5),
       .score_entry(entry3),
       .score_row(row3),
       .score_tag(tag3),
