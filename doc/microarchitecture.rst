@@ -628,6 +628,70 @@ zero line as 64 zero bytes without a data read. An evicted clean line is
 dropped. Up to four lines leave in one fill, because a way holds lines of one
 superblock only.
 
+Data arrays
+===========
+
+Each bank's data array (``hl_data``) holds ``NUM_WAYS`` ways of four 16 B
+macros, one macro column per slot, each macro ``NUM_SETS`` deep and protected
+by SECDED. Operations arrive from the tag pipeline in decision order and are
+performed in that order. An operation issues from the head of an eight-entry
+queue, or straight from the tag pipeline when the queue is empty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - issue
+     - queue head or new operation chosen, hazards checked, full-macro write
+       data encoded, macro registers loaded
+   * - s1
+     - macros read or written from their registers
+   * - s2
+     - way select, SECDED check and correction, merge and encoding of a
+       partial write, late write loaded into the macro registers
+   * - s3
+     - late write performed, response, victim data and error events
+       registered
+
+An unloaded read answers three cycles after it issues. The macro output is
+checked and corrected within s2, so the registers at the macro inputs cost the
+read hit no cycle.
+
+Macro registers
+---------------
+
+The enable of every macro is registered on its own. The address, write enable
+and write data of each macro column are registered once for every group of
+four ways (``GROUP_WAYS``), so that a register drives at most four macros. A
+copy loads only for an access to a way of its group, and its write data only
+for a write. The copies therefore hold different values and synthesis keeps
+them apart.
+
+Synthesized alone (``make synth-hl_data``), the unit's netlist report before
+buffering shows a worst slack of -134 ps, from the data-operation inputs
+through the issue choice into the load enables of the write-data copies, and
+the synthesis tool's placement-aware estimate shows +29 ps.
+
+Partial writes
+--------------
+
+A write that covers only part of a macro reads that macro in s1, merges the
+new bytes in s2 and writes the macro in s3. A later operation that touches one
+of those macros in the same set and way is held while the partial write is in
+s1. Any operation that touches a macro column is held while a late write of
+that column is in s2, because both would reach the column in the same cycle.
+That hold uses the late-write mask from before the error check, to keep the
+check off the issue path, so a late write cancelled by an uncorrectable error
+still holds its columns for one cycle. The same mask selects the address and
+data loaded into the macro registers, and only the enables wait for the check.
+A write that covers whole macros needs no old data and is written in s1.
+
+An injected error goes into the first macro write loaded after ``inj_arm``
+rises, a late write taking it before an issued write of the same cycle, and
+``inj_done`` is raised in the cycle after that write. A late write cancelled
+by an error leaves the flip to a write of a later cycle.
+
 Signature predictor and set dueling
 ===================================
 
@@ -1154,70 +1218,6 @@ bank can use it for an extraction as well as a miss. Fills, scrubs, poison and
 maintenance operations and requests that end with a tag error must not assert
 ``duel_valid``. The counts stay on their outputs until the next epoch
 completes.
-
-Data arrays
-===========
-
-Each bank's data array (``hl_data``) holds ``NUM_WAYS`` ways of four 16 B
-macros, one macro column per slot, each macro ``NUM_SETS`` deep and protected
-by SECDED. Operations arrive from the tag pipeline in decision order and are
-performed in that order. An operation issues from the head of an eight-entry
-queue, or straight from the tag pipeline when the queue is empty.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Work
-   * - issue
-     - queue head or new operation chosen, hazards checked, full-macro write
-       data encoded, macro registers loaded
-   * - s1
-     - macros read or written from their registers
-   * - s2
-     - way select, SECDED check and correction, merge and encoding of a
-       partial write, late write loaded into the macro registers
-   * - s3
-     - late write performed, response, victim data and error events
-       registered
-
-An unloaded read answers three cycles after it issues. The macro output is
-checked and corrected within s2, so the registers at the macro inputs cost the
-read hit no cycle.
-
-Macro registers
----------------
-
-The enable of every macro is registered on its own. The address, write enable
-and write data of each macro column are registered once for every group of
-four ways (``GROUP_WAYS``), so that a register drives at most four macros. A
-copy loads only for an access to a way of its group, and its write data only
-for a write. The copies therefore hold different values and synthesis keeps
-them apart.
-
-Synthesized alone (``make synth-hl_data``), the unit's netlist report before
-buffering shows a worst slack of -134 ps, from the data-operation inputs
-through the issue choice into the load enables of the write-data copies, and
-the synthesis tool's placement-aware estimate shows +29 ps.
-
-Partial writes
---------------
-
-A write that covers only part of a macro reads that macro in s1, merges the
-new bytes in s2 and writes the macro in s3. A later operation that touches one
-of those macros in the same set and way is held while the partial write is in
-s1. Any operation that touches a macro column is held while a late write of
-that column is in s2, because both would reach the column in the same cycle.
-That hold uses the late-write mask from before the error check, to keep the
-check off the issue path, so a late write cancelled by an uncorrectable error
-still holds its columns for one cycle. The same mask selects the address and
-data loaded into the macro registers, and only the enables wait for the check.
-A write that covers whole macros needs no old data and is written in s1.
-
-An injected error goes into the first macro write loaded after ``inj_arm``
-rises, a late write taking it before an issued write of the same cycle, and
-``inj_done`` is raised in the cycle after that write. A late write cancelled
-by an error leaves the flip to a write of a later cycle.
 
 Compressed storage
 ==================
