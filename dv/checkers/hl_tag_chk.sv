@@ -144,6 +144,10 @@ module hl_tag_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(half_push[0] && wq_count_even == WQ_DEPTH) && !(half_push[1] && wq_count_odd == WQ_DEPTH));
 
+  a_write_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wq_count_even <= WQ_DEPTH && wq_count_odd <= WQ_DEPTH);
+
   a_dop_queue :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow);
 
@@ -234,22 +238,22 @@ bind hl_tag hl_tag_chk #(
     .valid1(valid_reg[1]),
     .valid4(valid_reg[4]),
     .valid5(valid_reg[5]),
-    .log_valid(log_valid),
+    .log_valid(u_log.log_valid),
     .half_read(half_read),
     .half_write(half_write),
-    .half_push(half_push),
-    .wq_count_even(wq_count_reg[0]),
-    .wq_count_odd(wq_count_reg[1]),
+    .half_push(u_write_queue.half_push),
+    .wq_count_even(u_write_queue.count_reg[0]),
+    .wq_count_odd(u_write_queue.count_reg[1]),
     .unc4(unc4),
     .state_after(n_wr_entry),
     .dop_a_reg(dop_a_reg),
     .dop_b_reg(dop_b_reg),
     .queue_overflow(queue_overflow),
     .fill_done_valid(fill_done_valid),
-    .log_victim_dirty(log_victim_dirty),
+    .log_victim_dirty(u_log.log_victim_dirty),
     .vic_alloc_valid(vic_alloc_valid),
     .vic_alloc_count(vic_alloc_count),
-    .log_op(log_op),
+    .log_op(u_log.log_op),
     .way_off(way_off),
     .wr_ways5(wr_ways_reg),
     .kind4(kind_reg[4]),
@@ -258,8 +262,8 @@ bind hl_tag hl_tag_chk #(
     .line4(line_reg[4]),
     .repeat4(n_mnt_repeat),
     .mnt_done(mnt_done),
-    .log_mnt(log_mnt),
-    .log_wb(log_wb),
-    .log_result(log_result),
-    .log_way(log_way)
+    .log_mnt(u_log.log_mnt),
+    .log_wb(u_log.log_wb),
+    .log_result(u_log.log_result),
+    .log_way(u_log.log_way)
 );
