@@ -212,7 +212,8 @@ Cycle numbers count from the admission cycle of an operation.
      - choose one source, reserve its resources, register the operation
    * - 1
      - tag read
-     - tag RAMs and the RRPV row read at the set
+     - tag RAMs and the RRPV row read at the set, write data and byte mask
+       sent by admission
    * - 2
      - tag data
      - RAM outputs and the SECDED syndrome of each way registered
@@ -323,6 +324,18 @@ high and is bypassed when empty. Admission counts against it the operations
 reserved in cycles 1 to 4, the tag pipeline's backlog and the queue itself. A
 fill reserves four victim-buffer entries and two data operations. Reservations
 not used are returned at the decision.
+
+The choice names its source and carries only the narrow fields of the
+operation (kind, set, line address, port, index, signature, fill and
+maintenance fields). Write data and byte masks do not pass through it. In every
+cycle the bank copies the write data and byte mask of each port whose queue
+head is a write, and the line of the fill offer, into registers of
+``hl_bank_adm``. In cycle 1 the copy of the source chosen in cycle 0 is sent to
+the tag unit (``adm_wdata``, ``adm_wmask``), which registers it into cycle 2,
+and a read, an internal operation or a maintenance operation sends zeros. The
+payload is first used by the decision in cycle 4. The copies add 2,816 flops to
+a bank (four ports of 512 data and 64 mask bits, and one 512-bit fill line),
+and 576 flops leave cycle 1 of the tag pipeline.
 
 The MSHR and read-target reservations are counted against ``mshr_free`` and
 ``target_free``, which show an allocation from the cycle after the MSHR stage.

@@ -115,8 +115,8 @@ module hl_bank_adm #(
     output reg [`HL_PORT_W-1:0] adm_port,
     output reg [`HL_IDX_W-1:0] adm_index,
     output reg [`HL_SIG_W-1:0] adm_signature,
-    output reg [`HL_LINE_W-1:0] adm_wdata,
-    output reg [`HL_MASK_W-1:0] adm_wmask,
+    output wire [`HL_LINE_W-1:0] adm_wdata,
+    output wire [`HL_MASK_W-1:0] adm_wmask,
     output reg [WAY_W-1:0] adm_way,
     output reg [1:0] adm_macro,
     output reg [`HL_LINES_PER_SB-1:0] adm_lines,
@@ -312,8 +312,6 @@ module hl_bank_adm #(
     adm_port = {`HL_PORT_W{1'b0}};
     adm_index = {`HL_IDX_W{1'b0}};
     adm_signature = {`HL_SIG_W{1'b0}};
-    adm_wdata = {`HL_LINE_W{1'b0}};
-    adm_wmask = {`HL_MASK_W{1'b0}};
     adm_way = iq_way;
     adm_macro = iq_macro;
     adm_lines = iq_lines;
@@ -327,8 +325,6 @@ module hl_bank_adm #(
       adm_line_addr = fill_line_addr;
       adm_port = fill_port;
       adm_signature = fill_signature;
-      adm_wdata = fill_data;
-      adm_wmask = {`HL_MASK_W{1'b1}};
     end else if (maint_go) begin
       adm_kind = `HL_OP_MAINT;
       adm_set = maint_set;
@@ -343,12 +339,61 @@ module hl_bank_adm #(
           adm_port = a[`HL_PORT_W-1:0];
           adm_index = req_index[a*`HL_IDX_W+:`HL_IDX_W];
           adm_signature = req_signature[a*`HL_SIG_W+:`HL_SIG_W];
-          adm_wdata = req_wdata[a*`HL_LINE_W+:`HL_LINE_W];
-          adm_wmask = req_wmask[a*`HL_MASK_W+:`HL_MASK_W];
         end
       end
     end
   end
+
+  // payload of the operation admitted in the cycle before
+
+  // The choice only names the source. Every write head and the fill offer are copied in every
+  // cycle, and the copy of the chosen source goes to the tag unit in cycle 1, so no wide mux
+  // waits for the choice.
+  reg [`HL_LINE_W-1:0] port_wdata_reg[0:`HL_NUM_PORTS-1];
+  reg [`HL_MASK_W-1:0] port_wmask_reg[0:`HL_NUM_PORTS-1];
+  reg [`HL_LINE_W-1:0] fill_data_reg;
+  reg [`HL_NUM_PORTS-1:0] pay_port_reg;
+  reg pay_fill_reg;
+
+  integer c;
+  always @(posedge clk) begin
+    for (c = 0; c < `HL_NUM_PORTS; c = c + 1) begin
+      if (req_valid[c] && req_write[c]) begin
+        port_wdata_reg[c] <= req_wdata[c*`HL_LINE_W+:`HL_LINE_W];
+        port_wmask_reg[c] <= req_wmask[c*`HL_MASK_W+:`HL_MASK_W];
+      end
+    end
+    if (fill_valid) begin
+      fill_data_reg <= fill_data;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pay_port_reg <= {`HL_NUM_PORTS{1'b0}};
+      pay_fill_reg <= 1'b0;
+    end else begin
+      pay_port_reg <= grant & req_write;
+      pay_fill_reg <= fill_go;
+    end
+  end
+
+  reg [`HL_LINE_W-1:0] pay_wdata;
+  reg [`HL_MASK_W-1:0] pay_wmask;
+  integer u;
+  always @* begin
+    pay_wdata = pay_fill_reg ? fill_data_reg : {`HL_LINE_W{1'b0}};
+    pay_wmask = {`HL_MASK_W{pay_fill_reg}};
+    for (u = 0; u < `HL_NUM_PORTS; u = u + 1) begin
+      if (pay_port_reg[u]) begin
+        pay_wdata = pay_wdata | port_wdata_reg[u];
+        pay_wmask = pay_wmask | port_wmask_reg[u];
+      end
+    end
+  end
+
+  assign adm_wdata = pay_wdata;
+  assign adm_wmask = pay_wmask;
 
   // data operations an admitted operation may issue
   reg [1:0] adm_dops;

@@ -21,8 +21,6 @@ module hl_tag #(
     input wire [`HL_PORT_W-1:0] adm_port,
     input wire [`HL_IDX_W-1:0] adm_index,
     input wire [`HL_SIG_W-1:0] adm_signature,
-    input wire [`HL_LINE_W-1:0] adm_wdata,
-    input wire [`HL_MASK_W-1:0] adm_wmask,
     input wire [FB_W-1:0] adm_fill_id,
     input wire adm_fill_dirty,
     input wire adm_fill_poison,
@@ -35,6 +33,10 @@ module hl_tag #(
     input wire [1:0] adm_mnt_op,
     input wire adm_mnt_range,
     input wire adm_mnt_clear,
+
+    // write data of the operation admitted in the cycle before
+    input wire [`HL_LINE_W-1:0] adm_wdata,
+    input wire [`HL_MASK_W-1:0] adm_wmask,
 
     input wire [`HL_NUM_PORTS*`HL_WAY_MASK_W-1:0] part_mask,
     input wire zero_en,
@@ -170,8 +172,8 @@ module hl_tag #(
   reg [`HL_PORT_W-1:0] port_reg[1:5];
   reg [`HL_IDX_W-1:0] index_reg[1:5];
   reg [`HL_SIG_W-1:0] sig_reg[1:5];
-  reg [`HL_LINE_W-1:0] wdata_reg[1:5];
-  reg [`HL_MASK_W-1:0] wmask_reg[1:5];
+  reg [`HL_LINE_W-1:0] wdata_reg[2:5];
+  reg [`HL_MASK_W-1:0] wmask_reg[2:5];
   reg [FB_W-1:0] fill_id_reg[1:5];
   reg [5:1] fill_dirty_reg;
   reg [5:1] fill_poison_reg;
@@ -226,8 +228,8 @@ module hl_tag #(
     port_reg[1] <= adm_port;
     index_reg[1] <= adm_index;
     sig_reg[1] <= adm_signature;
-    wdata_reg[1] <= adm_wdata;
-    wmask_reg[1] <= adm_wmask;
+    wdata_reg[2] <= adm_wdata;
+    wmask_reg[2] <= adm_wmask;
     fill_id_reg[1] <= adm_fill_id;
     fill_dirty_reg[1] <= adm_fill_dirty;
     fill_poison_reg[1] <= adm_fill_poison;
@@ -248,8 +250,6 @@ module hl_tag #(
       port_reg[s] <= port_reg[s-1];
       index_reg[s] <= index_reg[s-1];
       sig_reg[s] <= sig_reg[s-1];
-      wdata_reg[s] <= wdata_reg[s-1];
-      wmask_reg[s] <= wmask_reg[s-1];
       fill_id_reg[s] <= fill_id_reg[s-1];
       fill_dirty_reg[s] <= fill_dirty_reg[s-1];
       fill_poison_reg[s] <= fill_poison_reg[s-1];
@@ -259,6 +259,10 @@ module hl_tag #(
       way_reg[s] <= way_reg[s-1];
       macro_reg[s] <= macro_reg[s-1];
       lines_reg[s] <= kept_lines[s-1];
+    end
+    for (s = 3; s <= 5; s = s + 1) begin
+      wdata_reg[s] <= wdata_reg[s-1];
+      wmask_reg[s] <= wmask_reg[s-1];
     end
   end
 

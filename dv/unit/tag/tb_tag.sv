@@ -46,6 +46,15 @@ module tb;
   reg [`HL_SIG_W-1:0] adm_signature = '0;
   reg [`HL_LINE_W-1:0] adm_wdata = '0;
   reg [`HL_MASK_W-1:0] adm_wmask = '0;
+
+  // the unit takes the write data one cycle after the admission, as the bank sends it
+  reg [`HL_LINE_W-1:0] late_wdata = '0;
+  reg [`HL_MASK_W-1:0] late_wmask = '0;
+  always @(posedge clk) begin
+    late_wdata <= adm_wdata;
+    late_wmask <= adm_wmask;
+  end
+
   reg [FB_W-1:0] adm_fill_id = '0;
   reg adm_fill_dirty = 1'b0;
   reg adm_fill_poison = 1'b0;
@@ -128,8 +137,8 @@ module tb;
       .adm_port(adm_port),
       .adm_index(adm_index),
       .adm_signature(adm_signature),
-      .adm_wdata(adm_wdata),
-      .adm_wmask(adm_wmask),
+      .adm_wdata(late_wdata),
+      .adm_wmask(late_wmask),
       .adm_fill_id(adm_fill_id),
       .adm_fill_dirty(adm_fill_dirty),
       .adm_fill_poison(adm_fill_poison),
