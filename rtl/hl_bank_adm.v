@@ -352,8 +352,8 @@ module hl_bank_adm #(
   reg [`HL_LINE_W-1:0] port_wdata_reg[0:`HL_NUM_PORTS-1];
   reg [`HL_MASK_W-1:0] port_wmask_reg[0:`HL_NUM_PORTS-1];
   reg [`HL_LINE_W-1:0] fill_data_reg;
-  reg [`HL_NUM_PORTS-1:0] pay_port_reg;
-  reg pay_fill_reg;
+  reg [`HL_NUM_PORTS-1:0] payload_port_reg;
+  reg payload_fill_reg;
 
   integer c;
   always @(posedge clk) begin
@@ -370,30 +370,30 @@ module hl_bank_adm #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pay_port_reg <= {`HL_NUM_PORTS{1'b0}};
-      pay_fill_reg <= 1'b0;
+      payload_port_reg <= {`HL_NUM_PORTS{1'b0}};
+      payload_fill_reg <= 1'b0;
     end else begin
-      pay_port_reg <= grant & req_write;
-      pay_fill_reg <= fill_go;
+      payload_port_reg <= grant & req_write;
+      payload_fill_reg <= fill_go;
     end
   end
 
-  reg [`HL_LINE_W-1:0] pay_wdata;
-  reg [`HL_MASK_W-1:0] pay_wmask;
+  reg [`HL_LINE_W-1:0] payload_wdata;
+  reg [`HL_MASK_W-1:0] payload_wmask;
   integer u;
   always @* begin
-    pay_wdata = pay_fill_reg ? fill_data_reg : {`HL_LINE_W{1'b0}};
-    pay_wmask = {`HL_MASK_W{pay_fill_reg}};
+    payload_wdata = payload_fill_reg ? fill_data_reg : {`HL_LINE_W{1'b0}};
+    payload_wmask = {`HL_MASK_W{payload_fill_reg}};
     for (u = 0; u < `HL_NUM_PORTS; u = u + 1) begin
-      if (pay_port_reg[u]) begin
-        pay_wdata = pay_wdata | port_wdata_reg[u];
-        pay_wmask = pay_wmask | port_wmask_reg[u];
+      if (payload_port_reg[u]) begin
+        payload_wdata = payload_wdata | port_wdata_reg[u];
+        payload_wmask = payload_wmask | port_wmask_reg[u];
       end
     end
   end
 
-  assign adm_wdata = pay_wdata;
-  assign adm_wmask = pay_wmask;
+  assign adm_wdata = payload_wdata;
+  assign adm_wmask = payload_wmask;
 
   // data operations an admitted operation may issue
   reg [1:0] adm_dops;
