@@ -65,7 +65,7 @@ synthesis tool and their options are set in `tools/tools.mk`, and
 | `make mutants` | planted faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its test |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
 | `make synth` | full-size synthesis against the ASAP7 slow corner at 1,875 ps, outside CI |
-| `make synth-UNIT`, `make elab-UNIT` | synthesis or synthesis read of one unit alone from `rtl/UNIT.f` (`hl_pred`, `hl_pwr`, `hl_csr`), outside CI |
+| `make synth-UNIT`, `make elab-UNIT` | synthesis or synthesis read of one unit alone from `rtl/UNIT.f` (`hl_bank`, `hl_pred`, `hl_pwr`, `hl_csr`), outside CI |
 | `make workloads` | the sixteen synthetic workloads of `dv/tests/cases/workloads/` on the RTL with compression on and off, failing when the mean gain is under 4 points, outside CI (about 40 minutes) |
 | `make dueling-incompressible` | all-incompressible traffic at the full size, failing when a bank still compresses after 65,536 accesses or the hit rate falls below plain SRRIP, outside CI (about 20 minutes) |
 | `make buffers-2mib` | successive buffers of half the cache on the 30/40/20/10 mix, failing when compression turns off or read hits enable more than 2.5 macros, outside CI (about 5 minutes) |
@@ -172,7 +172,7 @@ took 175 s with three rows at a time.
 | Sleep and wake-up | The RAM models keep their contents while asleep and have no wake-up time, so lost contents are never simulated and power-up clears start right after sleep is released. A macro that needs a wake-up time needs a wait added there. |
 | Way power sequencing sits beside the register block | `hl_pwr_ways` is instantiated in `hl_csr`, because it drives the maintenance command generator, while set dueling is in `hl_pwr`. |
 | No formal proofs, no coverage target | The SymbiYosys proofs and the line and branch coverage target are not written. |
-| Timing misses the clock by 307 ps in the synthesis tool's estimate (`make synth`) | The worst path runs from a port's bank request queue through the admission choice into the tag pipeline's cycle-1 registers. The holds added for maintenance operations and full sample queues sit on it. Earlier worst paths were removed in the RTL: the fill buffer's offer (70 ps), now registered, the APB address into the error counters (156 ps), now decoded in the APB setup phase, and the admission choice into the predictor's sample-place counter (128 ps), now registered. Registering the admission choice itself is the next step. The netlist report before buffering misses by 2,055 ps. Layout, the equivalence check and the gate-level test are not built. |
+| Timing misses the clock by 307 ps in the synthesis tool's estimate (`make synth`) | The worst path runs from a port's bank request queue through the admission choice into the tag pipeline's cycle-1 registers. The holds added for maintenance operations and full sample queues sit on it. Earlier worst paths were removed in the RTL: the fill buffer's offer (70 ps), now registered, the APB address into the error counters (156 ps), now decoded in the APB setup phase, and the admission choice into the predictor's sample-place counter (128 ps), now registered. Since that run the write data and byte mask no longer pass through the admission choice and reach the tag unit from copies in the cycle after admission (Harstad-LLC microarchitecture, Admission), and full-size synthesis has not been run again. The choice itself still reads the holds and counts of its own cycle, because registering them without a lost cycle needs a view of the second entry of each port's bank queue. A bank synthesized alone (`make synth-hl_bank`) meets the clock in the estimate with +49.0 ps, on a path to `req_ready`, and +30.8 ps before the change, so the unit run does not show the full-size path, which starts in the port. The netlist report before buffering misses by 2,055 ps. Layout, the equivalence check and the gate-level test are not built. |
 | Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another. The write-back rate with compressed victims is not measured. |
 | One double-bit error poisons every victim of a fill | A victim read that finds an uncorrectable error in any macro it enables marks all the lines it reads as poisoned in the write-back. |
 | Extraction read errors and siblings | The specification does not say whether the other lines of a way are poisoned when the read of an extracted line finds an uncorrectable error. `top_cmp_ecc_4x` accepts either. |
