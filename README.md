@@ -65,7 +65,7 @@ synthesis tool and their options are set in `tools/tools.mk`, and
 | `make mutants` | planted faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its test |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
 | `make synth` | full-size synthesis against the ASAP7 slow corner at 1,875 ps, outside CI |
-| `make synth-UNIT`, `make elab-UNIT` | synthesis or synthesis read of one unit alone from `rtl/UNIT.f` (`hl_pred`, `hl_pwr`, `hl_csr`, `hl_data`), outside CI |
+| `make synth-UNIT`, `make elab-UNIT` | synthesis or synthesis read of one unit alone from `rtl/UNIT.f` (`hl_bank`, `hl_pred`, `hl_pwr`, `hl_csr`, `hl_data`), outside CI |
 | `make workloads` | the sixteen synthetic workloads of `dv/tests/cases/workloads/` on the RTL with compression on and off, failing when the mean gain is under 4 points, outside CI (about 40 minutes) |
 | `make dueling-incompressible` | all-incompressible traffic at the full size, failing when a bank still compresses after 65,536 accesses or the hit rate falls below plain SRRIP, outside CI (about 20 minutes) |
 | `make buffers-2mib` | successive buffers of half the cache on the 30/40/20/10 mix, failing when compression turns off or read hits enable more than 2.5 macros, outside CI (about 5 minutes) |
@@ -177,7 +177,7 @@ took 175 s with three rows at a time.
 | RAM wake-up time | The 16 cycles (`HL_RAM_WAKE_CYCLES`) are the model's figure, because the ASAP7 macros have no sleep pin and state no wake-up time. |
 | Reset while ways are asleep | Reset wakes every RAM at its first edge, and the tag unit writes set 0 in every cycle of reset and then one set per cycle, so the first writes of its reset sweep fall in the wake-up time and are lost in the model. A copy of `top_mnt_power` with an 8-cycle reset after a power-down, run outside the repository, failed `hl_ram_chk` 256 times, left X in the tags and hung its next power change. No committed test resets while a way is asleep, though `top_mnt_reset` would if its power-down finished before the reset. The reset sweep must not write a RAM before its wake-up time has passed, which can add up to 16 cycles to the time until `STATUS.INIT_DONE`. |
 | No formal proofs, no coverage target | The SymbiYosys proofs and the line and branch coverage target are not written. |
-| Timing misses the clock by 307 ps in the synthesis tool's estimate (`make synth`) | The worst path runs from a port's bank request queue through the admission choice into the tag pipeline's cycle-1 registers. The holds added for maintenance operations and full sample queues sit on it. Earlier worst paths were removed in the RTL: the fill buffer's offer (70 ps), now registered, the APB address into the error counters (156 ps), now decoded in the APB setup phase, and the admission choice into the predictor's sample-place counter (128 ps), now registered. Registering the admission choice itself is the next step. The netlist report before buffering misses by 2,055 ps. Layout, the equivalence check and the gate-level test are not built. |
+| Timing misses the clock by 307 ps in the synthesis tool's estimate (`make synth`) | The worst path runs from a port's bank request queue through the admission choice into the tag pipeline's cycle-1 registers. The holds added for maintenance operations and full sample queues sit on it. Earlier worst paths were removed in the RTL: the fill buffer's offer (70 ps), now registered, the APB address into the error counters (156 ps), now decoded in the APB setup phase, and the admission choice into the predictor's sample-place counter (128 ps), now registered. Since that run the write data and byte mask no longer pass through the admission choice and reach the tag unit from copies in the cycle after admission (Harstad-LLC microarchitecture, Admission), and full-size synthesis has not been run again. The choice itself still reads the holds and counts of its own cycle, because registering them without a lost cycle needs a view of the second entry of each port's bank queue. A bank synthesized alone (`make synth-hl_bank`) meets the clock in the estimate with +49.0 ps, on a path to `req_ready`, and +30.8 ps before the change, so the unit run does not show the full-size path, which starts in the port. The netlist report before buffering misses by 2,055 ps. Layout, the equivalence check and the gate-level test are not built. |
 | Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another. The write-back rate with compressed victims is not measured. |
 | One double-bit error poisons every victim of a fill | A victim read that finds an uncorrectable error in any macro it enables marks all the lines it reads as poisoned in the write-back. |
 | `top_cmp_ecc_4x_extract` fails (listed in `KNOWN_FAIL`) | When the read of an extraction finds a double-bit error in a 4x way, the specification (Error detection) poisons every data line of the way. The extracted line is poisoned, but its three siblings read OKAY and are written back with `m_axi_wuser` clear. The 2x case of `top_cmp_poison_extract` still only reports the sibling's response. |
