@@ -1,0 +1,15 @@
+FORMAL_JOBS := mshr port port_bound tag wb
+FORMAL_OUT := $(BUILD)/formal
+
+.PHONY: formal
+
+# each proof writes its verdict into its own folder, and the report reads them all
+formal:
+	@rm -rf $(FORMAL_OUT) && mkdir -p $(FORMAL_OUT)
+	@$(MAKE) --no-print-directory -k -j2 $(addprefix $(FORMAL_OUT)/,$(addsuffix .done,$(FORMAL_JOBS))) || true
+	@dv/formal/report.sh $(FORMAL_OUT)
+
+$(FORMAL_OUT)/%.done: dv/formal/%.sby
+	@start=$$(date +%s); \
+	(cd dv/formal && sby -f -d ../../$(FORMAL_OUT)/$* $*.sby) > $(FORMAL_OUT)/$*.log 2>&1; \
+	echo "$* $$(( $$(date +%s) - start )) s" > $@; cat $@
