@@ -434,6 +434,15 @@ line. Each port sustains one R beat per cycle.
 Four ports reading hits spread over the banks keep at least 90% of R cycles busy
 when their masters never stall R.
 
+Every accepted burst is answered exactly once, by its last R beat or its B. A
+port gives a response bound under these conditions, each holding since the
+port was last idle: every burst has one or two beats and the same
+AxQOS, R and B are never stalled, W beats follow without a gap, and every
+bank takes each line request of the port when offered and answers it at most
+6 cycles after its handshake. A burst is then answered at most 24 cycles
+after its AR or AW handshake. Other traffic has no stated bound, and no bound
+is stated for the block as a whole.
+
 Master port transactions
 ========================
 

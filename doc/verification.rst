@@ -1001,6 +1001,262 @@ The short forms took 95 s (``work_gain_short``), 132 s
 average of 23 to 34, above the aim of 60 s. They were not timed on a quiet
 machine.
 
+Formal proofs
+=============
+
+``make formal`` runs five SymbiYosys jobs from ``dv/formal``, two at a time,
+and prints one line per property with its result (``proved``, ``bounded to
+depth N``, ``failed`` or ``undecided``). It exits non-zero unless every
+property is proved or bounded at the depth its job file states. A job that
+times out, cannot be read or ends without a verdict counts as undecided.
+Every job runs at 2 sets, 4 ways and 2 MSHRs per bank, on a wrapper
+(``hl_*_prove.sv``) that drives the unit from free inputs, holds the
+assumptions and states the property as immediate assertions. The target is
+not part of CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Job
+     - Scope
+     - Engine
+     - Result of ``make formal``
+   * - 1, each line is resident at most once
+     - ``tag``
+     - ``hl_tag`` with ``hl_repl``
+     - abc bmc3
+     - bounded to depth 16
+   * - 2, a way holds one superblock and one class within 64 B
+     - ``tag``
+     - ``hl_tag`` with ``hl_repl``
+     - abc bmc3
+     - bounded to depth 16
+   * - 3, a dirty line leaves through exactly one write-back
+     - ``wb``
+     - ``hl_wb``, 4 victim-buffer entries per bank
+     - abc bmc3
+     - bounded to depth 7
+   * - 4, no two MSHRs own one line
+     - ``mshr``
+     - ``hl_mshr``, 2 fill-buffer entries, 4 read targets
+     - smtbmc yices, k-induction
+     - proved, induction depth 8
+   * - 5, every request is answered once, in order per ID, in bound
+     - ``port``, ``port_bound``
+     - ``hl_port`` with a bank stub, 4 read lines, 2 write lines
+     - abc bmc3
+     - bounded to depth 7, and undecided for the response bound
+
+One run of ``make formal`` took 3 min 56 s of wall time on two cores. The
+jobs took 11 s (``mshr``), 172 s (``tag``), 26 s (``wb``), 62 s (``port``) and
+183 s (``port_bound``, stopped by its 180 s limit). ``make formal`` exits
+non-zero because the response bound is undecided.
+
+Properties
+----------
+
+The tag job checks the set state that every decision in cycle 4 writes back
+(``n_wr_entry``) against two rules, the same ones ``a_resident_once`` and
+``a_ways_fit`` check in simulation. No two readable ways with one tag hold the
+same line, data or zero, and in every readable way each valid data line has a
+slot below the slot count of the way's class, no two lines share a slot and no
+line is both valid and zero. Within the job's operations every tag write comes
+from such a decision or from the clearing after reset, so the rules cover
+every set state the RAM can hold in the bounded runs.
+
+The write-back job follows one line chosen by the solver. It counts the
+entries of that line taken in as victims (``vic_alloc_*``) or as queued lines
+(``wbq_*``) and the AW handshakes with its address, and asserts that no AW
+leaves for the line while no entry of it waits. With the master port ready,
+B answered at most 4 cycles after its AW and victim data sent in the cycles
+after the allocation, it also asserts that a waiting line has an AW within 24
+cycles. This drain assertion cannot fail before cycle 25, so depth 7 does not
+check it.
+
+The MSHR job asserts that the two MSHRs never hold one line while both are
+valid. The property holds by induction, because a miss allocates only when no
+MSHR matches its line, and an extraction is assumed to name a line that no
+MSHR or fill-buffer entry holds. The wider rules that no MSHR and
+fill-buffer entry, and no two fill-buffer entries, hold one line
+(``a_mshr_fill_unique``, ``a_fill_unique``) fail induction at depth 8 without
+further invariants and are checked in simulation only.
+
+The port job follows one burst chosen by the solver among those of one ID. It
+asserts that no bank index is requested twice before its answer, that no R
+burst or B ends while no burst of its ID is outstanding, and that the R beats
+of the chosen burst end with RLAST exactly on its last beat after the bursts
+of the same ID accepted before it. The ``port_bound`` job asserts that the
+chosen burst is answered within ``RESPONSE_LIMIT`` (24) cycles of its AR or
+AW handshake when the conditions of the response bound in the interface
+specification hold from reset, with every AxQOS 0.
+
+Depths
+------
+
+A bounded job covers every input sequence from reset up to its depth, and
+nothing after it. The depths are what each job reaches in about three minutes.
+
+* ``tag``, 16 cycles: the tags are cleared in the first two cycles after
+  reset, a read that misses in cycle 3 reaches the miss stage in cycle 8, its
+  fill can be admitted in cycle 9 and is decided in cycle 13. The depth
+  covers the first two or three fills after reset together with the reads and
+  writes around them, enough for a fill that meets a resident sibling of its
+  superblock, but not an eviction from a full set.
+* ``wb``, 7 cycles: a victim allocated in cycle 1 can have its data in cycle
+  2 and its AW in cycle 5, so only the first write-backs of each bank are
+  covered.
+* ``port``, 7 cycles: a burst accepted in cycle 1 can return its first R beat
+  in cycle 6, so only the first bursts after reset are covered.
+* ``port_bound``, 28 cycles: a burst accepted in cycle 1 and answered late
+  would fail in cycle 26. The solver finishes cycle 25 in seconds and does
+  not finish cycle 26 within the 180 s limit, so the job reports undecided
+  and the bound is not shown. With bursts of differing AxQOS, limits of 10,
+  15, 16 and 18 cycles gave counterexamples. With AxQOS 0 a limit of 18
+  cycles was also left undecided.
+
+These depths do not cover the full or racing cases that simulation exercises,
+and the bounded properties remain open beyond them.
+
+Cuts and assumptions
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Cut or assumption
+     - Reason
+   * - all
+     - reset is asserted in the first cycle and is free afterwards
+     - a proof starts from the reset state and also covers a reset in
+       mid-operation
+   * - all
+     - data buses are tied to 0 and logic that reaches no assertion or
+       assumption is removed before the proof
+     - the properties depend on addresses and control, not on data values
+   * - ``mshr``
+     - ``hl_cmp`` is replaced by ``dv/formal/hl_cmp_cut.sv``, whose outputs
+       are free in every cycle
+     - the compressor only sets the class and the time a fill is offered,
+       and free outputs include every behaviour it has
+   * - ``mshr``
+     - a request arrives only while an MSHR and a read target are free, an
+       extraction names a line that no MSHR or fill-buffer entry holds, and no
+       request meets a fill-buffer entry past its wait
+     - admission in ``hl_bank`` reserves both, an extracted line is
+       resident and so has no miss, and the last rule is
+       ``a_fill_hit_in_wait``, which holds in every top-level test
+   * - ``mshr``
+     - a memory response names an issued MSHR without data, an extraction
+       response an extracting MSHR, a take follows an offer and a fill done
+       names a taken entry
+     - the write-back unit, the data unit and the tag pipeline behave so
+       (``a_response_expected``, ``a_fill_take_offered``,
+       ``a_fill_done_taken``)
+   * - ``tag``
+     - only reads, writes and fills, no maintenance, scrub or poison
+       operation, no tag error injection, every way on and awake
+     - those paths remain checked in simulation only
+   * - ``tag``
+     - lines are taken from the low 9 address bits and belong to bank 0, the
+       set follows the address, and no operation is admitted before
+       ``init_done``, to a half held by ``wq_hold``, or to a line whose fill
+       is in cycles 0 to 4
+     - the bank admits so, and the line window keeps tags colliding
+   * - ``tag``
+     - a fill is admitted only for a line that missed with allocation and has
+       not been filled since, at most two such lines at once, not in the
+       cycle after any operation on its set, and with a class its fill buffer
+       can give (64 B or zero when not compressed, zero only with zero
+       detection)
+     - this is the MSHR and fill-buffer side of the tag interface
+   * - ``tag``
+     - the predictor's RRPV values, the dueling choice, partition masks and
+       ``zero_en`` are free
+     - placement must hold for every value
+   * - ``wb``
+     - ``hl_dcmp`` is replaced by ``dv/formal/hl_dcmp_cut.sv``, which keeps
+       its interface (tag back exactly 8 cycles later, no backpressure) and
+       leaves the line free
+     - the decompressor changes only the data
+   * - ``wb``
+     - no memory reads, lines from the low 4 address bits, at most 4 victims
+       of distinct lines per fill, victims only into room, victim data later
+       and in order, and B only for an open write
+     - the bank keeps the victim-buffer credit and sends the data in
+       allocation order, and memory answers each write once
+   * - ``port``
+     - two IDs, addresses below 4 KiB, bursts of one or two beats, port open
+     - the queues and reorder buffer stay small enough for the solver
+   * - ``port``
+     - the bank stub answers only open requests, one a cycle, and under the
+       bound conditions takes every request at once and answers it at most 6
+       cycles after its handshake
+     - this is the bank's side of the line-request interface
+
+Internal names
+--------------
+
+The wrappers reach these names inside the units. A change to one of them
+must be followed in ``dv/formal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Names
+   * - ``mshr``
+     - ``hl_mshr``: ``valid_reg``, ``issued_reg``, ``arrived_reg``,
+       ``extract_reg``, ``line_reg``, ``u_fill.state_reg``,
+       ``u_fill.line_reg``
+   * - ``tag``
+     - ``hl_tag``: ``valid_reg``, ``unc4``, ``n_wr_entry``
+   * - ``wb``, ``port``
+     - none, port signals only
+
+All jobs also depend on the unit's file list in their ``[script]`` section.
+Two functions with static local variables, ``advance`` in ``hl_bank_mpq`` and
+``state_bits`` in ``hl_tag_mnt``, are called from more than one process, and
+the proof front end drives their locals from each process. The jobs delete
+the flip-flops and latches it builds for those locals, which leaves the
+variables free where they are read. The jobs also map the design to
+gates for the bit-level engine and turn every undefined constant into a free
+input. Both steps can only add behaviour, so a passing result still holds,
+but a failure must be checked in simulation.
+
+Simulation
+----------
+
+Every property also runs as concurrent SVA in a checker that ``dv/tb/tb.f``
+binds into every top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checker and assertions
+   * - 1, 2
+     - ``hl_tag_chk``: ``a_resident_once``, ``a_ways_fit``
+   * - 3
+     - ``hl_wb_chk``: ``a_writeback_once``, with ``a_one_write_per_line`` and
+       ``a_release_bounded``
+   * - 4
+     - ``hl_mshr_chk``: ``a_mshr_unique``, with ``a_mshr_fill_unique`` and
+       ``a_fill_unique``
+   * - 5
+     - ``hl_port_order_chk``: ``a_read_once``, ``a_read_in_order``,
+       ``a_write_once``, ``a_response_bound``
+
+``a_response_bound`` applies only to bursts of one or two beats accepted while
+the bound conditions have held since the port was last idle. The top-level
+tests stall R, B, W or the banks often enough that no burst met this
+condition in ``top_smoke`` (checked with a limit of 3 cycles, which did not
+fail), so the assertion is present but not exercised there. The other port
+assertions fail ``top_smoke`` when the beat count they expect is changed.
+With these checkers ``top_smoke``, ``top_random_1``, ``top_cmp_random_1``,
+``top_mnt_use_case_1`` and ``miss_unit`` pass.
+
 Protocol models
 ===============
 
