@@ -11,5 +11,5 @@ formal:
 
 $(FORMAL_OUT)/%.done: dv/formal/%.sby
 	@start=$$(date +%s); \
-	(cd dv/formal && sby -f -d ../../$(FORMAL_OUT)/$* $*.sby) > $(FORMAL_OUT)/$*.log 2>&1; \
+	(cd dv/formal && sby -f -d $(abspath $(FORMAL_OUT))/$* $*.sby) > $(FORMAL_OUT)/$*.log 2>&1; \
 	echo "$* $$(( $$(date +%s) - start )) s" > $@; cat $@
