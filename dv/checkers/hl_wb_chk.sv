@@ -12,9 +12,11 @@ module hl_wb_chk #(
     input logic [2*`HL_LINE_ADDR_W-1:0] mem_rd_line_addr,
     input logic [1:0] vic_alloc_valid,
     input logic [2*3-1:0] vic_alloc_count,
+    input logic [2*`HL_LINES_PER_SB*`HL_LINE_ADDR_W-1:0] vic_alloc_line_addr,
     input logic [1:0] vic_data_valid,
     input logic [1:0] wbq_valid,
     input logic [1:0] wbq_ready,
+    input logic [2*`HL_LINE_ADDR_W-1:0] wbq_line_addr,
     input logic [1:0] vb_release,
     input logic [1:0] ev_writeback,
     input logic [1:0] mem_rsp_valid,
@@ -119,6 +121,39 @@ module hl_wb_chk #(
     m_axi_bvalid && m_axi_bready |-> m_axi_bid[7] && valid[bid_slot] && issued[bid_slot] &&
         !(b_valid && {b_bank, b_entry} == bid_slot))
   else $error("B response for an entry not awaiting one");
+
+  // every line taken in as a victim or a queued line leaves by one write on the master port
+  int waiting[logic [`HL_LINE_ADDR_W-1:0]];
+  logic [`HL_LINE_ADDR_W-1:0] aw_line;
+  logic writeback_spare;
+
+  assign aw_line = m_axi_awaddr[`HL_ADDR_W-1:`HL_OFFSET_W];
+
+  always_comb begin
+    writeback_spare = m_axi_awvalid && m_axi_awready &&
+        !(waiting.exists(aw_line) && waiting[aw_line] > 0);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting.delete();
+    end else begin
+      if (m_axi_awvalid && m_axi_awready && !writeback_spare) waiting[aw_line]--;
+      for (int b = 0; b < 2; b++) begin
+        if (wbq_valid[b] && wbq_ready[b])
+          waiting[wbq_line_addr[b*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W]]++;
+        for (int l = 0; l < `HL_LINES_PER_SB; l++) begin
+          if (vic_alloc_valid[b] && l < int'(vic_alloc_count[b*3+:3]))
+            waiting[vic_alloc_line_addr[(b*`HL_LINES_PER_SB+l)*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W]]++;
+        end
+      end
+    end
+  end
+
+  a_writeback_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !writeback_spare)
+  else $error("write-back of a line that no victim or queued line is waiting for");
+
 
   int allocated[2];
   int released [2];
@@ -231,9 +266,11 @@ bind hl_wb hl_wb_chk #(
     .mem_rd_line_addr(mem_rd_line_addr),
     .vic_alloc_valid(vic_alloc_valid),
     .vic_alloc_count(vic_alloc_count),
+    .vic_alloc_line_addr(vic_alloc_line_addr),
     .vic_data_valid(vic_data_valid),
     .wbq_valid(wbq_valid),
     .wbq_ready(wbq_ready),
+    .wbq_line_addr(wbq_line_addr),
     .vb_release(vb_release),
     .ev_writeback(ev_writeback),
     .mem_rsp_valid(mem_rsp_valid),

@@ -14,6 +14,7 @@ dv/checkers/hl_axi_chk.sv
 dv/checkers/hl_apb_chk.sv
 dv/checkers/hl_oplog_bind.sv
 dv/checkers/hl_port_chk.sv
+dv/checkers/hl_port_order_chk.sv
 dv/checkers/hl_csr_chk.sv
 dv/checkers/hl_csr_mnt_chk.sv
 dv/checkers/hl_pwr_ways_chk.sv
