@@ -1255,7 +1255,7 @@ condition in ``top_smoke`` (checked with a limit of 3 cycles, which did not
 fail), so the assertion is present but not exercised there. The other port
 assertions fail ``top_smoke`` when the beat count they expect is changed.
 With these checkers ``top_smoke``, ``top_random_1``, ``top_cmp_random_1``,
-``top_mnt_use_case_1`` and ``miss_unit`` pass.
+``top_mnt_use_case_1``, ``miss_unit`` and ``top_verilator`` pass.
 
 Protocol models
 ===============
