@@ -460,7 +460,22 @@ def gain_report(settings_paths, runs, gain):
     return 0 if mean >= gain else 1
 
 
-def incompressible_report(log, on_path, srrip_path, within):
+def hits_after(path, skip):
+    """Hits and accesses of a run's log after its first skip accesses."""
+    count = accesses = hits = 0
+    for kind, fields in log_records(path):
+        if kind != "op" or fields.get("op") not in ("read", "write"):
+            continue
+        if fields.get("result") not in ("hit", "miss"):
+            raise RunError("%s: %s with result %s" % (path, fields["op"], fields.get("result")))
+        if count >= skip:
+            accesses += 1
+            hits += fields["result"] == "hit"
+        count += 1
+    return hits, accesses
+
+
+def incompressible_report(log, on_path, srrip_log, srrip_path, within):
     on = read_measures(on_path)
     accesses, decisions = dueling_decisions(log)
     off_at = all_off_at(decisions)
@@ -480,10 +495,26 @@ def incompressible_report(log, on_path, srrip_path, within):
         print("hit rate %.2f %% in mode 0 with the predictor, plain SRRIP not run" % hit_rate(on))
     else:
         srrip = read_measures(srrip_path)
-        print("hit rate %.2f %% in mode 0 with the predictor, %.2f %% with plain SRRIP" % (
-            hit_rate(on), hit_rate(srrip)))
-        if hit_rate(on) < hit_rate(srrip):
-            failures.append("hit rate below plain SRRIP")
+        print("measured phase: hit rate %.2f %% in mode 0 with the predictor, %.2f %% with "
+              "plain SRRIP" % (hit_rate(on), hit_rate(srrip)))
+    if srrip_log is not None and off_at is not None:
+        # both runs replay one trace, so the same access count marks the same point
+        on_hits, on_accesses = hits_after(log, off_at)
+        srrip_hits, srrip_accesses = hits_after(srrip_log, off_at)
+        if on_accesses == 0 or on_accesses != srrip_accesses:
+            raise RunError("%d accesses after compression turned off in mode 0, %d with plain "
+                           "SRRIP" % (on_accesses, srrip_accesses))
+        on_rate = 100.0 * on_hits / on_accesses
+        srrip_rate = 100.0 * srrip_hits / srrip_accesses
+        print("after access %d: hit rate %.2f %% in mode 0 with the predictor (%d of %d), "
+              "%.2f %% with plain SRRIP (%d of %d)" % (off_at, on_rate, on_hits, on_accesses,
+                                                       srrip_rate, srrip_hits, srrip_accesses))
+        if on_hits < srrip_hits:
+            failures.append("hit rate below plain SRRIP once compression is off")
+        if srrip_hits == 0:
+            failures.append("plain SRRIP makes no hit, so the comparison says nothing")
+    elif srrip_log is not None:
+        failures.append("no hit-rate comparison without a point where compression is off")
     for failure in failures:
         print("MISSED: " + failure)
     return 1 if failures else 0
@@ -558,6 +589,7 @@ def main(argv=None):
     trace_command.add_argument("--sets", type=int, default=FULL_SETS, help="sets per bank")
     trace_command.add_argument("--ways", type=int, default=NUM_WAYS, help="ways per set")
     trace_command.add_argument("--out", default="-")
+    trace_command.add_argument("--loops", type=int, help="passes, in place of the settings' own")
     warmup_command = commands.add_parser("warmup", help="accesses of the first pass")
     warmup_command.add_argument("settings")
     warmup_command.add_argument("--sets", type=int, default=FULL_SETS, help="sets per bank")
@@ -576,6 +608,7 @@ def main(argv=None):
     incompressible_command.add_argument("--log", required=True, help="operation log, mode 0")
     incompressible_command.add_argument("--on", required=True, help="figures of mode 0")
     incompressible_command.add_argument("--srrip", help="figures of plain SRRIP")
+    incompressible_command.add_argument("--srrip-log", help="operation log of plain SRRIP")
     incompressible_command.add_argument("--within", type=int, default=65536)
     buffers_command = commands.add_parser("buffers", help="dueling and macros on a fitting set")
     buffers_command.add_argument("--log", required=True, help="operation log, mode 0")
@@ -594,6 +627,10 @@ def main(argv=None):
 
     if args.command == "trace":
         settings = load(args.settings)
+        if args.loops is not None:
+            if args.loops < 1:
+                parser.error("--loops below 1")
+            settings["loops"] = args.loops
         if args.out == "-":
             write_trace(settings, args.sets, sys.stdout, args.ways)
         else:
@@ -616,7 +653,8 @@ def main(argv=None):
         if args.command == "gain":
             return gain_report(args.settings, args.runs, args.gain)
         if args.command == "incompressible":
-            return incompressible_report(args.log, args.on, args.srrip, args.within)
+            return incompressible_report(args.log, args.on, args.srrip_log, args.srrip,
+                                         args.within)
         if args.command == "buffers":
             return buffers_report(args.log, args.measure, args.limit)
     except RunError as error:

@@ -129,6 +129,20 @@ class Figures(unittest.TestCase):
             with self.assertRaises(work.RunError):
                 work.read_measures(path)
 
+    def test_hits_after_a_point(self):
+        import tempfile
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, "oplog.txt")
+            with open(path, "w") as handle:
+                for number, result in enumerate(["miss", "hit", "miss", "hit", "hit"]):
+                    handle.write("op cycle=%d bank=0 op=read line=0x000000010 port=0 "
+                                 "index=0x00 result=%s way=0 alloc=0xffff\n" % (number, result))
+                    handle.write("op cycle=%d bank=0 op=fill line=0x000000010 port=0 "
+                                 "index=0x00 result=none way=0 placed=1\n" % number)
+            self.assertEqual(work.hits_after(path, 0), (3, 5))
+            self.assertEqual(work.hits_after(path, 2), (2, 3))
+            self.assertEqual(work.hits_after(path, 5), (0, 0))
+
     def test_missing_figures(self):
         with self.assertRaises(work.RunError):
             work.read_measures(os.path.join(os.path.dirname(os.path.abspath(__file__)), "none"))
