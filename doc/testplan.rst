@@ -246,12 +246,18 @@ Top-level tests
        16 sets, counters against the accesses replayed, and the log replayed
        through the reference model with the trace's classes
    * - ``work_incompressible_short``
-     - all-incompressible loop in mode 0 at 32 sets, failing when not every
-       bank's dueling state is off within 65,536 accesses
+     - all-incompressible loop over half the cache with a scan, in mode 0 and
+       with plain SRRIP at 16 sets, failing when not every bank's dueling
+       state is off within 65,536 accesses, or when mode 0 then makes fewer
+       hits than plain SRRIP
    * - ``work_buffers_short``
      - successive buffers of half the cache on the 30/40/20/10 mix in mode 0
        at 16 sets, failing when a bank's later dueling decision turns
        compression off or read hits enable more than 2.5 macros on average
+   * - ``milp_short``
+     - ``01_loop_fit`` and ``04_loop_incompressible`` in mode 0 at 4 sets, failing
+       when the hardware hits of a solved set exceed the superblock-homogeneous
+       optimal or do not fit its integer program
    * - ``top_verilator``, ``top_verilator_assert``
      - the same testbench built in Verilator, with assertions
 

@@ -781,8 +781,16 @@ The access count of a dueling decision is the number of ``op`` records with
 ``op=read`` or ``op=write``, of all banks, that precede its ``duel`` record in
 the operation log. On incompressible traffic the figure is the count at which
 the latest ``duel`` record of every bank says ``comp=0``, and it must be at
-most 65,536. The mode-0 hit rate must also be at least that of the SRRIP
-setting on the same trace.
+most 65,536.
+
+The incompressible trace is a loop over half the cache with one scan access
+after every loop access, all of them 64 B lines, so plain SRRIP keeps the loop
+and hits on it. The same trace runs in mode 0 and with the SRRIP setting, both
+with an operation log. Counted from the access at which compression turned off
+in every bank, the mode-0 run must make at least as many hits as the SRRIP run
+over the same number of accesses. The check fails when the two logs hold a
+different number of accesses after that point, when none is left, and when the
+SRRIP run makes no hit there, because a tie at zero would say nothing.
 
 On the buffers case every bank must log at least one decision, and no bank's
 second or later decision may say ``comp=0``. The first decision of a bank is
@@ -806,17 +814,17 @@ Targets
    * - ``dueling-incompressible``
      - ``dueling/incompressible.json``, on and SRRIP, at 1,024 sets
      - compression is not off in every bank within 65,536 accesses, or the
-       on hit rate is below SRRIP
+       on run makes fewer hits than SRRIP once compression is off
    * - ``buffers-2mib``
      - ``dueling/buffers_2mib.json``, on, at 64 sets
      - a later decision turns compression off, or read hits enable more than
        2.5 macros on average
 
-The long targets are outside CI. ``JOBS`` runs go at once. Each has a short
-form in CI whose operation log is also replayed through the reference model,
-with the memory contents of the trace's classes (``hl_workload.py check``).
-The long runs write no operation log beyond the one the dueling checks read,
-and are not replayed.
+The long targets are outside CI, and ``JOBS`` runs go at once. Every run, long
+or short, writes an operation log that is replayed through the reference
+model with the memory contents of the trace's classes (``hl_workload.py
+check``), so a wrong hit, placement or victim fails the target. Each long
+target has a short form in CI.
 
 .. list-table::
    :header-rows: 1
@@ -828,8 +836,9 @@ and are not replayed.
        accesses, half of them measured). It prints the gain and fails only on
        a testbench or model error
    * - ``work_incompressible_short``
-     - ``dueling/incompressible_short.json`` on at 32 sets, 20,480 accesses of
-       a loop that fits, with the 65,536-access check and no SRRIP run
+     - ``dueling/incompressible_short.json`` on and SRRIP at 16 sets, 24,576
+       accesses of the half-cache loop with its scan, with both checks of the
+       long target
    * - ``work_buffers_short``
      - ``dueling/buffers_2mib.json`` on at 16 sets, the whole trace of 16,384
        accesses, in which each bank takes about one decision
@@ -1000,6 +1009,213 @@ The short forms took 95 s (``work_gain_short``), 132 s
 (``work_incompressible_short``) and 101 s (``work_buffers_short``) at a load
 average of 23 to 34, above the aim of 60 s. They were not timed on a quiet
 machine.
+
+Compressed optimal
+==================
+
+No hardware hit count may exceed the superblock-homogeneous optimal, the
+integer program of "Understanding Compressed Caching through the Compressed
+Optimal" (section 3.3.3, Superblock-Homogeneous Optimal). The program is
+written for one set at a time by ``dv/model/hl_milp.py`` and solved with
+SciPy's ``milp``. Its unit tests (``dv/model/test_milp.py``) run in
+``refmodel_unit`` on traces small enough to be solved by hand.
+
+Integer program
+---------------
+
+Time is the position of a record in the trace of one set. Every access that
+follows an earlier access of its line has a usage interval and a binary
+variable ``u``, which is 1 when the access hits. The interval starts at the
+previous access of the line, or at the line's latest fill when that came
+later, and ends at the access. The line must be resident over the whole
+interval. The objective is the sum of the ``u``.
+
+The capacity constraint is written at the start of every interval. A start
+whose crossing intervals are all among those crossing the next start is
+skipped, because the later constraint implies it. At each start the crossing
+intervals are grouped by superblock and class, and each group counts ways as
+follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Ways counted
+   * - 64 B lines
+     - ``u`` of every line
+   * - one 32 B or 16 B line of its superblock and class
+     - ``u`` of the line
+   * - ``n`` 32 B or 16 B lines of one superblock and class
+     - an integer ``w`` with ``sum(u) <= k * w <= sum(u) + k - 1``, where
+       ``k`` is 2 for 32 B and 4 for 16 B
+   * - zero lines of one superblock
+     - a binary ``z``, with ``u <= z + (ways counted for data lines of the
+       superblock)`` for each zero line
+
+The ways counted must not exceed ``NUM_WAYS``. A way therefore holds one 64 B
+line, two 32 B lines or four 16 B lines of one superblock. A zero line takes no
+data space, but it is resident only while a way holds its superblock
+(microarchitecture specification, Placement and replacement). It rides on a
+data way of its superblock when one is counted, and otherwise the zero lines
+of the superblock count one way for the tag.
+
+Upper bound on the hardware
+---------------------------
+
+The program is a relaxation of the hardware, so its optimum bounds the hits of
+every run:
+
+- Lines move freely between ways at every time, while the hardware moves a
+  line only by extraction and refill.
+- A write that extracts a line keeps it resident in the program.
+- A line has the class of the trace. The hardware places each line in that
+  class or as a 64 B line when compression is off for its set, and a 64 B line
+  takes a way of its own, which a line of any class alone in a way also takes.
+  A fill placed in a smaller class than the trace gives fails the run.
+- The hardware fills a missed line some cycles after its miss, and another
+  line can hit in the way meanwhile. On one way the accesses Y X Y X then make
+  two hits in the hardware, where intervals from access to access allow one.
+  The interval therefore starts at the hardware's fill when that is later than
+  the previous access.
+
+The hardware's own hits are also checked against the program. With every
+hardware hit fixed to 1 and every other ``u`` to 0, the program must be
+feasible (``fits`` below). A hardware hit on the first access of a line fails
+this check.
+
+Per-set traces
+--------------
+
+A run of the workload test with an operation log gives the traces. Every
+``op`` record with ``op=read`` or ``op=write`` is an access, a hit when its
+``result`` is ``hit``, and every fill with ``placed=1`` is a fill. The bank is
+the record's own, and the set comes from the line address (interface
+specification, Address mapping). The class of each line is the one the trace
+file gives. A record of another operation, a ``result`` other than ``hit`` or
+``miss``, and a line that is not in the trace fail the check. The runs start
+from reset, so the program and the hardware both start with an empty set.
+
+Of each run, the sets with the most accesses are solved, then those with the
+most hits, lowest bank and set first. Each solved trace is kept in the run
+folder as ``set_bB_sS.txt``, one event a line (``access LINE CLASS hit|miss``
+or ``fill LINE``), and ``hl_milp.py solve FILE`` solves one again.
+
+A solve runs with a relative gap of 0 and a time limit. A solve that reaches
+its limit or ends without a proven optimum fails, as does a feasibility check
+that ends undecided.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+     - Solved
+   * - ``milp``
+     - the sixteen workloads with 12 passes each, and
+       ``dueling/buffers_2mib.json`` as it is, in mode 0 at 16 sets, 16 ways
+       and 32 MSHRs, each replayed through the reference model
+     - 4 sets of each run, at most 120 s a solve
+   * - ``milp_short``
+     - ``01_loop_fit`` and ``04_loop_incompressible`` with 8 passes each, in mode 0
+       at 4 sets, 16 ways and 32 MSHRs, each replayed through the reference
+       model
+     - 2 sets of each run, at most 20 s a solve
+
+``milp`` runs outside CI, ``JOBS`` runs at once, and ``milp_short`` runs in
+CI as one of ``TESTS``.
+
+Figures
+-------
+
+``make milp`` solved 68 sets, four of each run, and no hardware hit count
+exceeds the optimal. In 49 sets the hardware reaches the optimal, and the
+hardware's own hits fit the program in all 68. The largest program had 6,499
+columns, and no solve took more than 1.2 s. Mode 0 with the predictor loses
+most against the optimal where it also loses to compression off in
+``make workloads`` (``loop_large_4x``, ``scan_loop_stride4``) and on
+``scan_loop_large``.
+
+==========================  ====  ===  ========  ========  =======
+Workload                    Bank  Set  Accesses  Hardware  Optimal
+==========================  ====  ===  ========  ========  =======
+``loop_fit``                   0    0       240       220      220
+``loop_fit``                   0    1       240       220      220
+``loop_fit``                   0    2       240       220      220
+``loop_fit``                   0    3       240       220      220
+``loop_large_4x``              0    9       480       312      429
+``loop_large_4x``              2    0       480       289      429
+``loop_large_4x``              2    1       480       440      440
+``loop_large_4x``              3    5       480       327      440
+``loop_small``                 0    0       144       132      132
+``loop_small``                 0    1       144       132      132
+``loop_small``                 0    2       144       132      132
+``loop_small``                 0    3       144       132      132
+``loop_incompressible``        1    2       240       203      209
+``loop_incompressible``        2    9       240       201      209
+``loop_incompressible``        2   12       240       201      209
+``loop_incompressible``        3    0       240       220      220
+``loop_stride2``               0    1       288       264      264
+``loop_stride2``               0    3       288       264      264
+``loop_stride2``               0    5       288       264      264
+``loop_stride2``               1    4       288       264      264
+``loop_zero_heavy``            0    0       288       264      264
+``loop_zero_heavy``            0    1       288       264      264
+``loop_zero_heavy``            0    2       288       264      264
+``loop_zero_heavy``            0    3       288       264      264
+``scan_loop_half``             0    0       288       176      176
+``scan_loop_half``             0    3       288       176      176
+``scan_loop_half``             0    4       288       176      176
+``scan_loop_half``             0   13       288       176      176
+``scan_loop_even``             0    6       576       240      264
+``scan_loop_even``             1    0       576       240      264
+``scan_loop_even``             1    7       576       240      264
+``scan_loop_even``             2    1       576       240      264
+``scan_loop_heavy``            1    2       288        88       88
+``scan_loop_heavy``            2    1       288        87       88
+``scan_loop_heavy``            3   13       288        88       88
+``scan_loop_heavy``            3   15       288        88       88
+``scan_loop_stride4``          0    6       360         2      176
+``scan_loop_stride4``          0    8       360         3      176
+``scan_loop_stride4``          2    7       360         3      176
+``scan_loop_stride4``          2    8       360         4      176
+``scan_loop_large``            0    5       480        34      341
+``scan_loop_large``            2    6       480        54      352
+``scan_loop_large``            2   10       480        28      341
+``scan_loop_large``            3   10       480        23      341
+``chase_fit``                  0    0       240       220      220
+``chase_fit``                  0    1       240       220      220
+``chase_fit``                  0    2       240       220      220
+``chase_fit``                  0    3       240       220      220
+``chase_large``                0    3       384       352      352
+``chase_large``                0   12       384       352      352
+``chase_large``                1    2       384       352      352
+``chase_large``                1    3       384       352      352
+``chase_small``                0    0       144       132      132
+``chase_small``                0    1       144       132      132
+``chase_small``                0    2       144       132      132
+``chase_small``                0    3       144       132      132
+``chase_stride2``              0   10       288       264      264
+``chase_stride2``              1    2       288       264      264
+``chase_stride2``              1    4       288       264      264
+``chase_stride2``              1   11       288       264      264
+``chase_mixed``                0    3       288       264      264
+``chase_mixed``                0   12       288       264      264
+``chase_mixed``                0   15       288       264      264
+``chase_mixed``                1    3       288       264      264
+``buffers_2mib``               0    0       256       192      192
+``buffers_2mib``               0    1       256       192      192
+``buffers_2mib``               0    2       256       192      192
+``buffers_2mib``               0    3       256       192      192
+==========================  ====  ===  ========  ========  =======
+
+The target took 44 min with ``JOBS=2`` at a load average of 35 to 47, almost
+all of it in simulation, above the aim of about 30 min. ``milp_short`` solved
+its four sets (hardware against optimal: 140 and 140 twice for
+``loop_fit``, 130 against 134 and 129 against 134 for ``loop_incompressible``)
+in 2.5 min at a load average of 46.
 
 Protocol models
 ===============
