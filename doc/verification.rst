@@ -978,16 +978,21 @@ workloads lose hit rate with compression on.
      - 20.40
 
 ``make dueling-incompressible`` at 1,024 sets, 16 ways and 32 MSHRs finds
-every bank's dueling state off after 16,398 accesses, against the limit of
-65,536. Every one of the 40 decisions in the run says ``comp=0``. The hit rate
-over the second pass is 0.00 % in mode 0 with the predictor and 0.00 % with
-plain SRRIP, so the hit-rate check passes only as a tie. A loop of 1.25 times
-the cache makes no hit in either setting on its second pass, and the check
-says nothing more about the predictor on this trace.
+every bank's dueling state off after 16,401 accesses, against the limit of
+65,536. Every one of the 48 decisions in the run says ``comp=0``. After that
+access, mode 0 with the predictor makes 65,536 hits in 180,207 accesses
+(36.37 %), which are every loop access of the second and third passes.
+The plain SRRIP run of this trace at the full size has not been measured, so
+the hit-rate half of the target has no full-size figure.
+
+``work_incompressible_short`` at 16 sets finds every bank off after 16,398
+accesses. After that access both settings make 4,081 hits in 8,178 accesses
+(49.90 %), so the check passes as a tie above zero.
 
 ``make buffers-2mib`` at 64 sets, 16 ways and 32 MSHRs gives 2.237 data macros
 per read hit against the limit of 2.5, with a hit rate of 77.42 %. All 16
-decisions of the run, the first of each bank included, say ``comp=1``.
+decisions of the run, the first of each bank included, say ``comp=1``, and the
+reference model agrees with its log.
 
 .. list-table:: Wall time of the long targets
    :header-rows: 1
@@ -996,18 +1001,22 @@ decisions of the run, the first of each bank included, say ``comp=1``.
      - Wall time
      - Settings
    * - ``workloads``
-     - 40 min
+     - 40 min, before its runs were replayed
      - ``JOBS=2``, load average 20 to 50
    * - ``dueling-incompressible``
      - 20 min
      - ``JOBS=1``, load average 20 to 50
    * - ``buffers-2mib``
-     - 4.4 min
-     - load average 20 to 50
+     - 11 min, with the replay
+     - load average 25 to 40
+   * - ``milp``
+     - 44 min, with the replays and solves
+     - ``JOBS=2``, load average 35 to 47
 
-The short forms took 95 s (``work_gain_short``), 132 s
-(``work_incompressible_short``) and 101 s (``work_buffers_short``) at a load
-average of 23 to 34, above the aim of 60 s. They were not timed on a quiet
+The short forms took 95 s (``work_gain_short``) and 101 s
+(``work_buffers_short``) at a load average of 23 to 34, above the aim of 60 s.
+``work_incompressible_short``, with its SRRIP run, took 116 s at a load
+average of 9 to 14. None was timed on a quiet
 machine.
 
 Compressed optimal

@@ -66,10 +66,11 @@ synthesis tool and their options are set in `tools/tools.mk`, and
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
 | `make synth` | full-size synthesis against the ASAP7 slow corner at 1,875 ps, outside CI |
 | `make synth-UNIT`, `make elab-UNIT` | synthesis or synthesis read of one unit alone from `rtl/UNIT.f` (`hl_pred`, `hl_pwr`, `hl_csr`), outside CI |
-| `make workloads` | the sixteen synthetic workloads of `dv/tests/cases/workloads/` on the RTL with compression on and off, failing when the mean gain is under 4 points, outside CI (about 40 minutes) |
-| `make dueling-incompressible` | all-incompressible traffic at the full size, failing when a bank still compresses after 65,536 accesses or the hit rate falls below plain SRRIP, outside CI (about 20 minutes) |
+| `make workloads` | the sixteen synthetic workloads of `dv/tests/cases/workloads/` on the RTL with compression on and off, failing when the mean gain is under 4 points or a run's log disagrees with the reference model, outside CI (about 40 minutes) |
+| `make dueling-incompressible` | all-incompressible traffic (a loop over half the cache with a scan) at the full size, failing when a bank still compresses after 65,536 accesses or mode 0 then makes fewer hits than plain SRRIP, outside CI |
 | `make buffers-2mib` | successive buffers of half the cache on the 30/40/20/10 mix, failing when compression turns off or read hits enable more than 2.5 macros, outside CI (about 5 minutes) |
 | `make workloads-estimate` | model estimate of the hit rate of the sixteen workloads, outside CI |
+| `make milp` | the sixteen workloads and the buffers case at 16 sets, with the hardware hits of four sets per run checked against the superblock-homogeneous optimal from SciPy's `milp`, outside CI |
 
 ## Features that work
 
@@ -131,9 +132,11 @@ runs use 32 MSHRs).
 | Fills through a loaded compressor, per cycle of bank 0 | reported | 0.486, backlog up to 29 lines | `make test-top_cmp_rate` |
 | Reset to `STATUS.INIT_DONE`, 16 sets | at most `NUM_SETS` + 16 cycles | 19 cycles | `make test-top_reset` |
 | Mean hit-rate gain of compression over the sixteen workloads, 64 sets, 16 ways, 32 MSHRs | at least 4 points | 19.06 points (mode 0 with the predictor against `COMP_MODE` 1) | `make workloads` |
-| Accesses until dueling turns compression off in every bank, all-incompressible traffic, full size | at most 65,536 | 16,398 | `make dueling-incompressible` |
-| Hit rate on that traffic against plain SRRIP (`PRED_EN` 0, `COMP_MODE` 1) | at or above | 0.00% against 0.00% | `make dueling-incompressible` |
+| Accesses until dueling turns compression off in every bank, all-incompressible traffic (a loop over half the cache with a scan), full size | at most 65,536 | 16,401 | `make dueling-incompressible` |
+| Hits on that traffic once compression is off, mode 0 with the predictor against plain SRRIP (`PRED_EN` 0, `COMP_MODE` 1) | at or above | 36.37% in mode 0, plain SRRIP not measured at the full size | `make dueling-incompressible` |
+| The same at 16 sets, 24,576 accesses | at or above | 49.90% against 49.90% | `make test-work_incompressible_short` |
 | Successive 2 MiB buffers (scaled to half the cache at 64 sets) on the 30/40/20/10 mix | compression stays on, at most 2.5 macros per read hit | every decision on, 2.237 | `make buffers-2mib` |
+| Hardware hits per set against the superblock-homogeneous optimal, 68 sets of the sixteen workloads and the buffers case, 16 sets, 16 ways, 32 MSHRs | at most the optimal | at most the optimal in all 68, equal in 49 | `make milp` |
 | Maintenance operations admitted under full read-hit load while one waits | at least one in eight cycles per bank | one in eight for range operations, 2.3 in eight for set-and-way | `make test-top_mnt_load` |
 
 Full-size synthesis (`make synth`) against the ASAP7 slow corner at 1,875 ps
@@ -164,8 +167,8 @@ took 175 s with three rows at a time.
 | --- | --- |
 | Miss bandwidth is 91.4 B per cycle against the target of 128 (`make test-top_miss_bw`) | An MSHR lives about 77 cycles with a 64-cycle memory, so 128 MSHRs carry at most about 106 B per cycle, and the banks' request queues run empty part of the time in that test. |
 | Four workloads lose hit rate with compression | In `make workloads` the mean gain is 19.06 points, but `loop_large_4x` loses 16.03 points, `loop_stride2` 8.69, `scan_loop_even` 7.13 and `scan_loop_stride4` 6.95. The model estimate (`make workloads-estimate`) also shows losses with the predictor. |
-| The incompressible hit-rate figure is a tie at zero | The loop of `make dueling-incompressible` is 1.25 times the cache, so neither mode 0 nor plain SRRIP hits on its second pass, and the comparison says little about the predictor. The settings are kept as committed. |
-| Workload runs are checked by the model only in their short forms | The three CI short forms (`work_gain_short`, `work_incompressible_short`, `work_buffers_short`) replay their logs through the reference model. The long runs report counters only, and the workload test does not run in Verilator. |
+| `make workloads` not run with the reference model | Every long workload run now replays its operation log through the reference model. `make buffers-2mib`, `make milp` and the mode-0 run of `make dueling-incompressible` were run that way, but `make workloads` was not, so its figures are from counters alone. The workload test does not run in Verilator. |
+| Compressed optimal checked in mode 0 only | `make milp` and `milp_short` compare the hardware with the superblock-homogeneous optimal on runs with `CTRL` 0x0C alone, at 16 and 4 sets, on the sets with the most accesses and hits of each run. `make milp` took 44 minutes at a load average of 35 to 47, and `milp_short` 2.5 minutes at 46, above the aims of about 30 and 2 minutes. |
 | Maintenance throughput | A bank takes at most one maintenance operation every three cycles, and a range clean that may need another pass holds the bank's operation register for the whole pass, so a range command costs about 8 cycles per superblock per bank. No make target measures it. |
 | Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible, a poison or scrub operation can take its urgent cycle, and an operation short of victim-buffer credits or queue room waits. `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
 | Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. Invalidate is tested only without traffic to its scope. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
