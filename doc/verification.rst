@@ -980,10 +980,10 @@ workloads lose hit rate with compression on.
 ``make dueling-incompressible`` at 1,024 sets, 16 ways and 32 MSHRs finds
 every bank's dueling state off after 16,401 accesses, against the limit of
 65,536. Every one of the 48 decisions in the run says ``comp=0``. After that
-access, mode 0 with the predictor makes 65,536 hits in 180,207 accesses
-(36.37 %), which are every loop access of the second and third passes.
-The plain SRRIP run of this trace at the full size has not been measured, so
-the hit-rate half of the target has no full-size figure.
+access, mode 0 with the predictor and plain SRRIP both make 65,536 hits in
+180,207 accesses (36.37 %), which are every loop access of the second and
+third passes, so the check passes as a tie above zero. The reference model
+agrees with the logs of both runs.
 
 ``work_incompressible_short`` at 16 sets finds every bank off after 16,398
 accesses. After that access both settings make 4,081 hits in 8,178 accesses
@@ -1004,8 +1004,9 @@ reference model agrees with its log.
      - 40 min, before its runs were replayed
      - ``JOBS=2``, load average 20 to 50
    * - ``dueling-incompressible``
-     - 20 min
-     - ``JOBS=1``, load average 20 to 50
+     - 57 min, with the replays, of which about 14 min were lost when the
+       simulator restarted the mode-0 run after an internal fault
+     - ``JOBS=1``, load average 15 to 47
    * - ``buffers-2mib``
      - 11 min, with the replay
      - load average 25 to 40

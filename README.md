@@ -133,7 +133,7 @@ runs use 32 MSHRs).
 | Reset to `STATUS.INIT_DONE`, 16 sets | at most `NUM_SETS` + 16 cycles | 19 cycles | `make test-top_reset` |
 | Mean hit-rate gain of compression over the sixteen workloads, 64 sets, 16 ways, 32 MSHRs | at least 4 points | 19.06 points (mode 0 with the predictor against `COMP_MODE` 1) | `make workloads` |
 | Accesses until dueling turns compression off in every bank, all-incompressible traffic (a loop over half the cache with a scan), full size | at most 65,536 | 16,401 | `make dueling-incompressible` |
-| Hits on that traffic once compression is off, mode 0 with the predictor against plain SRRIP (`PRED_EN` 0, `COMP_MODE` 1) | at or above | 36.37% in mode 0, plain SRRIP not measured at the full size | `make dueling-incompressible` |
+| Hits on that traffic once compression is off, mode 0 with the predictor against plain SRRIP (`PRED_EN` 0, `COMP_MODE` 1) | at or above | 36.37% against 36.37% | `make dueling-incompressible` |
 | The same at 16 sets, 24,576 accesses | at or above | 49.90% against 49.90% | `make test-work_incompressible_short` |
 | Successive 2 MiB buffers (scaled to half the cache at 64 sets) on the 30/40/20/10 mix | compression stays on, at most 2.5 macros per read hit | every decision on, 2.237 | `make buffers-2mib` |
 | Hardware hits per set against the superblock-homogeneous optimal, 68 sets of the sixteen workloads and the buffers case, 16 sets, 16 ways, 32 MSHRs | at most the optimal | at most the optimal in all 68, equal in 49 | `make milp` |
@@ -167,7 +167,7 @@ took 175 s with three rows at a time.
 | --- | --- |
 | Miss bandwidth is 91.4 B per cycle against the target of 128 (`make test-top_miss_bw`) | An MSHR lives about 77 cycles with a 64-cycle memory, so 128 MSHRs carry at most about 106 B per cycle, and the banks' request queues run empty part of the time in that test. |
 | Four workloads lose hit rate with compression | In `make workloads` the mean gain is 19.06 points, but `loop_large_4x` loses 16.03 points, `loop_stride2` 8.69, `scan_loop_even` 7.13 and `scan_loop_stride4` 6.95. The model estimate (`make workloads-estimate`) also shows losses with the predictor. |
-| `make workloads` not run with the reference model | Every long workload run now replays its operation log through the reference model. `make buffers-2mib`, `make milp` and the mode-0 run of `make dueling-incompressible` were run that way, but `make workloads` was not, so its figures are from counters alone. The workload test does not run in Verilator. |
+| `make workloads` not run with the reference model | Every long workload run now replays its operation log through the reference model. `make buffers-2mib`, `make milp` and `make dueling-incompressible` were run that way, but `make workloads` was not, so its figures are from counters alone. The workload test does not run in Verilator. |
 | Compressed optimal checked in mode 0 only | `make milp` and `milp_short` compare the hardware with the superblock-homogeneous optimal on runs with `CTRL` 0x0C alone, at 16 and 4 sets, on the sets with the most accesses and hits of each run. `make milp` took 44 minutes at a load average of 35 to 47, and `milp_short` 2.5 minutes at 46, above the aims of about 30 and 2 minutes. |
 | Maintenance throughput | A bank takes at most one maintenance operation every three cycles, and a range clean that may need another pass holds the bank's operation register for the whole pass, so a range command costs about 8 cycles per superblock per bank. No make target measures it. |
 | Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible, a poison or scrub operation can take its urgent cycle, and an operation short of victim-buffer credits or queue room waits. `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
