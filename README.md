@@ -67,10 +67,10 @@ synthesis tool and their options are set in `tools/tools.mk`, and
 | `make synth` | full-size synthesis against the ASAP7 slow corner at 1,875 ps, outside CI |
 | `make synth-UNIT`, `make elab-UNIT` | synthesis or synthesis read of one unit alone from `rtl/UNIT.f` (`hl_pred`, `hl_pwr`, `hl_csr`), outside CI |
 | `make workloads` | the sixteen synthetic workloads of `dv/tests/cases/workloads/` on the RTL with compression on and off, failing when the mean gain is under 4 points or a run's log disagrees with the reference model, outside CI (about 40 minutes) |
-| `make dueling-incompressible` | all-incompressible traffic (a loop over half the cache with a scan) at the full size, failing when a bank still compresses after 65,536 accesses or mode 0 then makes fewer hits than plain SRRIP, outside CI |
+| `make dueling-incompressible` | all-incompressible traffic (a loop over half the cache with a scan) at the full size, failing when a bank still compresses after 65,536 accesses or mode 0 then makes fewer hits than plain SRRIP, outside CI (about an hour on a loaded machine) |
 | `make buffers-2mib` | successive buffers of half the cache on the 30/40/20/10 mix, failing when compression turns off or read hits enable more than 2.5 macros, outside CI (about 5 minutes) |
 | `make workloads-estimate` | model estimate of the hit rate of the sixteen workloads, outside CI |
-| `make milp` | the sixteen workloads and the buffers case at 16 sets, with the hardware hits of four sets per run checked against the superblock-homogeneous optimal from SciPy's `milp`, outside CI |
+| `make milp` | the sixteen workloads and the buffers case at 16 sets, with the hardware hits of four sets per run checked against the superblock-homogeneous optimal from SciPy's `milp`, outside CI (about 45 minutes on a loaded machine) |
 
 ## Features that work
 
