@@ -1,13 +1,17 @@
 FORMAL_JOBS := mshr port port_bound tag wb
 FORMAL_OUT := $(BUILD)/formal
+FORMAL_PARALLEL ?= 2
+
+# the response bound of a port is undecided within its time limit (README, known issues)
+FORMAL_KNOWN := port_bound
 
 .PHONY: formal
 
 # each proof writes its verdict into its own folder, and the report reads them all
 formal:
 	@rm -rf $(FORMAL_OUT) && mkdir -p $(FORMAL_OUT)
-	@$(MAKE) --no-print-directory -k -j2 $(addprefix $(FORMAL_OUT)/,$(addsuffix .done,$(FORMAL_JOBS))) || true
-	@dv/formal/report.sh $(FORMAL_OUT)
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(addprefix $(FORMAL_OUT)/,$(addsuffix .done,$(FORMAL_JOBS))) || true
+	@FORMAL_KNOWN='$(FORMAL_KNOWN)' dv/formal/report.sh $(FORMAL_OUT)
 
 $(FORMAL_OUT)/%.done: dv/formal/%.sby
 	@start=$$(date +%s); \

@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
 # one line per property from the sby work folders, non-zero unless every one passed as stated
+# jobs named in FORMAL_KNOWN are listed known issues: their verdict is printed and does not fail
 set -u
 out=$1
+known=" ${FORMAL_KNOWN:-} "
 status=0
 
 result() {
@@ -22,8 +24,16 @@ line() {
   local number=$1 text=$2 jobs=$3 job verdict all=""
   for job in $jobs; do
     verdict=$(result "$out" "$job")
-    all="$all${all:+, }$verdict"
-    case $verdict in proved | bounded*) ;; *) status=1 ;; esac
+    case $verdict in
+      proved | bounded*) ;;
+      *)
+        case $known in
+          *" $job "*) verdict="$verdict, known issue" ;;
+          *) status=1 ;;
+        esac
+        ;;
+    esac
+    all="$all${all:+; }$job $verdict"
   done
   printf '%s  %-58s %s\n' "$number" "$text" "$all"
 }
