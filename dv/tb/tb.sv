@@ -333,8 +333,27 @@ module tb #(
     end
   end
 
+  // Every test runs in a process of its own, started by name. Verilator inlines a task at each
+  // call site, and one dispatch task holding every test grew into a single C++ function too large
+  // to compile.
+  string test_request;
+  bit test_requested;
+  bit test_finished;
+  int test_claims;
+
+  `define HL_TB_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_requested); \
+    if (test_request == NAME) begin \
+      test_claims++; \
+      CALL; \
+      test_finished = 1'b1; \
+    end \
+  end
+
   `include "hl_tb_tasks.svh"
   `include "hl_tests.svh"
+  `include "hl_test_groups.svh"
 
   initial begin
     string test_name;
@@ -369,7 +388,14 @@ module tb #(
           mix_pct[2],
           mix_pct[3]
       );
-    run_test(test_name);
+    test_request   = test_name;
+    test_requested = 1'b1;
+    @(posedge clk);
+    if (test_claims != 1) begin
+      fail($sformatf("unknown test %s", test_name));
+      finish_test();
+    end
+    wait (test_finished);
     finish_test();
   end
 

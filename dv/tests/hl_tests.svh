@@ -1803,88 +1803,40 @@ endtask
 
 `include "hl_tests_records.svh"
 
-// the shared Verilator build leaves these out to keep its C++ compile time in bounds
-`ifndef HL_TB_BASE_TESTS
-`include "hl_tests_cmp.svh"
-`include "hl_tests_pred.svh"
-`include "hl_tests_mnt.svh"
-`include "hl_tests_work.svh"
-`endif
-
-task automatic run_test(string name);
-  case (name)
-    "regs": test_regs();
-    "reset": test_reset();
-    "first-access": test_first_access();
-    "bursts": test_bursts();
-    "order": test_order();
-    "partial": test_partial();
-    "evict": test_evict();
-    "miss": test_miss();
-    "full": test_full();
-    "random": test_random();
-    "backpressure": test_backpressure();
-    "reset-traffic": test_reset_traffic();
-    "reset-miss": test_reset_miss();
-    "mem-error": test_mem_error();
-    "part-mask": test_part_mask();
-    "ecc": test_ecc();
-    "ecc-partial": test_ecc_partial();
-    "tag-scrub": test_tag_scrub();
-    "polling": test_polling();
-    "bank-rbp": test_bank_rbp();
-    "hit-latency": test_hit_latency();
-    "hit-bw": test_hit_bw();
-    "miss-bw": test_miss_bw();
-    "fill-rate": test_fill_rate();
-    "smoke": test_smoke();
-    "victim-poison": test_victim_poison();
-    "poison-race": test_poison_race();
-    "poison-fill": test_poison_fill();
-    "poison-partial": test_poison_partial();
-    "noalloc-hazard": test_noalloc_hazard();
-    "qos": test_qos();
-    "poison-macro": test_poison_macro();
-    "poison-stream": test_poison_stream();
-    "poison-younger": test_poison_younger();
-    "poison-older": test_poison_older();
-    "hit-under-miss": test_hit_under_miss();
-`ifndef HL_TB_BASE_TESTS
-    "cmp-grow": test_cmp_grow();
-    "cmp-zero": test_cmp_zero();
-    "cmp-modes": test_cmp_modes();
-    "cmp-evict-race": test_cmp_evict_race();
-    "cmp-ecc-4x": test_cmp_ecc_4x();
-    "cmp-poison-extract": test_cmp_poison_extract();
-    "cmp-victim-wuser": test_cmp_victim_wuser();
-    "cmp-exact-class": test_cmp_exact_class();
-    "cmp-rate": test_cmp_rate();
-    "cmp-extract-race": test_cmp_extract_race();
-    "cmp-victim-hazard": test_cmp_victim_hazard();
-    "cmp-mem-error": test_cmp_mem_error();
-    "cmp-hit-latency": test_cmp_hit_latency();
-    "hit-macros": test_hit_macros();
-    "pred-train-up": test_pred_train_up();
-    "pred-train-down": test_pred_train_down();
-    "pred-sample-queue": test_pred_sample_queue();
-    "pred-duel-off": test_pred_duel_off();
-    "pred-duel-on": test_pred_duel_on();
-    "pred-duel-macros": test_pred_duel_macros();
-    "pred-modes": test_pred_modes();
-    "pred-disable": test_pred_disable();
-    "pred-reset": test_pred_reset();
-    "mnt-use-case": test_mnt_use_case();
-    "mnt-mask-race": test_mnt_mask_race();
-    "mnt-merge-race": test_mnt_merge_race();
-    "mnt-load": test_mnt_load();
-    "mnt-victim-wait": test_mnt_victim_wait();
-    "mnt-range": test_mnt_range();
-    "mnt-set-way": test_mnt_set_way();
-    "mnt-power": test_mnt_power();
-    "mnt-reset": test_mnt_reset();
-    "mnt-ecc": test_mnt_ecc();
-    "workload": test_workload();
-`endif
-    default: fail($sformatf("unknown test %s", name));
-  endcase
-endtask
+// dispatch
+`HL_TB_TEST("regs", test_regs())
+`HL_TB_TEST("reset", test_reset())
+`HL_TB_TEST("first-access", test_first_access())
+`HL_TB_TEST("bursts", test_bursts())
+`HL_TB_TEST("order", test_order())
+`HL_TB_TEST("partial", test_partial())
+`HL_TB_TEST("evict", test_evict())
+`HL_TB_TEST("miss", test_miss())
+`HL_TB_TEST("full", test_full())
+`HL_TB_TEST("random", test_random())
+`HL_TB_TEST("backpressure", test_backpressure())
+`HL_TB_TEST("reset-traffic", test_reset_traffic())
+`HL_TB_TEST("reset-miss", test_reset_miss())
+`HL_TB_TEST("mem-error", test_mem_error())
+`HL_TB_TEST("part-mask", test_part_mask())
+`HL_TB_TEST("ecc", test_ecc())
+`HL_TB_TEST("ecc-partial", test_ecc_partial())
+`HL_TB_TEST("tag-scrub", test_tag_scrub())
+`HL_TB_TEST("polling", test_polling())
+`HL_TB_TEST("bank-rbp", test_bank_rbp())
+`HL_TB_TEST("hit-latency", test_hit_latency())
+`HL_TB_TEST("hit-bw", test_hit_bw())
+`HL_TB_TEST("miss-bw", test_miss_bw())
+`HL_TB_TEST("fill-rate", test_fill_rate())
+`HL_TB_TEST("smoke", test_smoke())
+`HL_TB_TEST("victim-poison", test_victim_poison())
+`HL_TB_TEST("poison-race", test_poison_race())
+`HL_TB_TEST("poison-fill", test_poison_fill())
+`HL_TB_TEST("poison-partial", test_poison_partial())
+`HL_TB_TEST("noalloc-hazard", test_noalloc_hazard())
+`HL_TB_TEST("qos", test_qos())
+`HL_TB_TEST("poison-macro", test_poison_macro())
+`HL_TB_TEST("poison-stream", test_poison_stream())
+`HL_TB_TEST("poison-younger", test_poison_younger())
+`HL_TB_TEST("poison-older", test_poison_older())
+`HL_TB_TEST("hit-under-miss", test_hit_under_miss())

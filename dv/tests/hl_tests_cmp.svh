@@ -1009,3 +1009,19 @@ task automatic test_hit_macros();
     fail($sformatf(
          "read hits enabled %0.3f data macros on average, limit %0.1f", average, HIT_MACROS_LIMIT));
 endtask
+
+// dispatch
+`HL_TB_TEST("cmp-grow", test_cmp_grow())
+`HL_TB_TEST("cmp-zero", test_cmp_zero())
+`HL_TB_TEST("cmp-modes", test_cmp_modes())
+`HL_TB_TEST("cmp-evict-race", test_cmp_evict_race())
+`HL_TB_TEST("cmp-ecc-4x", test_cmp_ecc_4x())
+`HL_TB_TEST("cmp-poison-extract", test_cmp_poison_extract())
+`HL_TB_TEST("cmp-victim-wuser", test_cmp_victim_wuser())
+`HL_TB_TEST("cmp-exact-class", test_cmp_exact_class())
+`HL_TB_TEST("cmp-rate", test_cmp_rate())
+`HL_TB_TEST("cmp-extract-race", test_cmp_extract_race())
+`HL_TB_TEST("cmp-victim-hazard", test_cmp_victim_hazard())
+`HL_TB_TEST("cmp-mem-error", test_cmp_mem_error())
+`HL_TB_TEST("cmp-hit-latency", test_cmp_hit_latency())
+`HL_TB_TEST("hit-macros", test_hit_macros())

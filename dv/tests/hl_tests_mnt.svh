@@ -921,3 +921,15 @@ task automatic test_mnt_ecc();
   final_readback();
   mnt_report();
 endtask
+
+// dispatch
+`HL_TB_TEST("mnt-use-case", test_mnt_use_case())
+`HL_TB_TEST("mnt-mask-race", test_mnt_mask_race())
+`HL_TB_TEST("mnt-merge-race", test_mnt_merge_race())
+`HL_TB_TEST("mnt-load", test_mnt_load())
+`HL_TB_TEST("mnt-victim-wait", test_mnt_victim_wait())
+`HL_TB_TEST("mnt-range", test_mnt_range())
+`HL_TB_TEST("mnt-set-way", test_mnt_set_way())
+`HL_TB_TEST("mnt-power", test_mnt_power())
+`HL_TB_TEST("mnt-reset", test_mnt_reset())
+`HL_TB_TEST("mnt-ecc", test_mnt_ecc())

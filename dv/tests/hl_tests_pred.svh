@@ -346,3 +346,14 @@ task automatic test_pred_reset();
   wait_fills();
   final_readback();
 endtask
+
+// dispatch
+`HL_TB_TEST("pred-train-up", test_pred_train_up())
+`HL_TB_TEST("pred-train-down", test_pred_train_down())
+`HL_TB_TEST("pred-sample-queue", test_pred_sample_queue())
+`HL_TB_TEST("pred-duel-off", test_pred_duel_off())
+`HL_TB_TEST("pred-duel-on", test_pred_duel_on())
+`HL_TB_TEST("pred-duel-macros", test_pred_duel_macros())
+`HL_TB_TEST("pred-modes", test_pred_modes())
+`HL_TB_TEST("pred-disable", test_pred_disable())
+`HL_TB_TEST("pred-reset", test_pred_reset())

@@ -136,3 +136,6 @@ task automatic test_workload();
   $display("MEASURE work_fills %0d", counts[CNT_FILL]);
   $display("MEASURE work_writebacks %0d", counts[CNT_WRITEBACK]);
 endtask
+
+// dispatch
+`HL_TB_TEST("workload", test_workload())

@@ -1,0 +1,4 @@
+`include "hl_tests_cmp.svh"
+`include "hl_tests_pred.svh"
+`include "hl_tests_mnt.svh"
+`include "hl_tests_work.svh"
