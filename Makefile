@@ -36,25 +36,37 @@ sim_test = mkdir -p $(WORK)/$(1) && \
 	$(call sim_cmd,$(2),$(3),$(SEED)) > $(WORK)/$(1)/sim.log 2>&1 && \
 	grep -q '^TEST PASSED' $(WORK)/$(1)/sim.log
 
-verilator_test = mkdir -p $(WORK)/$(1) && \
-	verilator --binary --timing --assert -j 1 -Wno-fatal --Mdir $(WORK)/$(1)/obj -o sim \
-		-f $(2) --top-module $(3) > $(WORK)/$(1)/build.log 2>&1 && \
-	$(WORK)/$(1)/obj/sim +verilator+seed+$(SEED) > $(WORK)/$(1)/sim.log 2>&1 && \
+verilator_test = mkdir -p $(WORK)/$(1) && rm -rf $(COV_DATA)/$(1) && mkdir -p $(COV_DATA)/$(1) && \
+	verilator --binary --timing --assert -j 1 -Wno-fatal $(COV_BUILD_FLAGS) --Mdir $(WORK)/$(1)/obj \
+		-o sim -f $(2) --top-module $(3) > $(WORK)/$(1)/build.log 2>&1 && \
+	$(WORK)/$(1)/obj/sim +verilator+seed+$(SEED) +verilator+coverage+file+$(COV_DATA)/$(1)/run.dat \
+		> $(WORK)/$(1)/sim.log 2>&1 && \
 	grep -q '^TEST PASSED' $(WORK)/$(1)/sim.log
 
 LEAF_FRAGMENT := dv/unit/leaf/leaf.mk
 include $(LEAF_FRAGMENT)
 include $(filter-out $(LEAF_FRAGMENT),$(sort $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk)))
 
+# every top-level test again in Verilator, after the builds of all sizes
+TOP_VERILATOR_TESTS := $(addsuffix _verilator,$(filter top_% work_%,$(TESTS)))
+TESTS += $(TOP_VERILATOR_TESTS)
+KNOWN_FAIL += $(addsuffix _verilator,$(filter top_% work_%,$(KNOWN_FAIL)))
+$(addprefix $(RESULTS)/,$(addsuffix .result,$(TOP_VERILATOR_TESTS))): | top-verilator-builds
+
+# make coverage repeats a run whose result is missing or older than a source, so that after
+# make test the data of the same sources is reused
+$(addprefix $(RESULTS)/,$(addsuffix .result,$(COV_RUNS))): $(COV_SOURCES)
+
 help:
 	@echo 'make lint test elab'
 	@echo 'a fragment dv/*.mk, dv/*/*.mk or dv/*/*/*.mk adds NAME to TESTS and defines test-NAME,'
 	@echo 'which exits non-zero when the test fails; a test with a known issue is added to KNOWN_FAIL too'
 	@echo 'sim_test and verilator_test pass when the log has a line starting with TEST PASSED'
-	@echo 'make test JOBS=N SEED=N; make synth; make mutants'
+	@echo 'make test JOBS=N SEED=N; make coverage; make synth; make mutants'
+	@echo 'every top-level test NAME also runs in Verilator as NAME_verilator'
 	@echo 'make synth-UNIT and elab-UNIT read the unit alone from rtl/UNIT.f'
 
-.PHONY: help all lint lint-list lint-verilator lint-slang test elab synth mutants tool-names
+.PHONY: help all lint lint-list lint-verilator lint-slang test elab synth mutants tool-names coverage
 
 all: lint test elab
 
@@ -134,4 +146,4 @@ mutants:
 	dv/mutants/run.sh dv/mutants/table.tsv
 
 tool-names:
-	@echo verilator slang timeout g++ python3 flock eqy $(TOOL_NAMES)
+	@echo verilator verilator_coverage slang timeout g++ python3 flock eqy $(TOOL_NAMES)

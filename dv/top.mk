@@ -10,25 +10,27 @@ TOP_MIX := 30,40,20,10
 TOP_MIX_SIM := +mix=$(TOP_MIX)
 TOP_MIX_MODEL := --mix $(TOP_MIX)
 
+# top module with parameters and plusargs, run in the simulator, or with TOP_RUNNER=verilator
+# in the Verilator build of the same size
+top_sim = $(if $(filter verilator,$(TOP_RUNNER)),$(call top_verilator_cmd,$(1)),$(call sim_cmd,$(TOP_TB_LIST),$(1),$(SEED)))
+
 # name, parameters, test, sets, ways, plusargs, model arguments
 # the figures are kept also when the simulation fails, and a failed assertion fails the test
 top_test = mkdir -p $(WORK)/$(1) && \
-	{ $(call sim_test,$(1),$(TOP_TB_LIST),tb $(2) +test=$(3) +oplog=$(WORK)/$(1)/oplog.txt \
-		+shadow=$(WORK)/$(1)/shadow.txt $(6)); status=$$?; \
+	{ $(call top_sim,tb $(2) +test=$(3) +oplog=$(WORK)/$(1)/oplog.txt \
+		+shadow=$(WORK)/$(1)/shadow.txt $(6)) > $(WORK)/$(1)/sim.log 2>&1 && \
+		grep -q '^TEST PASSED' $(WORK)/$(1)/sim.log; status=$$?; \
 	grep '^MEASURE' $(WORK)/$(1)/sim.log | tee $(WORK)/$(1)/measure.txt; \
 	[ $$status -eq 0 ] && \
 	python3 $(TOP_MODEL) --log $(WORK)/$(1)/oplog.txt --shadow $(WORK)/$(1)/shadow.txt \
 		--sets $(4) --ways $(5) $(7) > $(WORK)/$(1)/model.log 2>&1; }
 
-TOP_VERILATOR_DIR := $(WORK)/top_verilator
-TOP_ASSERT_DIR := $(WORK)/top_verilator_assert
-
 TOP_TESTS := top_regs top_reset top_first_access top_bursts top_order top_partial top_evict \
 	top_miss top_full top_backpressure top_mem_error top_part_mask top_ecc top_ecc_partial \
 	top_polling top_bank_rbp top_random_1 top_random_2 top_random_3 top_random_4 top_stress_1 \
 	top_stress_2 top_reset_traffic top_reset_miss top_hit_latency top_hit_bw top_miss_bw \
-	top_fill_rate top_smoke top_verilator top_victim_poison top_poison_race top_poison_fill \
-	top_poison_partial top_noalloc_hazard top_qos top_tag_scrub top_verilator_assert \
+	top_fill_rate top_smoke top_victim_poison top_poison_race top_poison_fill \
+	top_poison_partial top_noalloc_hazard top_qos top_tag_scrub \
 	top_poison_macro top_poison_macro_aged top_poison_stream top_poison_younger top_poison_older \
 	top_hit_under_miss top_cmp_grow top_cmp_zero top_cmp_modes top_cmp_evict_race top_cmp_ecc_4x \
 	top_cmp_poison_extract top_cmp_victim_wuser top_cmp_exact_class top_cmp_rate top_cmp_random_1 \
@@ -226,37 +228,55 @@ test-top_cmp_hit_latency:
 test-top_hit_macros:
 	@$(call top_test,top_hit_macros,$(TOP_SMALL),hit-macros,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
 
-# the same testbench in Verilator, built once for both tests below, without optimization
-# because the C++ compile of the whole block otherwise takes longer than the test time-out;
-# the lock keeps the two tests from building it at the same time
-TOP_VERILATOR_SIM := $(TOP_VERILATOR_DIR)/obj/sim
 
-top_verilator_build = mkdir -p $(TOP_VERILATOR_DIR) && \
-	flock $(TOP_VERILATOR_DIR)/build.lock $(MAKE) --no-print-directory $(TOP_VERILATOR_SIM)
+# Verilator
 
-$(TOP_VERILATOR_SIM): $(wildcard rtl/*.v rtl/*.vh rtl/*.f rtl/macros/*.v dv/tb/* dv/tests/*.svh dv/checkers/*.sv)
-	@verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style +define+HL_TB_BASE_TESTS \
-		--Mdir $(TOP_VERILATOR_DIR)/obj -o sim -f $(TOP_TB_LIST) --top-module tb $(TOP_SMALL) \
-		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > $(TOP_VERILATOR_DIR)/build.log 2>&1
+# Every top-level test also runs as NAME_verilator in a Verilator build of its size, with
+# assertions on and line and user coverage. A build holds the common tests and the groups of
+# dv/tests/hl_test_groups.svh, or only the groups named in TOP_VERILATOR_GROUPS_size.
+TOP_VERILATOR_BUILD := $(BUILD)/verilator
+TOP_VERILATOR_SIZES := s16_w4_m4 s2_w4_m2 s16_w4_m32 s1024_w16_m32
+TOP_VERILATOR_GROUPS_s2_w4_m2 := cmp mnt
+TOP_VERILATOR_GROUPS_s16_w4_m32 := cmp
+TOP_VERILATOR_GROUPS_s1024_w16_m32 :=
+TOP_VERILATOR_OPT := -O0
+TOP_VERILATOR_SOURCES = $(shell cat $(RTL_LIST) $(MACRO_LIST) | grep -v '^+') $(wildcard rtl/*.vh \
+	$(RTL_LIST) dv/tb/* dv/tests/*.svh dv/checkers/*.sv) $(COV_CONFIG)
 
-# plusargs, run folder, test names
-top_verilator_run = mkdir -p $(2) && for name in $(3); do \
-		$(TOP_VERILATOR_SIM) +verilator+seed+$(SEED) +test=$$name +seed=$(SEED) $(1) \
-			+oplog=$(2)/oplog_$$name.txt +shadow=$(2)/shadow_$$name.txt \
-			> $(2)/$$name.log 2>&1 && \
-		grep -q '^TEST PASSED' $(2)/$$name.log && \
-		python3 $(TOP_MODEL) --log $(2)/oplog_$$name.txt --shadow $(2)/shadow_$$name.txt \
-			--sets 16 --ways 4 > $(2)/model_$$name.log 2>&1 || exit 1; \
-	done
+top_verilator_size = s$(patsubst -GNUM_SETS=%,%,$(filter -GNUM_SETS=%,$(1)))_w$(patsubst \
+	-GNUM_WAYS=%,%,$(filter -GNUM_WAYS=%,$(1)))_m$(patsubst -GNUM_MSHRS=%,%,$(filter -GNUM_MSHRS=%,$(1)))
+top_verilator_params = -GNUM_SETS=$(patsubst s%,%,$(word 1,$(subst _, ,$(1)))) \
+	-GNUM_WAYS=$(patsubst w%,%,$(word 2,$(subst _, ,$(1)))) \
+	-GNUM_MSHRS=$(patsubst m%,%,$(word 3,$(subst _, ,$(1))))
+top_verilator_space := $(subst x,,x x)
+top_verilator_sim = $(TOP_VERILATOR_BUILD)/$(call top_verilator_size,$(1))/obj/sim
 
-# the shared build compiles one large C++ file, which takes longer than other tests
-$(RESULTS)/top_verilator.result $(RESULTS)/top_verilator_assert.result: TEST_TIMEOUT = 2400
+# The build is normally made first by make test. Alone, a test builds it under a lock, so that
+# tests of one size started together build it once.
+top_verilator_cmd = mkdir -p $(TOP_VERILATOR_BUILD) $(COV_DATA)/$(TOP_VERILATOR_TEST) && \
+	flock $(TOP_VERILATOR_BUILD)/$(call top_verilator_size,$(1)).lock \
+		$(MAKE) --no-print-directory $(call top_verilator_sim,$(1)) > /dev/null && \
+	$(call top_verilator_sim,$(1)) +verilator+seed+$(SEED) $(filter +%,$(1)) \
+		+verilator+coverage+file+$$(mktemp -p $(COV_DATA)/$(TOP_VERILATOR_TEST) XXXXXX.dat)
 
-test-top_verilator:
-	@$(top_verilator_build)
-	@$(call top_verilator_run,+count=100,$(TOP_VERILATOR_DIR)/run,regs reset first-access random)
+$(TOP_VERILATOR_BUILD)/%/obj/sim: $(TOP_VERILATOR_SOURCES)
+	@rm -rf $(TOP_VERILATOR_BUILD)/$* && mkdir -p $(TOP_VERILATOR_BUILD)/$*/include
+	@$(if $(filter undefined,$(origin TOP_VERILATOR_GROUPS_$*)), \
+		cp dv/tests/hl_test_groups.svh $(TOP_VERILATOR_BUILD)/$*/include/, \
+		grep -E '"hl_tests_($(subst $(top_verilator_space),|,$(strip $(TOP_VERILATOR_GROUPS_$*)) none))\.svh"' \
+			dv/tests/hl_test_groups.svh > $(TOP_VERILATOR_BUILD)/$*/include/hl_test_groups.svh || true)
+	@verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style --output-split 20000 --output-groups 0 \
+		$(COV_BUILD_FLAGS) +incdir+$(TOP_VERILATOR_BUILD)/$*/include -f $(TOP_TB_LIST) --top-module tb \
+		$(call top_verilator_params,$*) --Mdir $(TOP_VERILATOR_BUILD)/$*/obj -o sim \
+		-MAKEFLAGS "OPT_FAST=$(TOP_VERILATOR_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+		> $(TOP_VERILATOR_BUILD)/$*/build.log 2>&1 || \
+		{ tail -20 $(TOP_VERILATOR_BUILD)/$*/build.log; exit 1; }
 
-# the poison tests in the same Verilator build, which has assertions on
-test-top_verilator_assert:
-	@$(top_verilator_build)
-	@$(call top_verilator_run,,$(TOP_ASSERT_DIR),victim-poison poison-race)
+top-verilator-builds: $(foreach size,$(TOP_VERILATOR_SIZES),$(TOP_VERILATOR_BUILD)/$(size)/obj/sim)
+
+test-%_verilator:
+	@rm -rf $(COV_DATA)/$*_verilator
+	@$(TEST_MAKE) --no-print-directory test-$* TOP_RUNNER=verilator TOP_VERILATOR_TEST=$*_verilator \
+		WORK=$(WORK)/verilator $(MAKEOVERRIDES)
+
+.PHONY: top-verilator-builds

@@ -27,10 +27,10 @@ work_name = $(basename $(notdir $(1)))
 # run folder, settings, sets, CTRL, access limit (0 for the whole trace), plusargs
 work_run = mkdir -p $(1) && \
 	python3 $(WORK_MODEL) trace $(2) --sets $(3) --out $(1)/trace.txt && \
-	$(call sim_cmd,$(TOP_TB_LIST),tb -GNUM_SETS=$(3) -GNUM_WAYS=$(WORK_WAYS) \
+	$(call top_sim,tb -GNUM_SETS=$(3) -GNUM_WAYS=$(WORK_WAYS) \
 		-GNUM_MSHRS=$(WORK_MSHRS) +test=workload +trace=$(1)/trace.txt +ctrl=$(4) +limit=$(5) \
 		+warmup=$$(python3 $(WORK_MODEL) warmup $(2) --sets $(3)) \
-		+mix=$$(python3 $(WORK_MODEL) mix $(2)) $(6),$(SEED)) > $(1)/sim.log 2>&1 && \
+		+mix=$$(python3 $(WORK_MODEL) mix $(2)) $(6)) > $(1)/sim.log 2>&1 && \
 	grep -q '^TEST PASSED' $(1)/sim.log && \
 	grep '^MEASURE' $(1)/sim.log > $(1)/measure.txt
 
@@ -41,7 +41,10 @@ work_checked_run = $(call work_run,$(1),$(2),$(3),$(4),$(5),+oplog=$(1)/oplog.tx
 		--shadow $(1)/shadow.txt --sets $(3) --ways $(WORK_WAYS) \
 		--mix $$(python3 $(WORK_MODEL) mix $(2)) > $(1)/model.log 2>&1
 
-# short forms in CI
+# short forms in CI, also in the Verilator builds of their sizes, which hold the workload test only
+TOP_VERILATOR_SIZES += s$(WORK_SHORT_SETS)_w$(WORK_WAYS)_m$(WORK_MSHRS) s32_w$(WORK_WAYS)_m$(WORK_MSHRS)
+TOP_VERILATOR_GROUPS_s$(WORK_SHORT_SETS)_w$(WORK_WAYS)_m$(WORK_MSHRS) := cmp work
+TOP_VERILATOR_GROUPS_s32_w$(WORK_WAYS)_m$(WORK_MSHRS) := cmp work
 
 WORK_SHORT := $(WORK)/work_short
 WORK_SHORT_SETTINGS := $(WORK_CASES)/01_loop_fit.json

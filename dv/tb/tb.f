@@ -25,3 +25,6 @@ dv/checkers/hl_wb_chk.sv
 dv/checkers/hl_pred_chk.sv
 dv/checkers/hl_pwr_chk.sv
 dv/checkers/hl_gate_chk.sv
+dv/checkers/hl_cov_top.sv
+dv/checkers/hl_cov_tag.sv
+dv/checkers/hl_cov_pred.sv

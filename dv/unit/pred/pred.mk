@@ -26,10 +26,12 @@ test-pred_unit_verilator:
 	@mkdir -p $(PRED_VERILATOR)
 	@python3 $(PRED_MODEL) --seed $(SEED) --sets 64 --ways 4 --stimulus $(PRED_VERILATOR)/stimulus.txt \
 		--expected $(PRED_VERILATOR)/expected.txt > $(PRED_VERILATOR)/model.log
-	@verilator --binary --timing --assert -j 1 -Wno-fatal --Mdir $(PRED_VERILATOR)/obj -o sim \
-		-f $(PRED_DIR)/pred.f --top-module tb -GNUM_SETS=64 -GNUM_WAYS=4 \
+	@rm -rf $(COV_DATA)/pred_unit_verilator && mkdir -p $(COV_DATA)/pred_unit_verilator
+	@verilator --binary --timing --assert -j 1 -Wno-fatal $(COV_BUILD_FLAGS) --Mdir $(PRED_VERILATOR)/obj \
+		-o sim -f $(PRED_DIR)/pred.f --top-module tb -GNUM_SETS=64 -GNUM_WAYS=4 \
 		> $(PRED_VERILATOR)/build.log 2>&1
 	@$(PRED_VERILATOR)/obj/sim +verilator+seed+$(SEED) +stimulus=$(PRED_VERILATOR)/stimulus.txt \
+		+verilator+coverage+file+$(COV_DATA)/pred_unit_verilator/run.dat \
 		+expected=$(PRED_VERILATOR)/expected.txt > $(PRED_VERILATOR)/sim.log 2>&1
 	@grep -q '^TEST PASSED' $(PRED_VERILATOR)/sim.log
 

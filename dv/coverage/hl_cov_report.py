@@ -1,0 +1,146 @@
+#!/usr/bin/env python3
+
+import argparse
+import collections
+import sys
+
+
+def read_file_list(path):
+    files = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if line and not line.startswith(('+', '-', '//')):
+                files.append(line)
+    return files
+
+
+def read_info(path):
+    lines = collections.defaultdict(dict)
+    branches = collections.defaultdict(dict)
+    current = None
+    with open(path) as handle:
+        for text in handle:
+            text = text.strip()
+            if text.startswith('SF:'):
+                current = text[3:]
+            elif text.startswith('DA:'):
+                number, count = text[3:].split(',')[:2]
+                lines[current][int(number)] = lines[current].get(int(number), 0) + int(count)
+            elif text.startswith('BRDA:'):
+                number, _, label, count = text[5:].split(',')
+                if label == 'block':
+                    continue
+                # every instance and parameter set repeats a branch, so a branch is one arm
+                # kind on one line, taken when any instance took it
+                key = (int(number), label)
+                branches[current][key] = branches[current].get(key, 0) + int(count)
+            elif text == 'end_of_record':
+                current = None
+            elif text and not text.startswith(('TN:', 'BRF:', 'BRH:', 'LF:', 'LH:')):
+                raise SystemExit(f'cannot read {path}: {text}')
+    return lines, branches
+
+
+def read_bins(path):
+    bins = {}
+    with open(path) as handle:
+        for text in handle:
+            if not text.startswith('C '):
+                continue
+            key, count = text[2:].rstrip('\n').rsplit(' ', 1)
+            fields = dict(item.split('\x02', 1) for item in key.strip("'").split('\x01') if item)
+            if fields.get('t') != 'covergroup':
+                continue
+            name = fields['h']
+            where = f"{fields['f']}:{fields['l']}"
+            bins[name] = (bins.get(name, (0, where))[0] + int(count), where)
+    return bins
+
+
+def ranges(numbers):
+    result = []
+    for number in sorted(numbers):
+        if result and number - result[-1][1] <= 3:
+            result[-1][1] = number
+        else:
+            result.append([number, number])
+    return result
+
+
+def percent(hit, found):
+    return 100.0 * hit / found if found else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--info', required=True)
+    parser.add_argument('--dat', required=True)
+    parser.add_argument('--files', required=True)
+    parser.add_argument('--target', type=float, required=True)
+    parser.add_argument('--gaps', type=int, default=3)
+    args = parser.parse_args()
+
+    files = read_file_list(args.files)
+    lines, branches = read_info(args.info)
+    failed = False
+
+    print(f"{'file':32} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
+    line_total = [0, 0]
+    branch_total = [0, 0]
+    gaps = {}
+    for path in files:
+        if path not in lines:
+            print(f'{path:32} no coverage data')
+            failed = True
+            continue
+        line_hit = sum(1 for count in lines[path].values() if count)
+        line_found = len(lines[path])
+        branch_hit = sum(1 for count in branches[path].values() if count)
+        branch_found = len(branches[path])
+        line_total[0] += line_hit
+        line_total[1] += line_found
+        branch_total[0] += branch_hit
+        branch_total[1] += branch_found
+        print(f'{path:32} {line_hit:>7}/{line_found:<7} {percent(line_hit, line_found):6.1f} '
+              f'{branch_hit:>7}/{branch_found:<7} {percent(branch_hit, branch_found):6.1f}')
+        missed = [number for number, count in lines[path].items() if not count]
+        missed += [number for (number, _), count in branches[path].items() if not count]
+        gaps[path] = ranges(set(missed))
+
+    line_percent = percent(*line_total)
+    branch_percent = percent(*branch_total)
+    print(f"{'total':32} {line_total[0]:>7}/{line_total[1]:<7} {line_percent:6.1f} "
+          f'{branch_total[0]:>7}/{branch_total[1]:<7} {branch_percent:6.1f}')
+
+    print()
+    print('largest uncovered line ranges')
+    for path in files:
+        widest = sorted(gaps.get(path, []), key=lambda item: item[0] - item[1])[:args.gaps]
+        if widest:
+            text = ', '.join(f'{first}-{last}' if last > first else f'{first}'
+                             for first, last in sorted(widest))
+            print(f'{path:32} {text}')
+
+    bins = read_bins(args.dat)
+    print()
+    if not bins:
+        print('FAIL no cover bins in the data')
+        failed = True
+    else:
+        never = sorted(name for name, (count, _) in bins.items() if not count)
+        print(f'cover bins hit: {len(bins) - len(never)} of {len(bins)}')
+        for name in never:
+            print(f'never hit {name} ({bins[name][1]})')
+
+    print()
+    for name, value in (('lines', line_percent), ('branches', branch_percent)):
+        if value < args.target:
+            print(f'FAIL {name} {value:.1f}% under {args.target:g}%')
+            failed = True
+    print('coverage ' + ('FAILED' if failed else 'PASSED'))
+    return 1 if failed else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
