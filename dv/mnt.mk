@@ -6,6 +6,9 @@ MNT_TESTS := top_mnt_use_case_1 top_mnt_use_case_2 top_mnt_use_case_stress top_m
 
 TESTS += $(MNT_TESTS)
 
+# in Verilator the memory check after the read-only set-and-way clean fails (README, known issues)
+KNOWN_FAIL += top_mnt_load_verilator
+
 .PHONY: $(addprefix test-,$(MNT_TESTS))
 
 test-top_mnt_use_case_1:

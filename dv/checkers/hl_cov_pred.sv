@@ -32,13 +32,19 @@ module hl_cov_pred (
     input logic [`HL_RRPV_W-1:0] cw_value
 );
 
-  covergroup cg_counter @(posedge clk);
+  covergroup cg_counter;
     cp_value: coverpoint cw_value iff (rst_n && cw_valid) {
       bins lowest = {0}; bins middle = {[1 : 6]}; bins highest = {7};
     }
   endgroup
 
   cg_counter u_counter = new();
+
+  // Sampled from a process on the clock, because an event-sampled covergroup in Verilator saw
+  // continuous assignments and registers of different cycles.
+  always @(posedge clk) begin
+    u_counter.sample();
+  end
 
 endmodule
 

@@ -112,7 +112,7 @@ module hl_cov_tag #(
     end
   end
 
-  covergroup cg_request @(posedge clk);
+  covergroup cg_request;
     cp_op: coverpoint log_op iff (request) {bins read = {OP_READ}; bins write = {OP_WRITE};}
     cp_result: coverpoint log_result iff (request) {
       bins hit = {RESULT_HIT}; bins miss = {RESULT_MISS}; bins tag_error = {RESULT_TAG_ERROR};
@@ -120,7 +120,7 @@ module hl_cov_tag #(
     x_op_result: cross cp_op, cp_result;
   endgroup
 
-  covergroup cg_hit @(posedge clk);
+  covergroup cg_hit;
     cp_op: coverpoint log_op iff (request_hit) {bins read = {OP_READ}; bins write = {OP_WRITE};}
     cp_class: coverpoint log_class iff (request_hit) {
       bins line_64 = {CLASS_64};
@@ -134,7 +134,7 @@ module hl_cov_tag #(
     }
   endgroup
 
-  covergroup cg_fill @(posedge clk);
+  covergroup cg_fill;
     cp_class: coverpoint log_class iff (fill_placed) {
       bins line_64 = {CLASS_64};
       bins line_32 = {CLASS_32};
@@ -157,14 +157,14 @@ module hl_cov_tag #(
     }
   endgroup
 
-  covergroup cg_error @(posedge clk);
+  covergroup cg_error;
     cp_op: coverpoint log_op iff (decided) {
       bins scrub_tag = {OP_SCRUB_TAG}; bins scrub_data = {OP_SCRUB_DATA}; bins poison = {OP_POISON};
     }
     cp_poison_after_16: coverpoint poison_after_16 iff (decided) {bins poison = {1};}
   endgroup
 
-  covergroup cg_maintenance @(posedge clk);
+  covergroup cg_maintenance;
     cp_command: coverpoint log_mnt iff (maintenance) {
       bins clean = {1}; bins invalidate = {2}; bins clean_invalidate = {3}; bins clear = {4};
     }
@@ -184,6 +184,16 @@ module hl_cov_tag #(
   cg_fill u_fill = new();
   cg_error u_error = new();
   cg_maintenance u_maintenance = new();
+
+  // Sampled from a process on the clock, because an event-sampled covergroup in Verilator saw
+  // continuous assignments and registers of different cycles.
+  always @(posedge clk) begin
+    u_request.sample();
+    u_hit.sample();
+    u_fill.sample();
+    u_error.sample();
+    u_maintenance.sample();
+  end
 
 endmodule
 

@@ -88,7 +88,7 @@ module hl_cov_top #(
     end
   end
 
-  covergroup cg_commands @(posedge clk);
+  covergroup cg_commands;
     cp_range_mask: coverpoint range_age iff (mask_write) {
       bins within_8 = {[0 : 7]}; bins within_64 = {[8 : RACE_WINDOW - 1]};
     }
@@ -96,6 +96,12 @@ module hl_cov_top #(
   endgroup
 
   cg_commands u_commands = new();
+
+  // Sampled from a process on the clock, because an event-sampled covergroup in Verilator saw
+  // continuous assignments and registers of different cycles.
+  always @(posedge clk) begin
+    u_commands.sample();
+  end
 
 endmodule
 

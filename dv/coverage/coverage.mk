@@ -3,6 +3,7 @@ COV_BUILD_FLAGS = --coverage-line --coverage-user $(COV_CONFIG)
 COV_DATA := $(BUILD)/coverage/data
 COV_OUT := $(BUILD)/coverage
 COV_REPORT := dv/coverage/hl_cov_report.py
+COV_EXCLUDE := dv/coverage/hl_cov_exclude.tsv
 COV_TARGET := 90
 
 # Verilator runs whose data is merged. A known failure adds its data when it has any, and
@@ -18,15 +19,15 @@ coverage:
 	for name in $(COV_NEEDED); do \
 		if [ "$$(cat $(RESULTS)/$$name.result 2>/dev/null)" != pass ]; then \
 			echo "FAIL  $$name did not pass"; missing=1; \
-		elif ! ls $(COV_DATA)/$$name/*.dat > /dev/null 2>&1; then \
+		elif [ -z "$$(find $(COV_DATA)/$$name -name '*.dat' -size +0 2>/dev/null)" ]; then \
 			echo "FAIL  $$name left no coverage data"; missing=1; fi; \
 	done; \
 	[ $$missing -eq 0 ] || exit 1; \
 	verilator_coverage --write $(COV_OUT)/merged.dat \
-		$$(for name in $(COV_RUNS); do ls $(COV_DATA)/$$name/*.dat 2>/dev/null; done) && \
+		$$(for name in $(COV_RUNS); do find $(COV_DATA)/$$name -name '*.dat' -size +0 2>/dev/null; done) && \
 	verilator_coverage --write-info $(COV_OUT)/merged.info $(COV_OUT)/merged.dat && \
 	rm -rf $(COV_OUT)/annotated && \
 	verilator_coverage --annotate $(COV_OUT)/annotated $(COV_OUT)/merged.dat > /dev/null && \
 	{ python3 $(COV_REPORT) --info $(COV_OUT)/merged.info --dat $(COV_OUT)/merged.dat \
-		--files $(RTL_LIST) --target $(COV_TARGET) > $(COV_OUT)/report.txt; status=$$?; \
+		--files $(RTL_LIST) --exclude $(COV_EXCLUDE) --target $(COV_TARGET) > $(COV_OUT)/report.txt; status=$$?; \
 	cat $(COV_OUT)/report.txt; exit $$status; }

@@ -58,6 +58,35 @@ def read_bins(path):
     return bins
 
 
+def read_exclusions(path):
+    excluded = collections.defaultdict(list)
+    with open(path) as handle:
+        for text in handle:
+            if not text.strip() or text.startswith('#'):
+                continue
+            path_name, function, reason = text.rstrip('\n').split('\t')
+            first = last = None
+            with open(path_name) as source:
+                for number, line in enumerate(source, 1):
+                    words = line.replace('(', ' ').replace(';', ' ').split()
+                    if first is None and 'function' in words and function in words:
+                        first = number
+                    elif first is not None and 'endfunction' in words:
+                        last = number
+                        break
+            if last is None:
+                raise SystemExit(f'exclusion: no function {function} in {path_name}')
+            excluded[path_name].append((first, last, function, reason))
+    return excluded
+
+
+def has_processes(path):
+    with open(path) as source:
+        words = ' '.join(line.split('//')[0] for line in source).split()
+    return any(word in ('always', 'always_ff', 'always_comb', 'initial', 'function', 'task')
+               for word in words)
+
+
 def ranges(numbers):
     result = []
     for number in sorted(numbers):
@@ -77,13 +106,28 @@ def main():
     parser.add_argument('--info', required=True)
     parser.add_argument('--dat', required=True)
     parser.add_argument('--files', required=True)
+    parser.add_argument('--exclude', required=True)
     parser.add_argument('--target', type=float, required=True)
     parser.add_argument('--gaps', type=int, default=3)
     args = parser.parse_args()
 
     files = read_file_list(args.files)
     lines, branches = read_info(args.info)
+    excluded = read_exclusions(args.exclude)
     failed = False
+
+    for path, entries in excluded.items():
+        for first, last, function, reason in entries:
+            points = [number for number in lines.get(path, {}) if first <= number <= last]
+            if not points:
+                print(f'FAIL exclusion of {function} in {path} removes no line')
+                failed = True
+            for number in points:
+                del lines[path][number]
+            for key in [key for key in branches.get(path, {}) if first <= key[0] <= last]:
+                del branches[path][key]
+            print(f'excluded {path} {first}-{last} ({function}): {reason}')
+    print()
 
     print(f"{'file':32} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
     line_total = [0, 0]
@@ -91,8 +135,11 @@ def main():
     gaps = {}
     for path in files:
         if path not in lines:
-            print(f'{path:32} no coverage data')
-            failed = True
+            if has_processes(path):
+                print(f'{path:32} no coverage data')
+                failed = True
+            else:
+                print(f'{path:32} no process, no coverage point')
             continue
         line_hit = sum(1 for count in lines[path].values() if count)
         line_found = len(lines[path])
