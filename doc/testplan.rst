@@ -252,8 +252,10 @@ Top-level tests
      - successive buffers of half the cache on the 30/40/20/10 mix in mode 0
        at 16 sets, failing when a bank's later dueling decision turns
        compression off or read hits enable more than 2.5 macros on average
-   * - ``top_verilator``, ``top_verilator_assert``
-     - the same testbench built in Verilator, with assertions
+
+Every top-level test below, the workload short forms included, also runs as
+``NAME_verilator`` in a Verilator build of the testbench, with assertions on,
+the same plusargs and seed, and the same model checks of its log.
 
 Maintenance and way power
 =========================
@@ -363,3 +365,73 @@ RRPV 7 and its sibling lower, the way costs more than a freshly placed line,
 and every later fill of another superblock finds a line at RRPV 7 in the set,
 so nothing ages. The directed tests therefore empty a set by one fill per way
 from port 0 with its partition mask narrowed to that way.
+
+Cover points
+============
+
+The cover points are covergroups in bound checkers, sampled in every
+Verilator run of the top-level testbench. ``make coverage`` lists every bin
+that no run hit. Most bins are taken from the operation log signals of every
+bank's tag pipeline (``hl_cov_tag``), so a bin counts a decision, not a
+request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+   * - ``cg_request``
+     - reads and writes crossed with hit, miss and tag error
+   * - ``cg_hit``
+     - read and write hits crossed with the class of the line hit (64 B, 32 B,
+       16 B, zero), and write hits that extract a 32 B, a 16 B or a zero line
+   * - ``cg_fill``
+     - placed fills of each class, fills that evict one to four lines, clean
+       and dirty victims, a zero line among the victims, a poisoned fill, a fill
+       not placed, a fill of a superblock within 16 cycles after a fill evicted
+       it, and an eviction of a superblock within 16 cycles after a fill of it
+   * - ``cg_error``
+     - tag scrub, data scrub and poison operations, and a poison operation on
+       a set within 32 cycles after a hit on a 16 B line of that set
+   * - ``cg_maintenance``
+     - clean, invalidate, clean-and-invalidate and clear operations, each
+       result, and operations that write back, drop or repeat
+   * - ``cg_burst`` (``hl_cov_top``)
+     - read and write bursts on the slave ports, crossed with FIXED, INCR and
+       WRAP and with every size from 1 to 32 B
+   * - ``cg_response`` (``hl_cov_top``)
+     - OKAY and SLVERR on R and on B
+   * - ``cg_commands`` (``hl_cov_top``)
+     - a ``PART_MASK`` write within 8 cycles and within 8 to 63 cycles after
+       the ``START`` of a range command, and within 64 cycles after a power
+       ``START``
+   * - ``cg_decision`` (``hl_cov_duel``)
+     - dueling decisions of every bank for the plain and the compressed mode
+   * - ``cg_counter`` (``hl_cov_pred``)
+     - predictor counter writes of 0, of 1 to 6 and of 7
+
+The corners of the requirements map onto these bins as follows. The bins see
+the decision only, so they do not show the state around it that the directed
+test builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Bin
+     - Directed test
+   * - a write that grows a 4x line whose way holds three siblings, one dirty
+     - ``cg_hit.cp_extract.line_16``
+     - ``top_cmp_grow``
+   * - a zero line overwritten with data
+     - ``cg_hit.cp_extract.zero``
+     - ``top_cmp_zero``
+   * - a fill returning while its superblock's tag is being evicted
+     - ``cg_fill.cp_race``
+     - ``top_cmp_evict_race``
+   * - a double-bit error in a 4x way
+     - ``cg_error.cp_poison_after_16``
+     - ``top_cmp_ecc_4x``
+   * - a range clean racing a partition change
+     - ``cg_commands.cp_range_mask.within_8``
+     - ``top_mnt_mask_race``

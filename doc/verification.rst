@@ -1477,3 +1477,339 @@ The copy of ``hl_csr_mnt`` differs at its own ports, but only in cases that
 M062 (a range command of one superblock dropped) and M072 (a power-up from
 every way off skipped) survived the first run, because ``csr_unit`` made
 neither command. The unit test now makes both, and both rows are killed.
+
+Verilator runs
+==============
+
+Every top-level test also runs in Verilator as ``NAME_verilator``, with
+assertions on, the same plusargs and seed as in the simulator, and the same
+checks of its operation log by the reference model. ``make test`` runs both
+forms. ``TOP_RUNNER=verilator`` selects Verilator inside ``top_test`` and the
+workload runs, and ``make test-NAME_verilator`` sets it.
+
+Builds
+------
+
+Verilator inlines a task at every call site. With every test inside one
+dispatch task the whole test suite became one C++ function of about 1.3
+million lines, which did not compile in half an hour. The testbench therefore
+starts every test in a process of its own (``HL_TB_TEST`` in ``dv/tb/tb.sv``),
+and each process becomes a function of its own. The largest function then has
+about 170,000 lines, and ``--output-split`` spreads the functions over about
+200 files that compile in parallel.
+
+Verilator fixes the parameters at build time, so there is one build for each
+size that a test uses, in ``build/verilator/SIZE``. A build holds the common
+tests of ``dv/tests/hl_tests.svh`` and the groups that its size needs. The
+groups of the predictor, maintenance and workload tests use helpers of the
+compression group, so they are built with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size (sets, ways, MSHRs)
+     - Groups
+     - Tests
+   * - 16, 4, 4
+     - every group
+     - most tests
+   * - 2, 4, 2
+     - compression, maintenance
+     - the stress runs
+   * - 16, 4, 32
+     - compression
+     - bandwidth, fill rate, hits under misses, compressor rate
+   * - 1,024, 16, 32
+     - none
+     - the two smoke tests
+   * - 16, 16, 32 and 32, 16, 32
+     - compression, workload
+     - the workload short forms
+
+The builds compile without optimization (``TOP_VERILATOR_OPT``), because
+their compile time dominates the run time of the tests. Verilator must be
+given ``--output-groups 0``, otherwise it joins the files of a build with two
+jobs into two translation units of about 110 MB each.
+
+Note that Verilator stops a run at the first ``$error``, where the simulator
+goes on to the end of the test.
+
+Build and run times
+-------------------
+
+The times below were measured with two builds or runs at a time on a machine
+shared with other jobs, at a load average of 30 to 50. The CPU time is the
+user time of the build. The 8-core figures are estimates that divide the CPU
+time of the C++ compile by eight and add the single-threaded Verilator step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build or run
+     - Wall time
+     - CPU time
+     - Estimate on 8 free cores
+   * - build at 16 sets, 4 ways, 4 MSHRs, every group
+     - 2,583 s
+     - 1,216 s
+     - about 5 min
+   * - build at 2 sets, 4 ways, 2 MSHRs
+     - 2,474 s
+     - 1,171 s
+     - about 5 min
+
+A maintenance test took 24 to 69 s of wall time in Verilator under the same
+load, against 20 s for ``top_mnt_range`` in the simulator. The other builds
+(16 sets with 32 MSHRs, 1,024 sets, and the two workload sizes) and their
+tests were not run.
+
+Known failure
+-------------
+
+``top_mnt_load_verilator`` fails and is listed in ``KNOWN_FAIL``. In the
+second phase, where half of the requests are full-line writes, the memory check
+of the set-and-way clean of the whole cache that started in cycle 5,492 and
+completed in cycle 5,988 finds byte 0x0000400500 at 0xd9. The candidates are
+0xc5 (written by port 1, B in cycle 5,881) and 0xfc (port 0, AW in cycle 5,954,
+B in cycle 5,980). The simulator passes the same test. The random sequences
+of the two simulators differ for the same seed, so the stimulus differs too,
+and the cause has not been found.
+
+Test groups
+-----------
+
+The tests of a group are in one file ``dv/tests/hl_tests_GROUP.svh``, which
+ends with one line per test that names the test and the task that runs it::
+
+   `HL_TB_TEST("cmp-grow", test_cmp_grow())
+
+A group is added by one line in ``dv/tests/hl_test_groups.svh``, which
+includes its file. The simulator build and the Verilator build of the small
+size then hold it, and its make fragment defines its tests with ``top_test``
+as usual. Every test named ``top_*`` or ``work_*`` gets its Verilator form. A
+test of the group that runs at another size needs the group in
+``TOP_VERILATOR_GROUPS_SIZE`` of ``dv/top.mk``, otherwise its Verilator form
+fails with an unknown test.
+
+Coverage
+========
+
+``make coverage`` measures the line and branch coverage of the RTL with
+Verilator (``--coverage-line``, toggle coverage off) over the Verilator forms of
+the unit and top-level tests, merged by ``verilator_coverage``. The target is
+90% of the lines and 90% of the branches of the files in ``rtl/hl_top.f``.
+
+Every Verilator build has line and user coverage on, so the runs of
+``make test`` leave their data in ``build/coverage/data/NAME``. ``make
+coverage`` runs again only a test whose result is missing or older than a
+source, then merges the data of every Verilator test, writes
+``build/coverage/merged.info`` and the annotated sources in
+``build/coverage/annotated``, and prints ``dv/coverage/hl_cov_report.py``'s
+table. It fails when a test that it needs did not pass or left no data, when a
+file of ``rtl/hl_top.f`` has no data, when no cover bin is found, and when
+either total is under 90%. A test listed in ``KNOWN_FAIL`` is not needed, and
+its data is merged when it has any.
+
+A line is a source line that carries a coverage point. A branch is one arm of
+an ``if`` or ``case``, counted once per line and arm kind over every instance
+and size, and taken when any instance took it. Two conditions written on one
+line therefore count as one branch. The report also lists the widest runs of
+missed lines of each file and every cover bin that no run hit.
+
+Exclusions
+----------
+
+Only the files of ``rtl/hl_top.f`` are counted. ``dv/coverage/hl_cov.vlt``
+turns coverage off where it would only cost build time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded
+     - Reason
+   * - ``rtl/macros/*``
+     - behavioural models of the SRAM macros, for simulation only
+   * - ``dv/tb/*``, ``dv/tests/*``, ``dv/unit/*``
+     - testbench code, not shipped. Its tasks are inlined at every call, and
+       their counters doubled the C++ code of a build
+   * - ``dv/checkers/*``
+     - not counted. Their line counters stay in the build, because the cover
+       points are covergroups in these files
+
+No line or branch of the shipped RTL is excluded.
+
+Exclusions of the report
+------------------------
+
+``dv/coverage/hl_cov_exclude.tsv`` names functions whose lines the report
+leaves out, each with its reason. A function is found by its name, so the
+entry follows the function when lines move, and an entry that removes no line
+fails the report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Reason
+   * - ``data_position`` of ``hl_secded_enc``, ``hl_secded_dec`` and
+       ``hl_secded_check``
+     - constant function, called only at elaboration to place the check bits
+   * - ``macro_depth``, ``macro_width`` and ``macro_area`` of ``hl_ram_sp`` and
+       ``hl_ram_1r1w``
+     - constant functions of the macro table, called only at elaboration to
+       choose the macros
+   * - ``code_start`` of ``hl_dcmp_step``
+     - constant function, called only at elaboration for the start of each
+       code position
+
+``hl_pwr`` holds instances only and has no coverage point.
+
+Figures
+-------
+
+The figures below are not those of a complete ``make coverage`` run. They were
+merged with the commands of the target from the runs that had finished when
+the work stopped: 30 top-level tests at 16 sets and 2 sets in Verilator (the
+21 maintenance and predictor tests and nine of the common tests) and the
+Verilator forms of 10 unit tests (``leaf_*``, ``port_unit``,
+``bank_mnt_unit``, ``tag_unit``, ``data_unit``, ``miss_unit`` and
+``csr_unit``). ``top_mnt_load``, which fails in Verilator, left no data. ``pwr_unit_verilator``, ``pred_unit_verilator``,
+``cmp_unit_verilator``, the other top-level tests and every test of the other
+sizes were not run. The totals are over the 90% target with these runs alone.
+
+.. list-table:: Line and branch coverage of the partial ``make coverage`` run
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``hl_arb_rr.v``
+     - 8 of 8, 100.0%
+     - 5 of 5, 100.0%
+   * - ``hl_bank.v``
+     - 117 of 117, 100.0%
+     - 80 of 80, 100.0%
+   * - ``hl_bank_iq.v``
+     - 81 of 82, 98.8%
+     - 88 of 92, 95.7%
+   * - ``hl_bank_mnt.v``
+     - 50 of 50, 100.0%
+     - 47 of 47, 100.0%
+   * - ``hl_bank_mpq.v``
+     - 32 of 32, 100.0%
+     - 20 of 20, 100.0%
+   * - ``hl_clock_gate.v``
+     - 2 of 2, 100.0%
+     - 2 of 2, 100.0%
+   * - ``hl_cmp.v``
+     - 113 of 113, 100.0%
+     - 95 of 95, 100.0%
+   * - ``hl_csr.v``
+     - 251 of 252, 99.6%
+     - 255 of 269, 94.8%
+   * - ``hl_csr_mnt.v``
+     - 96 of 97, 99.0%
+     - 99 of 100, 99.0%
+   * - ``hl_data.v``
+     - 172 of 172, 100.0%
+     - 204 of 204, 100.0%
+   * - ``hl_data_evq.v``
+     - 27 of 27, 100.0%
+     - 27 of 27, 100.0%
+   * - ``hl_dcmp.v``
+     - 12 of 12, 100.0%
+     - 12 of 12, 100.0%
+   * - ``hl_dcmp_step.v``
+     - 40 of 40, 100.0%
+     - 14 of 14, 100.0%
+   * - ``hl_fifo.v``
+     - 17 of 17, 100.0%
+     - 21 of 21, 100.0%
+   * - ``hl_mshr.v``
+     - 108 of 108, 100.0%
+     - 113 of 114, 99.1%
+   * - ``hl_mshr_fb.v``
+     - 109 of 109, 100.0%
+     - 119 of 119, 100.0%
+   * - ``hl_mshr_tgt.v``
+     - 28 of 28, 100.0%
+     - 28 of 28, 100.0%
+   * - ``hl_port.v``
+     - 33 of 33, 100.0%
+     - 36 of 36, 100.0%
+   * - ``hl_port_rd.v``
+     - 94 of 94, 100.0%
+     - 99 of 99, 100.0%
+   * - ``hl_port_wr.v``
+     - 99 of 99, 100.0%
+     - 99 of 99, 100.0%
+   * - ``hl_pred.v``
+     - 125 of 125, 100.0%
+     - 139 of 139, 100.0%
+   * - ``hl_pred_hist.v``
+     - 13 of 13, 100.0%
+     - 10 of 10, 100.0%
+   * - ``hl_pred_match.v``
+     - 16 of 16, 100.0%
+     - 2 of 2, 100.0%
+   * - ``hl_pred_window.v``
+     - 9 of 9, 100.0%
+     - 0 of 0, 100.0%
+   * - ``hl_pwr_duel.v``
+     - 94 of 94, 100.0%
+     - 95 of 95, 100.0%
+   * - ``hl_pwr_ways.v``
+     - 39 of 40, 97.5%
+     - 46 of 47, 97.9%
+   * - ``hl_ram_1r1w.v``
+     - 10 of 10, 100.0%
+     - 11 of 11, 100.0%
+   * - ``hl_ram_sp.v``
+     - 10 of 10, 100.0%
+     - 11 of 11, 100.0%
+   * - ``hl_repl.v``
+     - 163 of 163, 100.0%
+     - 83 of 83, 100.0%
+   * - ``hl_tag.v``
+     - 319 of 319, 100.0%
+     - 185 of 185, 100.0%
+   * - ``hl_tag_decide.v``
+     - 401 of 405, 99.0%
+     - 326 of 331, 98.5%
+   * - ``hl_tag_mnt.v``
+     - 102 of 103, 99.0%
+     - 42 of 43, 97.7%
+   * - ``hl_top.v``
+     - 3 of 3, 100.0%
+     - 3 of 3, 100.0%
+   * - ``hl_wb.v``
+     - 189 of 191, 99.0%
+     - 191 of 197, 97.0%
+   * - ``hl_xbar_rsp.v``
+     - 28 of 28, 100.0%
+     - 6 of 6, 100.0%
+   * - total
+     - 3,010 of 3,021, 99.6%
+     - 2,613 of 2,646, 98.8%
+
+The widest runs of missed lines were ``hl_csr`` lines 518 to 537,
+``hl_bank_iq`` lines 205 to 270, ``hl_tag_decide`` lines 621 to 705 and
+``hl_wb`` lines 521 to 712.
+
+Of the 133 cover bins, 116 were hit. The tag pipeline's bins were sampled on
+the clock event in these runs and read the log's registers and the signals
+derived from them in different cycles, which is why ``cg_fill.cp_victims``
+missed two to four victims although fills evicted several lines. The
+covergroups are now sampled from a clocked process, and their bins have not
+been measured since.
+
+CI
+--
+
+With the Verilator forms in ``make test``, six builds of about 20 minutes of
+CPU each are added, about 14 minutes on eight free cores, and 85 top-level
+runs of 5 to 120 s each. ``make test`` is therefore estimated at well over
+20 minutes on eight cores, which leaves no room in the half hour of CI for the
+other targets. ``make coverage`` itself only merges and reports when it runs
+after ``make test`` (under a minute). It does not fit the CI budget with the
+builds as they are.

@@ -60,8 +60,9 @@ synthesis tool and their options are set in `tools/tools.mk`, and
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/hl_top.f` at the full size and at 2 sets, 4 ways, 2 MSHRs, waivers in `rtl/lint/hl_top.vlt` |
-| `make test` | every unit and top-level test in parallel, ending with an `N passed, N failed` line |
+| `make test` | every unit and top-level test in parallel, each top-level test also in Verilator as `NAME_verilator`, ending with an `N passed, N failed` line |
 | `make elab` | synthesis read of the whole design, failing on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make coverage` | line and branch coverage of the RTL from the Verilator forms of the unit and top-level tests, per file and in total, failing under 90% of lines or of branches, and the cover bins never hit |
 | `make mutants` | planted faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its test |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
 | `make synth` | full-size synthesis against the ASAP7 slow corner at 1,875 ps, outside CI |
@@ -134,6 +135,7 @@ runs use 32 MSHRs).
 | Accesses until dueling turns compression off in every bank, all-incompressible traffic, full size | at most 65,536 | 16,398 | `make dueling-incompressible` |
 | Hit rate on that traffic against plain SRRIP (`PRED_EN` 0, `COMP_MODE` 1) | at or above | 0.00% against 0.00% | `make dueling-incompressible` |
 | Successive 2 MiB buffers (scaled to half the cache at 64 sets) on the 30/40/20/10 mix | compression stays on, at most 2.5 macros per read hit | every decision on, 2.237 | `make buffers-2mib` |
+| Line and branch coverage of the RTL, 30 top-level and 10 unit Verilator tests | at least 90% each | 99.6% of lines, 98.8% of branches | `make coverage`, merged from part of its runs |
 | Maintenance operations admitted under full read-hit load while one waits | at least one in eight cycles per bank | one in eight for range operations, 2.3 in eight for set-and-way | `make test-top_mnt_load` |
 
 Full-size synthesis (`make synth`) against the ASAP7 slow corner at 1,875 ps
@@ -171,7 +173,7 @@ took 175 s with three rows at a time.
 | Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. Invalidate is tested only without traffic to its scope. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
 | Sleep and wake-up | The RAM models keep their contents while asleep and have no wake-up time, so lost contents are never simulated and power-up clears start right after sleep is released. A macro that needs a wake-up time needs a wait added there. |
 | Way power sequencing sits beside the register block | `hl_pwr_ways` is instantiated in `hl_csr`, because it drives the maintenance command generator, while set dueling is in `hl_pwr`. |
-| No formal proofs, no coverage target | The SymbiYosys proofs and the line and branch coverage target are not written. |
+| No formal proofs | The SymbiYosys proofs are not written. |
 | Timing misses the clock by 307 ps in the synthesis tool's estimate (`make synth`) | The worst path runs from a port's bank request queue through the admission choice into the tag pipeline's cycle-1 registers. The holds added for maintenance operations and full sample queues sit on it. Earlier worst paths were removed in the RTL: the fill buffer's offer (70 ps), now registered, the APB address into the error counters (156 ps), now decoded in the APB setup phase, and the admission choice into the predictor's sample-place counter (128 ps), now registered. Registering the admission choice itself is the next step. The netlist report before buffering misses by 2,055 ps. Layout, the equivalence check and the gate-level test are not built. |
 | Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another. The write-back rate with compressed victims is not measured. |
 | One double-bit error poisons every victim of a fill | A victim read that finds an uncorrectable error in any macro it enables marks all the lines it reads as poisoned in the write-back. |
@@ -185,7 +187,10 @@ took 175 s with three rows at a time.
 | Planted faults not killed | Ten rows of `dv/mutants/table.tsv` survive and are listed in `dv/mutants/known.tsv` as equivalent by reading, because their equivalence proofs did not finish or do not apply. Nine rows are `line-gone` and three `no-build`. |
 | Predictor limits | The 16-bit partial tag lets lines that differ only in higher tag bits share a history entry, `CTRL.PRED_EN` must change only while the banks are idle, and traffic concentrated on one sampled set is held at admission while the sample queue is full. The dueling tests run with `PRED_EN` clear, so the predictor and dueling together are covered by `top_pred_modes`, `top_pred_reset` and the random runs only. The sampler rate is checked at 16 sets only. |
 | Reference model limits | The model does not check read data, response codes, counters or latency. The scoreboard checks read data and responses. The testbench logs a register write when its APB task returns, a few cycles after the register changed, so tests change `CTRL` and `SIG_SRC` only while no request is in flight. A missing counter write is found 256 cycles after its sample, and writes still queued at the end of a log are counted, not failed, except in `top_pred_sample_queue`. After an MSHR may have left without a fill, a later fill is accepted if it matches either miss. |
-| The Verilator build of the top-level testbench leaves tests out | `top_verilator` and `top_verilator_assert` build the testbench with `HL_TB_BASE_TESTS`, which leaves out the compression, predictor, maintenance and workload tests, because with them the largest C++ file of the build grew to about 100 MB and took over half an hour to compile. Those tests run in the simulator only, so line and branch coverage from Verilator would not see them. |
+| Verilator builds are slow to compile | Every top-level test has a Verilator form (`NAME_verilator`), built once per size in `build/verilator/SIZE` (`doc/verification.rst`, Verilator runs). Each test is inlined into a C++ function of its own, of up to about 170,000 lines, and a build of every group is about 225 MB of C++. Compiled without optimization, two builds at a time on a loaded machine took 41 and 43 minutes each, about 20 minutes of CPU each. With these builds `make test` is estimated to take well over the half hour that CI aims at. |
+| `top_mnt_load_verilator` fails (listed in `KNOWN_FAIL`) | In Verilator the memory check after the set-and-way clean of the second phase finds a byte that matches neither acknowledged write (`doc/verification.rst`, Verilator runs). The simulator passes the same test with its own random sequence. The cause is not known. |
+| Coverage measured in part | `make coverage` has not run to its end. The builds at 16 sets with 32 MSHRs, at 1,024 sets and at the two workload sizes, 55 of the 85 top-level Verilator tests and three unit Verilator tests were not run, so the figures in `doc/verification.rst` (Coverage) come from 30 top-level and 10 unit runs. |
+| Cover bins sampled by the clock event | In the measured runs the bins of the tag pipeline read the log's registers and the signals derived from them in different cycles, so bins such as `cg_fill.cp_victims` were never hit although fills evicted lines. The covergroups are now sampled from a clocked process, and that build has been checked by lint only. |
 | Test run times | On a loaded machine the workload short forms take 95 to 132 s and several maintenance tests 60 to 115 s, above the aim of about a minute per test. |
 | Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
 | SRAM macro behaviour | The simulation models hold read data until the next read and return old data on a register-file read of the address being written. The Liberty files do not state either. |
