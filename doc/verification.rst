@@ -1558,7 +1558,7 @@ time of the C++ compile by eight and add the single-threaded Verilator step.
      - 1,171 s
      - about 5 min
 
-A maintenance test took 24 to 69 s of wall time in Verilator under the same
+A top-level test took 3 to 124 s of wall time in Verilator under the same
 load, against 20 s for ``top_mnt_range`` in the simulator. The other builds
 (16 sets with 32 MSHRs, 1,024 sets, and the two workload sizes) and their
 tests were not run.
@@ -1808,7 +1808,7 @@ CI
 
 With the Verilator forms in ``make test``, six builds of about 20 minutes of
 CPU each are added, about 14 minutes on eight free cores, and 85 top-level
-runs of 5 to 120 s each. ``make test`` is therefore estimated at well over
+runs of 3 to 124 s each as measured here. ``make test`` is therefore estimated at well over
 20 minutes on eight cores, which leaves no room in the half hour of CI for the
 other targets. ``make coverage`` itself only merges and reports when it runs
 after ``make test`` (under a minute). It does not fit the CI budget with the
