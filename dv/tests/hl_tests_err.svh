@@ -453,13 +453,8 @@ task automatic test_err_power_traffic();
   mnt_report();
 endtask
 
-task automatic run_err_test(string name, output bit found);
-  found = 1;
-  case (name)
-    "err-random": test_err_random();
-    "err-inv-range": test_err_inv_range();
-    "err-inv-set-way": test_err_inv_set_way();
-    "err-power": test_err_power_traffic();
-    default: found = 0;
-  endcase
-endtask
+// dispatch
+`HL_TB_TEST("err-random", test_err_random())
+`HL_TB_TEST("err-inv-range", test_err_inv_range())
+`HL_TB_TEST("err-inv-set-way", test_err_inv_set_way())
+`HL_TB_TEST("err-power", test_err_power_traffic())
