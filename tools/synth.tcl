@@ -29,13 +29,23 @@ set read_args [list -top $top]
 foreach dir $includes {
   lappend read_args -include $dir
 }
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach assignment $::env(SYNTH_PARAMS) {
+    lappend read_args -parameter $assignment
+  }
+}
 read_rtl {*}$read_args $sources
 set_design_rules -same_polarity
 set_memory_limit $::env(SYNTH_MEMORY_MAX_BITS)
 link_design $top
 read_sdc $::env(SYNTH_SDC)
 
-synthesize
+# stages guide the equivalence check of the layout
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 write_netlist $out_dir/$top.v
 report_checks -path_count 20 > $out_dir/timing.rpt

@@ -9,3 +9,10 @@ elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches --blackbox $(CLOCK_
 	$(foreach model,$(3),--blackbox $(notdir $(basename $(model))) --ours $(model)) -f $(2)
 
 synth_cmd = gatesyn tools/synth.tcl
+
+# layout and equivalence
+ROUTER_TOOL := laypnr
+EQUIV_TOOL := eqcheck
+ROUTER_EXE := $(shell command -v $(ROUTER_TOOL))
+
+equiv_cmd = tools/equiv.sh
