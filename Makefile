@@ -45,6 +45,7 @@ verilator_test = mkdir -p $(WORK)/$(1) && \
 LEAF_FRAGMENT := dv/unit/leaf/leaf.mk
 include $(LEAF_FRAGMENT)
 include $(filter-out $(LEAF_FRAGMENT),$(sort $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk)))
+include syn/pnr/pnr.mk
 
 help:
 	@echo 'make lint test elab'

@@ -1,0 +1,63 @@
+PNR_DIR := $(BUILD)/pnr
+PNR_SETTINGS := syn/pnr
+PNR_CORES ?= 3
+PNR_UNITS := hl_pwr hl_xbar_rsp hl_cmp hl_dcmp hl_pred hl_mshr hl_repl hl_port
+
+# unit settings: file list, parameter overrides, core utilization and placement density
+PNR_LIST_hl_pred := rtl/hl_pred.f
+PNR_LIST_hl_pwr := rtl/hl_pwr.f
+PNR_PARAMS_hl_port := ROB_LINES=16 WR_LINES=4
+PNR_UTILIZATION_hl_xbar_rsp := 15
+
+pnr_list = $(or $(PNR_LIST_$(1)),$(RTL_LIST))
+pnr_utilization = $(or $(PNR_UTILIZATION_$(1)),40)
+pnr_density = $(or $(PNR_DENSITY_$(1)),0.60)
+pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
+
+.PHONY: pnr
+
+pnr:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+		$(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "FAIL  layout of$$failed"; exit 1; fi
+
+pnr-%:
+	@$(MAKE) --no-print-directory pnr-synth-$*
+	@$(MAKE) --no-print-directory pnr-layout-$*
+	@$(MAKE) --no-print-directory pnr-check-$*
+	@$(MAKE) --no-print-directory pnr-equiv-$*
+
+pnr-synth-%:
+	rm -rf $(PNR_DIR)/$*/synth && mkdir -p $(PNR_DIR)/$*/synth
+	SYNTH_TOP=$* SYNTH_OUT=$(PNR_DIR)/$*/synth SYNTH_FILES=$(call pnr_list,$*) \
+		SYNTH_SDC=$(PNR_SETTINGS)/hl_pnr.sdc SYNTH_LIBS="$(STD_LIBS) $(MACRO_LIBS)" \
+		SYNTH_DONT_USE="$(DONT_USE)" SYNTH_THREADS=$(PNR_CORES) \
+		SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) SYNTH_PARAMS="$(PNR_PARAMS_$*)" \
+		SYNTH_STAGES=$(PNR_DIR)/$*/synth/stages \
+		$(synth_cmd) > $(PNR_DIR)/$*/synth/synth.log 2>&1 || { tail -20 $(PNR_DIR)/$*/synth/synth.log; exit 1; }
+	@cat $(PNR_DIR)/$*/synth/worst_slack.rpt
+
+# the stock flow from the synthesized netlist, one layout at a time
+pnr-layout-%:
+	@[ -n "$(ROUTER_EXE)" ] || { echo "FAIL  router not found"; exit 1; }
+	@[ -f $(PNR_DIR)/$*/synth/$*.v ] || { echo "FAIL  no netlist for $*"; exit 1; }
+	rm -rf $(PNR_DIR)/$*/flow
+	env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
+		DESIGN_CONFIG=$(abspath $(PNR_SETTINGS)/config.mk) WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) \
+		OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES) PNR_UNIT=$* \
+		PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$*.v) \
+		PNR_MACROS="$$(grep -oE '^ *fake(ram|regfile)[0-9a-z_]+ ' $(PNR_DIR)/$*/synth/$*.v | sort -u | xargs)" \
+		PNR_UTILIZATION=$(call pnr_utilization,$*) PNR_DENSITY=$(call pnr_density,$*) \
+		finish > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
+
+pnr-check-%:
+	@python3 $(PNR_SETTINGS)/check_layout.py $(PNR_DIR)/$*/flow $* > $(PNR_DIR)/$*/check.txt; \
+		status=$$?; cat $(PNR_DIR)/$*/check.txt; exit $$status
+
+pnr-equiv-%:
+	EQUIV_PARAMS="$(PNR_PARAMS_$*)" EQUIV_LIBS="$(STD_LIBS) $(MACRO_LIBS)" EQUIV_CELL_LIBS="$(STD_LIBS)" \
+		$(equiv_cmd) $* $(abspath $(PNR_DIR)/$*/equiv) $(call pnr_results,$*)/6_final.v \
+		$(PNR_DIR)/$*/synth/stages $(call pnr_list,$*) > $(PNR_DIR)/$*/equiv.txt; \
+		status=$$?; cat $(PNR_DIR)/$*/equiv.txt; exit $$status
