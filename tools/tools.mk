@@ -16,3 +16,6 @@ EQUIV_TOOL := eqcheck
 ROUTER_EXE := $(shell command -v $(ROUTER_TOOL))
 
 equiv_cmd = tools/equiv.sh
+
+# netlist simulation with the cell models, whose specify blocks are left out
+gate_sim_cmd = poppy sim -nospecify -f $(1) --top $(2) --seed $(3)
