@@ -7,7 +7,7 @@ PNR_UNITS := hl_pwr hl_xbar_rsp hl_cmp hl_dcmp hl_pred hl_mshr hl_repl hl_port
 PNR_LIST_hl_pred := rtl/hl_pred.f
 PNR_LIST_hl_pwr := rtl/hl_pwr.f
 PNR_PARAMS_hl_port := ROB_LINES=16 WR_LINES=4
-PNR_UTILIZATION_hl_xbar_rsp := 15
+PNR_UTILIZATION_hl_xbar_rsp := 10
 
 pnr_list = $(or $(PNR_LIST_$(1)),$(RTL_LIST))
 pnr_utilization = $(or $(PNR_UTILIZATION_$(1)),40)
