@@ -1,5 +1,7 @@
 GATE_DIR := $(BUILD)/gate
-GATE_PARAMS := NUM_SETS=2 NUM_WAYS=4 NUM_MSHRS=2
+# every parameter of hl_top is given, because the testbench sets them all
+GATE_PARAMS := NUM_SETS=2 NUM_WAYS=4 NUM_MSHRS=2 FILL_ENTRIES=8 NUM_TARGETS=64 VB_ENTRIES=16 \
+	RSPQ_DEPTH=16 ROB_LINES=64 WR_LINES=16 QOS_WAIT_LIMIT=32
 GATE_NETLIST := $(GATE_DIR)/hl_top.v
 GATE_CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
 	$(PLATFORM_DIR)/verilog/stdcell/empty.v
@@ -16,7 +18,7 @@ gate-synth:
 		SYNTH_LIBS="$(STD_LIBS) $(MACRO_LIBS)" SYNTH_DONT_USE="$(DONT_USE)" SYNTH_THREADS=2 \
 		SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) SYNTH_PARAMS="$(GATE_PARAMS)" \
 		$(synth_cmd) > $(GATE_DIR)/synth/synth.log 2>&1 || { tail -20 $(GATE_DIR)/synth/synth.log; exit 1; }
-	@# the testbench sets the size parameters, so the netlist declares them, unused
+	@# the netlist declares the parameters, unused, so that the testbench can set them
 	awk -v params="$(GATE_PARAMS)" '{ print } \
 		!done && /^module $(TOP)\(/ { header = 1 } \
 		header && /\);$$/ { n = split(params, list, " "); \

@@ -16,6 +16,13 @@ class CheckError(Exception):
     pass
 
 
+def number(text, path, line):
+    try:
+        return float(text)
+    except ValueError:
+        raise CheckError(f"unparsed line in {path}: {line}") from None
+
+
 def read_checks(path):
     if not path.is_file():
         raise CheckError(f"missing report {path}")
@@ -31,9 +38,9 @@ def read_checks(path):
         elif words[0] == "unrouted_net" and len(words) == 2:
             unrouted.append(words[1])
         elif words[0] in ("setup_slack", "hold_slack", "setup_tns", "hold_tns") and len(words) == 3:
-            values[words[0] + " " + words[1]] = float(words[2])
+            values[words[0] + " " + words[1]] = number(words[2], path, line)
         elif len(words) == 2:
-            values[words[0]] = float(words[1])
+            values[words[0]] = number(words[1], path, line)
         else:
             raise CheckError(f"unparsed line in {path}: {line}")
     if not ended:
@@ -79,11 +86,21 @@ def netlist_ports(path, top):
     return ports
 
 
+def source_period(path):
+    if not path.is_file():
+        raise CheckError(f"missing constraints {path}")
+    match = re.search(r"^set clock_period (\d+(\.\d+)?)$", path.read_text(), re.M)
+    if not match:
+        raise CheckError(f"{path} sets no clock_period")
+    return float(match.group(1))
+
+
 def port_delays(path):
     if not path.is_file():
         raise CheckError(f"missing constraints {path}")
     delays = {"set_input_delay": {}, "set_output_delay": {}}
     clock_ports = set()
+    periods = []
     for line in path.read_text().splitlines():
         words = line.split()
         if not words or words[0] not in delays and words[0] != "create_clock":
@@ -92,15 +109,21 @@ def port_delays(path):
         names = [name for group in ports for name in group.split()]
         if words[0] == "create_clock":
             clock_ports.update(names)
+            period = re.search(r"-period (\S+)", line)
+            if not period:
+                raise CheckError(f"unparsed line in {path}: {line}")
+            periods.append(float(period.group(1)))
             continue
         if not names:
             raise CheckError(f"unparsed line in {path}: {line}")
         sides = [side for side in ("min", "max") if "-" + side in words] or ["min", "max"]
-        value = float(words[1])
+        value = number(words[1], path, line)
         for name in names:
             for side in sides:
                 delays[words[0]].setdefault(name, {})[side] = value
-    return delays, clock_ports
+    if len(periods) != 1:
+        raise CheckError(f"{path} has {len(periods)} clocks, one expected")
+    return delays, clock_ports, periods[0]
 
 
 def check_port_delays(ports, delays, clock_ports):
@@ -131,7 +154,8 @@ def main():
         values, unrouted = read_checks(reports / "6_layout_checks.rpt")
         drc = route_drc(logs, reports)
         ports = netlist_ports(results / "6_final.v", unit)
-        delays, clock_ports = port_delays(results / "6_final.sdc")
+        delays, clock_ports, period = port_delays(results / "6_final.sdc")
+        target_period = source_period(Path(__file__).parent / "hl_pnr.sdc")
     except CheckError as error:
         print(f"FAIL  {unit}: {error}")
         return 1
@@ -140,6 +164,9 @@ def main():
     print(f"cells {int(values['cells'])} ({values['cell_area']:.1f} um2)")
     print(f"macros {int(values['macros'])} ({values['macro_area']:.1f} um2)")
     print(f"die area {values['die_area']:.1f} um2")
+    print(f"clock period {period:.1f} ps")
+    if period != target_period:
+        failures.append(f"clock period {period} ps, not the {target_period} ps of the constraints")
     for corner in CORNERS:
         setup = values["setup_slack " + corner]
         hold = values["hold_slack " + corner]
