@@ -1,17 +1,25 @@
 PNR_DIR := $(BUILD)/pnr
 PNR_SETTINGS := syn/pnr
 PNR_CORES ?= 3
-PNR_UNITS := hl_pwr hl_xbar_rsp hl_cmp hl_dcmp hl_pred hl_mshr hl_repl hl_port
+PNR_UNITS := hl_pwr hl_xbar_rsp hl_cmp hl_dcmp hl_pred hl_repl hl_port hl_mshr_fb hl_mshr_tgt hl_csr
 
 # unit settings: file list, parameter overrides, core utilization and placement density
 PNR_LIST_hl_pred := rtl/hl_pred.f
 PNR_LIST_hl_pwr := rtl/hl_pwr.f
+# reduced sizes, because these units are past 40,000 cells at full size
 PNR_PARAMS_hl_port := ROB_LINES=16 WR_LINES=4
+PNR_PARAMS_hl_mshr_fb := FILL_ENTRIES=2
 PNR_UTILIZATION_hl_xbar_rsp := 10
+# wider channels between macros, because with a 2 um halo the router left violations at the macro edges
+PNR_UTILIZATION_hl_pred := 30
+PNR_HALO_hl_pred := 5 5
+PNR_UTILIZATION_hl_repl := 25
+PNR_HALO_hl_repl := 5 5
 
 pnr_list = $(or $(PNR_LIST_$(1)),$(RTL_LIST))
 pnr_utilization = $(or $(PNR_UTILIZATION_$(1)),40)
 pnr_density = $(or $(PNR_DENSITY_$(1)),0.60)
+pnr_halo = $(or $(PNR_HALO_$(1)),2 2)
 pnr_results = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
 
 .PHONY: pnr
@@ -50,6 +58,7 @@ pnr-layout-%:
 		PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$*.v) \
 		PNR_MACROS="$$(grep -oE '^ *fake(ram|regfile)[0-9a-z_]+ ' $(PNR_DIR)/$*/synth/$*.v | sort -u | xargs)" \
 		PNR_UTILIZATION=$(call pnr_utilization,$*) PNR_DENSITY=$(call pnr_density,$*) \
+		PNR_HALO="$(call pnr_halo,$*)" \
 		finish > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
 
 pnr-check-%:
@@ -57,7 +66,8 @@ pnr-check-%:
 		status=$$?; cat $(PNR_DIR)/$*/check.txt; exit $$status
 
 pnr-equiv-%:
-	EQUIV_PARAMS="$(PNR_PARAMS_$*)" EQUIV_LIBS="$(STD_LIBS) $(MACRO_LIBS)" EQUIV_CELL_LIBS="$(STD_LIBS)" \
+	EQUIV_PARAMS="$(PNR_PARAMS_$*)" EQUIV_LIBS="$(STD_LIBS) $(MACRO_LIBS)" \
+		EQUIV_CELL_LIBS="$(STD_LIBS) $(MACRO_LIBS)" \
 		$(equiv_cmd) $* $(abspath $(PNR_DIR)/$*/equiv) $(call pnr_results,$*)/6_final.v \
 		$(PNR_DIR)/$*/synth/stages $(call pnr_list,$*) > $(PNR_DIR)/$*/equiv.txt; \
 		status=$$?; cat $(PNR_DIR)/$*/equiv.txt; exit $$status
