@@ -27,4 +27,5 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = $(PNR_DENSITY)
 
+export POST_CTS_TCL = $(if $(filter 1,$(PNR_HOLD_REPAIR)),$(settings_dir)hold_repair.tcl)
 export POST_FINAL_REPORT_TCL = $(settings_dir)layout_checks.tcl

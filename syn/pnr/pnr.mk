@@ -1,7 +1,8 @@
 PNR_DIR := $(BUILD)/pnr
 PNR_SETTINGS := syn/pnr
 PNR_CORES ?= 3
-PNR_UNITS := hl_pwr hl_xbar_rsp hl_cmp hl_dcmp hl_pred hl_repl hl_port hl_mshr_fb hl_mshr_tgt hl_csr
+PNR_UNITS := hl_pwr hl_xbar_rsp hl_cmp hl_dcmp hl_pred hl_repl hl_port hl_mshr_fb hl_mshr_tgt hl_csr \
+	hl_tag hl_data hl_wb
 
 # unit settings: file list, parameter overrides, core utilization and placement density
 PNR_LIST_hl_pred := rtl/hl_pred.f
@@ -9,12 +10,24 @@ PNR_LIST_hl_pwr := rtl/hl_pwr.f
 # reduced sizes, because these units are past 40,000 cells at full size
 PNR_PARAMS_hl_port := ROB_LINES=16 WR_LINES=4
 PNR_PARAMS_hl_mshr_fb := FILL_ENTRIES=2
+PNR_PARAMS_hl_tag := NUM_SETS=256 NUM_WAYS=4
+PNR_PARAMS_hl_data := NUM_SETS=256 NUM_WAYS=4
+PNR_PARAMS_hl_wb := VB_ENTRIES=8 NUM_MSHRS=2
 PNR_UTILIZATION_hl_xbar_rsp := 10
 # wider channels between macros, because with a 2 um halo the router left violations at the macro edges
 PNR_UTILIZATION_hl_pred := 30
 PNR_HALO_hl_pred := 5 5
 PNR_UTILIZATION_hl_repl := 25
 PNR_HALO_hl_repl := 5 5
+PNR_UTILIZATION_hl_tag := 30
+PNR_HALO_hl_tag := 5 5
+PNR_UTILIZATION_hl_data := 25
+PNR_HALO_hl_data := 5 5
+PNR_UTILIZATION_hl_wb := 30
+PNR_HALO_hl_wb := 5 5
+
+# hold repair without the stock limit on buffers, where most inputs end at a register one gate away
+PNR_HOLD_REPAIR_hl_xbar_rsp := 1
 
 pnr_list = $(or $(PNR_LIST_$(1)),$(RTL_LIST))
 pnr_utilization = $(or $(PNR_UTILIZATION_$(1)),40)
@@ -58,7 +71,7 @@ pnr-layout-%:
 		PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$*.v) \
 		PNR_MACROS="$$(grep -oE '^ *fake(ram|regfile)[0-9a-z_]+ ' $(PNR_DIR)/$*/synth/$*.v | sort -u | xargs)" \
 		PNR_UTILIZATION=$(call pnr_utilization,$*) PNR_DENSITY=$(call pnr_density,$*) \
-		PNR_HALO="$(call pnr_halo,$*)" \
+		PNR_HALO="$(call pnr_halo,$*)" PNR_HOLD_REPAIR=$(PNR_HOLD_REPAIR_$*) \
 		finish > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
 
 pnr-check-%:
