@@ -1477,3 +1477,299 @@ The copy of ``hl_csr_mnt`` differs at its own ports, but only in cases that
 M062 (a range command of one superblock dropped) and M072 (a power-up from
 every way off skipped) survived the first run, because ``csr_unit`` made
 neither command. The unit test now makes both, and both rows are killed.
+
+
+Layout
+======
+
+The block is laid out unit by unit, because at 2.31 million cells it is far
+past the size that one layout takes. ``make pnr-UNIT`` synthesizes the unit
+alone against the layout constraints, runs the stock OpenROAD-flow-scripts
+flow for the ASAP7 platform through the router from that netlist, checks the
+flow's reports and proves the routed netlist equal to the RTL. ``make pnr``
+does this for every unit of ``PNR_UNITS`` in ``syn/pnr/pnr.mk``, one layout at
+a time, and fails if any unit fails. None of these targets runs in CI. The
+tools behind each step are listed in ``tools/README.rst``.
+
+Settings
+--------
+
+Every unit is laid out from the one flow configuration ``syn/pnr/config.mk``
+and the one constraints file ``syn/pnr/hl_pnr.sdc``. The unit table in
+``syn/pnr/pnr.mk`` gives each unit its file list, its parameter overrides,
+its core utilization and its macro halo. A unit of more than 40,000 cells is
+laid out at a reduced size or as its sub-units, as the results table states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Clock
+     - ``clk``, 1,875 ps
+   * - Input delays
+     - maximum 375 ps (a fifth of the period), minimum 0, on every input but ``clk``
+   * - Output delays
+     - maximum 375 ps, minimum 0, on every output
+   * - Corners
+     - ``WC`` (slow libraries, 0.63 V, 100 C) and ``BC`` (fast libraries, 0.77 V, 25 C), setup and hold at both
+   * - Cells
+     - RVT, without the cells that synthesis leaves out (``DONT_USE`` of the Makefile)
+   * - SRAM macros
+     - the ``fakeram`` and ``fakeregfile`` macros that the netlist instantiates, by their LEF and Liberty files of the platform
+   * - Floorplan
+     - 40% core utilization, square core, 2 um margin, placement density 0.60, 2 um macro halo, unless the unit table says otherwise
+   * - Threads
+     - ``NUM_CORES=3``
+
+The unit table departs from these values as follows. ``hl_xbar_rsp`` has
+4,182 port bits and needs a core of 10% utilization to place its pins.
+``hl_pred``, ``hl_repl``, ``hl_tag``, ``hl_data`` and ``hl_wb`` get a 5 um
+macro halo and 25% or 30% utilization, because with a 2 um halo the router
+left spacing violations in the narrow channels at the macro pin edges
+(345 for ``hl_pred``, and over 2,000 in the eighth iteration for ``hl_repl``).
+``hl_xbar_rsp`` gets a second hold repair after clock tree synthesis
+(``syn/pnr/hold_repair.tcl``), because the stock step stops at a fifth of the
+instance count and about 2,000 of its endpoints are inputs one gate away from
+a register, which miss hold by the clock insertion delay against a minimum
+input delay of 0. The second repair added 12,330 hold buffers.
+
+The constraints hold no timing exception. The clock period, the port delays
+and the corners are the same for every unit. Because a unit is timed alone,
+its port delays stand for the logic of its neighbours, and a path that crosses
+units is only timed in parts.
+
+Checks
+------
+
+The hook ``syn/pnr/layout_checks.tcl`` runs after the flow's final report,
+with the extracted parasitics loaded. It writes the worst setup and hold slack
+and the total negative slack of each corner, the number of signal nets with
+two or more pins that have no wire, and the cell and macro counts and areas
+to ``6_layout_checks.rpt``. ``syn/pnr/check_layout.py`` then reads that
+report, the router's DRC count (``5_2_route.json`` and ``5_route_drc.rpt``),
+the routed netlist and the final constraints written by the flow. It fails
+when a report, a section or a value is missing or cannot be read, and when:
+
+* a setup or hold slack is negative at either corner,
+* the router left a DRC violation,
+* a signal net has no wire,
+* the clock period of the final constraints differs from that of
+  ``hl_pnr.sdc``,
+* a port of the routed netlist lacks a minimum or a maximum delay in the
+  final constraints, or its minimum is not below its maximum.
+
+The check of unrouted nets counts nets without any wire. An open in a net
+that has wires is left to the router's own check, which fails the flow's
+route step.
+
+Equivalence
+-----------
+
+``make pnr-equiv-UNIT`` proves the routed netlist (``6_final.v``) equal to
+the unit's RTL. The reference is the RTL written out flat with the same
+parameter overrides, with the SRAM macros kept as boxes, which are compared
+at their pins. The inner stages of the unit's synthesis guide the search.
+The proof runs with registers matched freely, from any power-up state of the
+reference, on the one clock ``clk``, and with a time limit of 1,800 s. Only an
+``equivalent`` verdict passes. A difference, an undecided proof or a refused
+input fails the target. Where the reference holds unknown values, they may
+take any value in the netlist, and the results table says so.
+
+Results
+-------
+
+Figures are from ``make pnr-UNIT`` for each unit, read by
+``check_layout.py``. Cells are counted after synthesis and in the routed
+netlist, which adds clock, repair and hold buffers. Area is the area of the
+standard cells and macros placed, in um2. Slacks are in ps, at 1,875 ps.
+"x free" marks a reference with an unknown constant (finding ``x``), whose
+value the netlist may choose.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Cells (synthesis)
+     - Cells (routed)
+     - Macros
+     - Area
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Equivalence
+     - Make target
+   * - ``hl_pwr``
+     - full
+     - 5,534
+     - 6,314
+     - 0
+     - 849
+     - 467.5
+     - 79.3
+     - 976.4
+     - 35.0
+     - 0
+     - equivalent
+     - ``make pnr-hl_pwr``
+   * - ``hl_xbar_rsp``
+     - full
+     - 8,526
+     - 28,839
+     - 0
+     - 3,085
+     - 575.1
+     - 76.8
+     - 867.4
+     - 20.9
+     - 0
+     - equivalent
+     - ``make pnr-hl_xbar_rsp``
+   * - ``hl_cmp``
+     - full
+     - 24,453
+     - 32,237
+     - 0
+     - 3,923
+     - 407.0
+     - 74.1
+     - 495.9
+     - 31.1
+     - 0
+     - equivalent
+     - ``make pnr-hl_cmp``
+   * - ``hl_dcmp``
+     - full
+     - 22,946
+     - 26,091
+     - 0
+     - 3,534
+     - 296.5
+     - 73.6
+     - 445.7
+     - 29.9
+     - 0
+     - equivalent
+     - ``make pnr-hl_dcmp``
+   * - ``hl_pred``
+     - full
+     - 24,084
+     - 27,512
+     - 16
+     - 25,824
+     - 226.9
+     - 74.0
+     - 414.0
+     - 19.1
+     - 0
+     - equivalent (x free)
+     - ``make pnr-hl_pred``
+   * - ``hl_port``
+     - ``ROB_LINES=16 WR_LINES=4``
+     - 30,856
+     - 51,322
+     - 9
+     - 8,336
+     - 22.1
+     - 61.8
+     - 746.7
+     - 12.0
+     - 0
+     - equivalent (x free)
+     - ``make pnr-hl_port``
+   * - ``hl_mshr_fb``
+     - ``FILL_ENTRIES=2``
+     - 34,419
+     - 48,144
+     - 0
+     - 5,990
+     - 223.3
+     - 68.8
+     - 417.0
+     - 18.0
+     - 0
+     - equivalent (x free)
+     - ``make pnr-hl_mshr_fb``
+   * - ``hl_mshr_tgt``
+     - full
+     - 5,532
+     - 5,888
+     - 0
+     - 793
+     - 185.1
+     - 70.2
+     - 667.2
+     - 22.2
+     - 0
+     - equivalent (x free)
+     - ``make pnr-hl_mshr_tgt``
+   * - ``hl_csr``
+     - full
+     - 12,206
+     - 15,269
+     - 0
+     - 1,889
+     - 389.3
+     - 78.9
+     - 971.7
+     - 18.7
+     - 0
+     - equivalent (x free)
+     - ``make pnr-hl_csr``
+
+Netlist simulation
+------------------
+
+``make gate-synth`` synthesizes the whole block at 2 sets, 4 ways and 2 MSHRs
+per bank, with the other parameters at their defaults, to
+``build/gate/hl_top.v`` (about 1.76 million cells, 120 SRAM macros). The
+netlist then gets the size parameters of ``hl_top`` as unused declarations,
+so that the testbench can set them. ``make gate`` runs two checks on it in the
+simulator, with the ASAP7 cell models of the platform (specify blocks off) and
+the SRAM models of ``rtl/macros/``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Check
+   * - ``make gate-reset``
+     - ``dv/gate/hl_gate_reset_tb.sv`` starts every register from an unknown
+       value, holds ``rst_n`` low for 16 cycles with every input idle, then
+       checks on every cycle, from the last cycle of reset through 200 cycles
+       after it, that ``irq``, ``s_apb_pready``, ``s_apb_pslverr`` and the
+       valid, ready, ``resp`` and ``last`` signals of every AXI4 port are known.
+   * - ``make gate-smoke``
+     - ``top_smoke`` of the top-level testbench on the netlist. The AXI4 and
+       APB checkers are bound at the top. The checkers bound into the units
+       and the operation log are left out, because their units no longer
+       exist in the netlist, so the reference model is not run and only the
+       scoreboard's read data checks apply.
+
+``make gate-smoke`` passes on the netlist of ``make gate-synth``, with 17,601
+bytes of read data checked. ``make gate-reset`` fails, and is a known
+failure: ``s_axi_rresp`` and ``s_axi_rlast`` of the slave ports are unknown in
+the last cycle of reset and stay unknown for all 200 cycles after it, while
+``s_axi_rvalid`` is low. Every other control output is known. The same
+testbench on the RTL (``rtl/hl_top.f`` with the SRAM models) shows the same
+two outputs unknown, so the cause is in the RTL and not in synthesis. Both
+are read from the head of the R output queue of ``hl_port_rd``, whose
+storage is not reset.
+
+Not laid out
+------------
+
+``hl_mshr`` is past 40,000 cells at every size tried (160,793 at full size,
+124,310 at 8 MSHRs and 16 targets, 71,541 at 4 MSHRs, 2 fill entries and 8
+targets), because its per-byte write buffer and line RAMs become flops at
+small sizes. It is laid out as its sub-units ``hl_mshr_fb`` and
+``hl_mshr_tgt``, so its own logic is not laid out. ``hl_bank`` contains the
+tag pipeline, the data array, the MSHRs, the predictor and a decompressor, and
+is laid out only through those units, so the bank's admission logic,
+``hl_bank_iq``, ``hl_bank_mnt`` and ``hl_bank_mpq`` are not laid out. Nor is
+``hl_top``, so paths between units are timed only against the port delays of
+each unit.
+
