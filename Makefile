@@ -54,6 +54,7 @@ help:
 	@echo 'sim_test and verilator_test pass when the log has a line starting with TEST PASSED'
 	@echo 'make test JOBS=N SEED=N; make synth; make mutants'
 	@echo 'make synth-UNIT and elab-UNIT read the unit alone from rtl/UNIT.f'
+	@echo 'make pnr, pnr-UNIT: layout of the units of syn/pnr/pnr.mk; make gate-synth, gate: netlist checks'
 
 .PHONY: help all lint lint-list lint-verilator lint-slang test elab synth mutants tool-names
 

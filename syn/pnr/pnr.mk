@@ -63,6 +63,7 @@ pnr-synth-%:
 # the stock flow from the synthesized netlist, one layout at a time
 pnr-layout-%:
 	@[ -n "$(ROUTER_EXE)" ] || { echo "FAIL  router not found"; exit 1; }
+	@[ -f "$(FLOW_HOME)/Makefile" ] || { echo "FAIL  no flow in FLOW_HOME"; exit 1; }
 	@[ -f $(PNR_DIR)/$*/synth/$*.v ] || { echo "FAIL  no netlist for $*"; exit 1; }
 	rm -rf $(PNR_DIR)/$*/flow
 	env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
