@@ -170,7 +170,7 @@ def main():
     for corner in CORNERS:
         setup = values["setup_slack " + corner]
         hold = values["hold_slack " + corner]
-        print(f"{corner} setup slack {setup:.1f} ps, hold slack {hold:.1f} ps")
+        print(f"{corner} setup slack {setup:.3f} ps, hold slack {hold:.3f} ps")
         if setup < 0:
             failures.append(f"negative setup slack at {corner}")
         if hold < 0:

@@ -3,10 +3,10 @@ set checks [open $checks_file w]
 
 # slack by corner
 foreach corner $::env(CORNERS) {
-  puts $checks "setup_slack $corner [format %.1f [worst_slack -max -corner $corner]]"
-  puts $checks "hold_slack $corner [format %.1f [worst_slack -min -corner $corner]]"
-  puts $checks "setup_tns $corner [format %.1f [total_negative_slack -max -corner $corner]]"
-  puts $checks "hold_tns $corner [format %.1f [total_negative_slack -min -corner $corner]]"
+  puts $checks "setup_slack $corner [worst_slack -max -corner $corner]"
+  puts $checks "hold_slack $corner [worst_slack -min -corner $corner]"
+  puts $checks "setup_tns $corner [total_negative_slack -max -corner $corner]"
+  puts $checks "hold_tns $corner [total_negative_slack -min -corner $corner]"
 }
 
 # nets without wires
