@@ -1584,7 +1584,8 @@ Figures are from ``make pnr-UNIT`` for each unit, read by
 netlist, which adds clock, repair and hold buffers. Area is the area of the
 standard cells and macros placed, in um2. Slacks are in ps, at 1,875 ps.
 "x free" marks a reference with an unknown constant (finding ``x``), whose
-value the netlist may choose.
+value the netlist may choose. The hold slacks of ``hl_tag`` were printed to
+0.1 ps, and the flow's own figure for both corners together is +0.0003 ps.
 
 .. list-table::
    :header-rows: 1
@@ -1719,6 +1720,19 @@ value the netlist may choose.
      - 0
      - equivalent (x free)
      - ``make pnr-hl_csr``
+   * - ``hl_tag``
+     - ``NUM_SETS=256 NUM_WAYS=4``
+     - 37,676
+     - 53,905
+     - 10
+     - 10,768
+     - 221.2
+     - 0.0
+     - 826.2
+     - 0.0
+     - 0
+     - equivalent
+     - ``make pnr-hl_tag``
 
 Netlist simulation
 ------------------
