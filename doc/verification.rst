@@ -1733,6 +1733,43 @@ value the netlist may choose. The hold slacks of ``hl_tag`` were printed to
      - 0
      - equivalent
      - ``make pnr-hl_tag``
+   * - ``hl_data``
+     - ``NUM_SETS=256 NUM_WAYS=4``
+     - 38,952
+     - 68,637
+     - 16
+     - 53,087
+     - 26.2
+     - 55.9
+     - 804.8
+     - 19.2
+     - 0
+     - equivalent (x free)
+     - ``make pnr-hl_data``
+   * - ``hl_wb``
+     - ``VB_ENTRIES=8 NUM_MSHRS=2``
+     - 45,153
+     - 78,513
+     - 18
+     - 13,440
+     - -19.1
+     - -198.5
+     - 441.7
+     - -158.5
+     - 0
+     - not run
+     - ``make pnr-hl_wb``
+
+``hl_wb`` is 45,153 cells at its reduced size, above the 40,000 guide,
+because its decompressor alone is 22,946 cells and no parameter makes it
+smaller (63,977 at full size, 46,875 at ``VB_ENTRIES=8 NUM_MSHRS=8``). Its
+layout fails, so its equivalence check was not run. Hold repair stopped at
+its buffer limit with 4,186 endpoints left, and the worst hold path runs from
+the input ``wbq_poison[1]`` to a data pin of a victim-buffer macro
+(``g_bank[1].u_data``), -198.5 ps at ``WC``. The worst setup path runs from
+the input ``vic_alloc_line_addr[71]`` to ``tail_reg[2]``, -19.1 ps at ``WC``,
+through a path that hold repair had lengthened. The unit has not been laid
+out with the second hold repair of ``hl_xbar_rsp``.
 
 Netlist simulation
 ------------------
