@@ -1776,7 +1776,7 @@ Netlist simulation
 
 ``make gate-synth`` synthesizes the whole block at 2 sets, 4 ways and 2 MSHRs
 per bank, with the other parameters at their defaults, to
-``build/gate/hl_top.v`` (about 1.76 million cells, 120 SRAM macros). The
+``build/gate/hl_top.v`` (120 SRAM macros). The
 netlist then gets the size parameters of ``hl_top`` as unused declarations,
 so that the testbench can set them. ``make gate`` runs two checks on it in the
 simulator, with the ASAP7 cell models of the platform (specify blocks off) and
@@ -1800,8 +1800,8 @@ the SRAM models of ``rtl/macros/``:
        exist in the netlist, so the reference model is not run and only the
        scoreboard's read data checks apply.
 
-``make gate-smoke`` passes on the netlist of ``make gate-synth``, with 17,601
-bytes of read data checked. ``make gate-reset`` fails, and is a known
+``make gate-synth`` gave 1,759,737 cells. ``make gate-smoke`` passes on that
+netlist, with 17,601 bytes of read data checked. ``make gate-reset`` fails, and is a known
 failure: ``s_axi_rresp`` and ``s_axi_rlast`` of the slave ports are unknown in
 the last cycle of reset and stay unknown for all 200 cycles after it, while
 ``s_axi_rvalid`` is low. Every other control output is known. The same
@@ -1812,6 +1812,12 @@ storage is not reset.
 
 Not laid out
 ------------
+
+``hl_repl`` (11,890 cells and 24 macros of 128 by 64 bits at full size) does
+not route. With the 5 um halo and 25% utilization the router still had 2,380
+violations after its sixth iteration, 2,165 of them spacing to fixed shapes,
+and the run was stopped there. With the 2 um halo and 40% it had over 2,000
+violations in its eighth iteration. Its equivalence check was not run.
 
 ``hl_mshr`` is past 40,000 cells at every size tried (160,793 at full size,
 124,310 at 8 MSHRs and 16 targets, 71,541 at 4 MSHRs, 2 fill entries and 8
