@@ -1668,6 +1668,19 @@ value the netlist may choose. The hold slacks of ``hl_tag`` were printed to
      - 0
      - equivalent (x free)
      - ``make pnr-hl_pred``
+   * - ``hl_repl``
+     - full
+     - 11,890
+     - not routed
+     - 24
+     -
+     -
+     -
+     -
+     -
+     - 2,380, stopped
+     - not run
+     - ``make pnr-hl_repl``
    * - ``hl_port``
      - ``ROB_LINES=16 WR_LINES=4``
      - 30,856
