@@ -1772,6 +1772,32 @@ value the netlist may choose. The hold slacks of ``hl_tag`` were printed to
      - 0
      - not run
      - ``make pnr-hl_wb``
+   * - ``hl_bank_iq``
+     - ``DEPTH=16``, as in ``hl_bank``
+     - 7,167
+     - 8,227
+     - 0
+     - 1,108
+     - 426.8
+     - 62.3
+     - 788.0
+     - 13.2
+     - 0
+     - equivalent
+     - ``make pnr-hl_bank_iq``
+   * - ``hl_bank_mnt``
+     - full
+     - 930
+     - 1,433
+     - 0
+     - 178
+     - 836.7
+     - 30.6
+     - 986.0
+     - 9.6
+     - 0
+     - equivalent
+     - ``make pnr-hl_bank_mnt``
 
 ``hl_wb`` is 45,153 cells at its reduced size, above the 40,000 guide,
 because its decompressor alone is 22,946 cells and no parameter makes it
@@ -1838,8 +1864,10 @@ targets), because its per-byte write buffer and line RAMs become flops at
 small sizes. It is laid out as its sub-units ``hl_mshr_fb`` and
 ``hl_mshr_tgt``, so its own logic is not laid out. ``hl_bank`` contains the
 tag pipeline, the data array, the MSHRs, the predictor and a decompressor, and
-is laid out only through those units, so the bank's admission logic,
-``hl_bank_iq``, ``hl_bank_mnt`` and ``hl_bank_mpq`` are not laid out. Nor is
+is laid out only through those units and its internal operation queue
+(``hl_bank_iq``) and maintenance unit (``hl_bank_mnt``). The bank's admission
+logic is not laid out, nor are its queues of ``hl_bank_mpq``, whose widths and
+depths are set by each instance. Nor is
 ``hl_top``, so paths between units are timed only against the port delays of
 each unit.
 
