@@ -1524,10 +1524,12 @@ laid out at a reduced size or as its sub-units, as the results table states.
 
 The unit table departs from these values as follows. ``hl_xbar_rsp`` has
 4,182 port bits and needs a core of 10% utilization to place its pins.
-``hl_pred``, ``hl_repl``, ``hl_tag``, ``hl_data`` and ``hl_wb`` get a 5 um
-macro halo and 25% or 30% utilization, because with a 2 um halo the router
-left spacing violations in the narrow channels at the macro pin edges
-(345 for ``hl_pred``, and over 2,000 in the eighth iteration for ``hl_repl``).
+``hl_pred`` and ``hl_repl`` get a 5 um macro halo and 30% or 25%
+utilization, because with a 2 um halo and 40% the router left spacing
+violations in the narrow channels at the macro pin edges (345 for
+``hl_pred``, and over 2,000 in the eighth iteration for ``hl_repl``).
+``hl_tag``, ``hl_data`` and ``hl_wb`` were given the same kind of setting
+from their first layout.
 ``hl_xbar_rsp`` gets a second hold repair after clock tree synthesis
 (``syn/pnr/hold_repair.tcl``), because the stock step stops at a fifth of the
 instance count and about 2,000 of its endpoints are inputs one gate away from
