@@ -1530,11 +1530,12 @@ violations in the narrow channels at the macro pin edges (345 for
 ``hl_pred``, and over 2,000 in the eighth iteration for ``hl_repl``).
 ``hl_tag``, ``hl_data`` and ``hl_wb`` were given the same kind of setting
 from their first layout.
-``hl_xbar_rsp`` gets a second hold repair after clock tree synthesis
+``hl_xbar_rsp`` and ``hl_wb`` get a second hold repair after clock tree synthesis
 (``syn/pnr/hold_repair.tcl``), because the stock step stops at a fifth of the
-instance count and about 2,000 of its endpoints are inputs one gate away from
-a register, which miss hold by the clock insertion delay against a minimum
-input delay of 0. The second repair added 12,330 hold buffers.
+instance count, and thousands of their endpoints are inputs a few gates away
+from a register or macro pin, which miss hold by the clock insertion delay
+against a minimum input delay of 0. For ``hl_xbar_rsp`` the second repair
+added 12,330 hold buffers.
 
 The constraints hold no timing exception. The clock period, the port delays
 and the corners are the same for every unit. Because a unit is timed alone,
@@ -1764,15 +1765,15 @@ value the netlist may choose. The hold slacks of ``hl_tag`` were printed to
    * - ``hl_wb``
      - ``VB_ENTRIES=8 NUM_MSHRS=2``
      - 45,153
-     - 78,513
+     - 92,154
      - 18
-     - 13,440
-     - -19.1
-     - -198.5
-     - 441.7
-     - -158.5
+     - 14,708
+     - 41.5
+     - 54.2
+     - 407.5
+     - 21.1
      - 0
-     - not run
+     - equivalent (x free)
      - ``make pnr-hl_wb``
    * - ``hl_bank_iq``
      - ``DEPTH=16``, as in ``hl_bank``
@@ -1804,13 +1805,13 @@ value the netlist may choose. The hold slacks of ``hl_tag`` were printed to
 ``hl_wb`` is 45,153 cells at its reduced size, above the 40,000 guide,
 because its decompressor alone is 22,946 cells and no parameter makes it
 smaller (63,977 at full size, 46,875 at ``VB_ENTRIES=8 NUM_MSHRS=8``). Its
-layout fails, so its equivalence check was not run. Hold repair stopped at
-its buffer limit with 4,186 endpoints left, and the worst hold path runs from
-the input ``wbq_poison[1]`` to a data pin of a victim-buffer macro
-(``g_bank[1].u_data``), -198.5 ps at ``WC``. The worst setup path runs from
-the input ``vic_alloc_line_addr[71]`` to ``tail_reg[2]``, -19.1 ps at ``WC``,
-through a path that hold repair had lengthened. The unit has not been laid
-out with the second hold repair of ``hl_xbar_rsp``.
+first layout, without the second hold repair, failed: hold repair stopped at
+its buffer limit with 4,186 endpoints left, the worst hold path ran from the
+input ``wbq_poison[1]`` to a data pin of a victim-buffer macro
+(``g_bank[1].u_data``) at -198.5 ps, and the worst setup path from the input
+``vic_alloc_line_addr[71]`` to ``tail_reg[2]`` at -19.1 ps, both at ``WC``.
+With the second hold repair, as for ``hl_xbar_rsp``, it passes as the table
+shows.
 
 Netlist simulation
 ------------------

@@ -30,6 +30,7 @@ PNR_HALO_hl_wb := 5 5
 
 # hold repair without the stock limit on buffers, where most inputs end at a register one gate away
 PNR_HOLD_REPAIR_hl_xbar_rsp := 1
+PNR_HOLD_REPAIR_hl_wb := 1
 
 pnr_list = $(or $(PNR_LIST_$(1)),$(RTL_LIST))
 pnr_utilization = $(or $(PNR_UTILIZATION_$(1)),40)
