@@ -1,5 +1,5 @@
-# The stock step stops hold repair at a fifth of the instance count, which is too few where nearly every
-# input bit ends at a register one gate away, so hold is repaired again here without that limit.
+# The stock step stops hold repair at a fifth of the instance count, which is too few where thousands of
+# inputs end a few gates from a register, so hold is repaired again here without that limit.
 estimate_parasitics -placement
 repair_timing -hold -hold_margin 0 -max_buffer_percent 100 -verbose
 detailed_placement

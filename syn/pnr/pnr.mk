@@ -28,7 +28,7 @@ PNR_HALO_hl_data := 5 5
 PNR_UTILIZATION_hl_wb := 30
 PNR_HALO_hl_wb := 5 5
 
-# hold repair without the stock limit on buffers, where most inputs end at a register one gate away
+# hold repair without the stock limit on buffers, where thousands of inputs end a few gates from a register
 PNR_HOLD_REPAIR_hl_xbar_rsp := 1
 PNR_HOLD_REPAIR_hl_wb := 1
 
