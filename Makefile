@@ -46,6 +46,7 @@ verilator_test = mkdir -p $(WORK)/$(1) && rm -rf $(COV_DATA)/$(1) && mkdir -p $(
 LEAF_FRAGMENT := dv/unit/leaf/leaf.mk
 include $(LEAF_FRAGMENT)
 include $(filter-out $(LEAF_FRAGMENT),$(sort $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk)))
+include syn/pnr/pnr.mk
 
 # every top-level test again in Verilator, after the builds of all sizes
 TOP_VERILATOR_TESTS := $(addsuffix _verilator,$(filter top_% work_%,$(TESTS)))
@@ -65,6 +66,7 @@ help:
 	@echo 'make test JOBS=N SEED=N; make coverage; make synth; make mutants'
 	@echo 'every top-level test NAME also runs in Verilator as NAME_verilator'
 	@echo 'make synth-UNIT and elab-UNIT read the unit alone from rtl/UNIT.f'
+	@echo 'make pnr, pnr-UNIT: layout of the units of syn/pnr/pnr.mk; make gate-synth, gate: netlist checks'
 
 .PHONY: help all lint lint-list lint-verilator lint-slang test elab synth mutants tool-names coverage
 

@@ -2363,3 +2363,399 @@ runs of 3 to 124 s each as measured here. ``make test`` is therefore estimated a
 other targets. ``make coverage`` itself only merges and reports when it runs
 after ``make test`` (under a minute). It does not fit the CI budget with the
 builds as they are.
+
+Layout
+======
+
+The block is laid out unit by unit, because at 2.31 million cells it is far
+past the size that one layout takes. ``make pnr-UNIT`` synthesizes the unit
+alone against the layout constraints, runs the stock OpenROAD-flow-scripts
+flow for the ASAP7 platform through the router from that netlist, checks the
+flow's reports and proves the routed netlist equal to the RTL. ``make pnr``
+does this for every unit of ``PNR_UNITS`` in ``syn/pnr/pnr.mk``, one layout at
+a time, and fails if any unit fails. None of these targets runs in CI. The
+tools behind each step are listed in ``tools/README.rst``.
+
+Settings
+--------
+
+Every unit is laid out from the one flow configuration ``syn/pnr/config.mk``
+and the one constraints file ``syn/pnr/hl_pnr.sdc``. The unit table in
+``syn/pnr/pnr.mk`` gives each unit its file list, its parameter overrides,
+its core utilization and its macro halo. A unit of more than 40,000 cells is
+laid out at a reduced size or as its sub-units, as the results table states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Clock
+     - ``clk``, 1,875 ps
+   * - Input delays
+     - maximum 375 ps (a fifth of the period), minimum 0, on every input but ``clk``
+   * - Output delays
+     - maximum 375 ps, minimum 0, on every output
+   * - Corners
+     - ``WC`` (slow libraries, 0.63 V, 100 C) and ``BC`` (fast libraries, 0.77 V, 25 C), setup and hold at both
+   * - Cells
+     - RVT, without the cells that synthesis leaves out (``DONT_USE`` of the Makefile)
+   * - SRAM macros
+     - the ``fakeram`` and ``fakeregfile`` macros that the netlist instantiates, by their LEF and Liberty files of the platform
+   * - Floorplan
+     - 40% core utilization, square core, 2 um margin, placement density 0.60, 2 um macro halo, unless the unit table says otherwise
+   * - Threads
+     - ``NUM_CORES=3``
+
+The unit table departs from these values as follows. ``hl_xbar_rsp`` has
+4,182 port bits and needs a core of 10% utilization to place its pins.
+``hl_pred`` and ``hl_repl`` get a 5 um macro halo and 30% or 25%
+utilization, because with a 2 um halo and 40% the router left spacing
+violations in the narrow channels at the macro pin edges (345 for
+``hl_pred``, and over 2,000 in the eighth iteration for ``hl_repl``).
+``hl_tag``, ``hl_data`` and ``hl_wb`` were given the same kind of setting
+from their first layout.
+``hl_xbar_rsp`` and ``hl_wb`` get a second hold repair after clock tree synthesis
+(``syn/pnr/hold_repair.tcl``), because the stock step stops at a fifth of the
+instance count, and thousands of their endpoints are inputs a few gates away
+from a register or macro pin, which miss hold by the clock insertion delay
+against a minimum input delay of 0. For ``hl_xbar_rsp`` the second repair
+added 12,330 hold buffers.
+
+The constraints hold no timing exception. The clock period, the port delays
+and the corners are the same for every unit. Because a unit is timed alone,
+its port delays stand for the logic of its neighbours, and a path that crosses
+units is only timed in parts.
+
+Checks
+------
+
+The hook ``syn/pnr/layout_checks.tcl`` runs after the flow's final report,
+with the extracted parasitics loaded. It writes the worst setup and hold slack
+and the total negative slack of each corner, the number of signal nets with
+two or more pins that have no wire, and the cell and macro counts and areas
+to ``6_layout_checks.rpt``. ``syn/pnr/check_layout.py`` then reads that
+report, the router's DRC count (``5_2_route.json`` and ``5_route_drc.rpt``),
+the routed netlist and the final constraints written by the flow. It fails
+when a report, a section or a value is missing or cannot be read, and when:
+
+* a setup or hold slack is negative at either corner,
+* the router left a DRC violation,
+* a signal net has no wire,
+* the clock period of the final constraints differs from that of
+  ``hl_pnr.sdc``,
+* a port of the routed netlist lacks a minimum or a maximum delay in the
+  final constraints, or its minimum is not below its maximum.
+
+The check of unrouted nets counts nets without any wire. An open in a net
+that has wires is left to the router's own check, which fails the flow's
+route step.
+
+Equivalence
+-----------
+
+``make pnr-equiv-UNIT`` proves the routed netlist (``6_final.v``) equal to
+the unit's RTL. The reference is the RTL written out flat with the same
+parameter overrides, with the SRAM macros kept as boxes, which are compared
+at their pins. The inner stages of the unit's synthesis guide the search.
+The proof runs with registers matched freely, from any power-up state of the
+reference, on the one clock ``clk``, and with a time limit of 1,800 s. Only an
+``equivalent`` verdict passes. A difference, an undecided proof or a refused
+input fails the target. Where the reference holds unknown values, they may
+take any value in the netlist, and the results table says so.
+
+Results
+-------
+
+Figures are from ``make pnr-UNIT`` for each unit, read by
+``check_layout.py``. Cells are counted after synthesis and in the routed
+netlist, which adds clock, repair and hold buffers. Area is the area of the
+standard cells and macros placed, in um2. Slacks are in ps, at 1,875 ps.
+"x free" marks a reference with an unknown constant (finding ``x``), whose
+value the netlist may choose. The hold slacks of ``hl_tag`` were printed to
+0.1 ps, and the flow's own figure for both corners together is +0.0003 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Cells (synthesis)
+     - Cells (routed)
+     - Macros
+     - Area
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Equivalence
+     - Make target
+   * - ``hl_pwr``
+     - full
+     - 5,534
+     - 6,314
+     - 0
+     - 849
+     - 467.5
+     - 79.3
+     - 976.4
+     - 35.0
+     - 0
+     - equivalent
+     - ``make pnr-hl_pwr``
+   * - ``hl_xbar_rsp``
+     - full
+     - 8,526
+     - 28,839
+     - 0
+     - 3,085
+     - 575.1
+     - 76.8
+     - 867.4
+     - 20.9
+     - 0
+     - equivalent
+     - ``make pnr-hl_xbar_rsp``
+   * - ``hl_cmp``
+     - full
+     - 24,453
+     - 32,237
+     - 0
+     - 3,923
+     - 407.0
+     - 74.1
+     - 495.9
+     - 31.1
+     - 0
+     - equivalent
+     - ``make pnr-hl_cmp``
+   * - ``hl_dcmp``
+     - full
+     - 22,946
+     - 26,091
+     - 0
+     - 3,534
+     - 296.5
+     - 73.6
+     - 445.7
+     - 29.9
+     - 0
+     - equivalent
+     - ``make pnr-hl_dcmp``
+   * - ``hl_pred``
+     - full
+     - 24,084
+     - 27,512
+     - 16
+     - 25,824
+     - 226.9
+     - 74.0
+     - 414.0
+     - 19.1
+     - 0
+     - equivalent (x free)
+     - ``make pnr-hl_pred``
+   * - ``hl_repl``
+     - full
+     - 11,890
+     - not routed
+     - 24
+     -
+     -
+     -
+     -
+     -
+     - 2,380, stopped
+     - not run
+     - ``make pnr-hl_repl``
+   * - ``hl_port``
+     - ``ROB_LINES=16 WR_LINES=4``
+     - 30,856
+     - 51,322
+     - 9
+     - 8,336
+     - 22.1
+     - 61.8
+     - 746.7
+     - 12.0
+     - 0
+     - equivalent (x free)
+     - ``make pnr-hl_port``
+   * - ``hl_mshr_fb``
+     - ``FILL_ENTRIES=2``
+     - 34,419
+     - 48,144
+     - 0
+     - 5,990
+     - 223.3
+     - 68.8
+     - 417.0
+     - 18.0
+     - 0
+     - equivalent (x free)
+     - ``make pnr-hl_mshr_fb``
+   * - ``hl_mshr_tgt``
+     - full
+     - 5,532
+     - 5,888
+     - 0
+     - 793
+     - 185.1
+     - 70.2
+     - 667.2
+     - 22.2
+     - 0
+     - equivalent (x free)
+     - ``make pnr-hl_mshr_tgt``
+   * - ``hl_csr``
+     - full
+     - 12,206
+     - 15,269
+     - 0
+     - 1,889
+     - 389.3
+     - 78.9
+     - 971.7
+     - 18.7
+     - 0
+     - equivalent (x free)
+     - ``make pnr-hl_csr``
+   * - ``hl_tag``
+     - ``NUM_SETS=256 NUM_WAYS=4``
+     - 37,676
+     - 53,905
+     - 10
+     - 10,768
+     - 221.2
+     - 0.0
+     - 826.2
+     - 0.0
+     - 0
+     - equivalent
+     - ``make pnr-hl_tag``
+   * - ``hl_data``
+     - ``NUM_SETS=256 NUM_WAYS=4``
+     - 38,952
+     - 68,637
+     - 16
+     - 53,087
+     - 26.2
+     - 55.9
+     - 804.8
+     - 19.2
+     - 0
+     - equivalent (x free)
+     - ``make pnr-hl_data``
+   * - ``hl_wb``
+     - ``VB_ENTRIES=8 NUM_MSHRS=2``
+     - 45,153
+     - 92,154
+     - 18
+     - 14,708
+     - 41.5
+     - 54.2
+     - 407.5
+     - 21.1
+     - 0
+     - equivalent (x free)
+     - ``make pnr-hl_wb``
+   * - ``hl_bank_iq``
+     - ``DEPTH=16``, as in ``hl_bank``
+     - 7,167
+     - 8,227
+     - 0
+     - 1,108
+     - 426.8
+     - 62.3
+     - 788.0
+     - 13.2
+     - 0
+     - equivalent
+     - ``make pnr-hl_bank_iq``
+   * - ``hl_bank_mnt``
+     - full
+     - 930
+     - 1,433
+     - 0
+     - 178
+     - 836.7
+     - 30.6
+     - 986.0
+     - 9.6
+     - 0
+     - equivalent
+     - ``make pnr-hl_bank_mnt``
+
+``hl_wb`` is 45,153 cells at its reduced size, above the 40,000 guide,
+because its decompressor alone is 22,946 cells and no parameter makes it
+smaller (63,977 at full size, 46,875 at ``VB_ENTRIES=8 NUM_MSHRS=8``). Its
+first layout, without the second hold repair, failed: hold repair stopped at
+its buffer limit with 4,186 endpoints left, the worst hold path ran from the
+input ``wbq_poison[1]`` to a data pin of a victim-buffer macro
+(``g_bank[1].u_data``) at -198.5 ps, and the worst setup path from the input
+``vic_alloc_line_addr[71]`` to ``tail_reg[2]`` at -19.1 ps, both at ``WC``.
+With the second hold repair, as for ``hl_xbar_rsp``, it passes as the table
+shows.
+
+Netlist simulation
+------------------
+
+``make gate-synth`` synthesizes the whole block at 2 sets, 4 ways and 2 MSHRs
+per bank, with the other parameters at their defaults, to
+``build/gate/hl_top.v`` (120 SRAM macros). The
+netlist then gets the size parameters of ``hl_top`` as unused declarations,
+so that the testbench can set them. ``make gate`` runs two checks on it in the
+simulator, with the ASAP7 cell models of the platform (specify blocks off) and
+the SRAM models of ``rtl/macros/``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Check
+   * - ``make gate-reset``
+     - ``dv/gate/hl_gate_reset_tb.sv`` starts every register from an unknown
+       value, holds ``rst_n`` low for 16 cycles with every input idle, then
+       checks on every cycle, from the last cycle of reset through 200 cycles
+       after it, that ``irq``, ``s_apb_pready``, ``s_apb_pslverr`` and the
+       valid, ready, ``resp`` and ``last`` signals of every AXI4 port are known.
+   * - ``make gate-smoke``
+     - ``top_smoke`` of the top-level testbench on the netlist. The AXI4 and
+       APB checkers are bound at the top. The checkers bound into the units
+       and the operation log are left out, because their units no longer
+       exist in the netlist, so the reference model is not run and only the
+       scoreboard's read data checks apply.
+
+``make gate-synth`` gave 1,759,737 cells. ``make gate-smoke`` passes on that
+netlist, with 17,601 bytes of read data checked. ``make gate-reset`` fails, and is a known
+failure: ``s_axi_rresp`` and ``s_axi_rlast`` of the slave ports are unknown in
+the last cycle of reset and stay unknown for all 200 cycles after it, while
+``s_axi_rvalid`` is low. Every other control output is known. The same
+testbench on the RTL (``rtl/hl_top.f`` with the SRAM models) shows the same
+two outputs unknown, so the cause is in the RTL and not in synthesis. Both
+are read from the head of the R output queue of ``hl_port_rd``, whose
+storage is not reset.
+
+Not laid out
+------------
+
+``hl_repl`` (11,890 cells and 24 macros of 128 by 64 bits at full size) does
+not route. With the 5 um halo and 25% utilization the router still had 2,380
+violations after its sixth iteration, 2,165 of them spacing to fixed shapes,
+and the run was stopped there. With the 2 um halo and 40% it had over 2,000
+violations in its eighth iteration. Its equivalence check was not run.
+
+``hl_mshr`` is past 40,000 cells at every size tried (160,793 at full size,
+124,310 at 8 MSHRs and 16 targets, 71,541 at 4 MSHRs, 2 fill entries and 8
+targets), because its per-byte write buffer and line RAMs become flops at
+small sizes. It is laid out as its sub-units ``hl_mshr_fb`` and
+``hl_mshr_tgt``, so its own logic is not laid out. ``hl_bank`` contains the
+tag pipeline, the data array, the MSHRs, the predictor and a decompressor, and
+is laid out only through those units and its internal operation queue
+(``hl_bank_iq``) and maintenance unit (``hl_bank_mnt``). The bank's admission
+logic is not laid out, nor are its queues of ``hl_bank_mpq``, whose widths and
+depths are set by each instance. Nor is
+``hl_top``, so paths between units are timed only against the port delays of
+each unit.
+
