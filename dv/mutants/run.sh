@@ -9,7 +9,8 @@ shift || true
 wanted=" $* "
 waivers=$root/dv/mutants/waivers.tsv
 known=$root/dv/mutants/known.tsv
-export root table waivers
+proofs=$root/dv/mutants/proofs/proofs.tsv
+export root table waivers proofs
 export timeout_seconds=${MUTANT_TIMEOUT:-900}
 export out=${MUTANT_OUT:-$root/build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
@@ -86,9 +87,9 @@ run_row() {
         pass) result=survived ;;
         fail) result=killed ;;
       esac
-      if [ "$result" = survived ] && grep -qP "^$id\t.*prove\.sh" "$waivers" 2>/dev/null; then
+      if [ "$result" = survived ] && grep -qP "^$id\t" "$proofs"; then
         result=survived-unproven
-        "$root/dv/mutants/prove.sh" "$id" "$table" >"$work/proof.log" 2>&1 && result=equivalent
+        MUTANT_OUT=$out MUTANT_TABLE=$table "$root/dv/mutants/miter.py" "$id" >"$work/proof.log" 2>&1 && result=proven
       fi
     fi
   fi
@@ -164,10 +165,7 @@ for id in $ids; do
     survived | survived-unproven) survived=$((survived + 1)) ;;
     survived-known) known_count=$((known_count + 1)) ;;
     waived) waived=$((waived + 1)) ;;
-    equivalent)
-      waived=$((waived + 1))
-      proven=$((proven + 1))
-      ;;
+    proven) proven=$((proven + 1)) ;;
     *)
       other=$((other + 1))
       reason=""
@@ -181,7 +179,7 @@ for id in $ids; do
   mv "$table.tmp" "$table"
 done
 
-echo "$proven of the waived rows proven equivalent by dv/mutants/prove.sh"
+echo "$proven survivors proven equivalent by dv/mutants/miter.py"
 [ $known_count -eq 0 ] || echo "$known_count survivors listed as known issues in $known"
 [ $no_build -eq 0 ] || echo "$no_build rows not run because their fault did not build when drawn (status no-build)"
 [ $gone -eq 0 ] || echo "$gone rows not run because their line was removed from the design (status line-gone)"
