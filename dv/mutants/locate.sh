@@ -1,4 +1,4 @@
-# sourced by run.sh and prove.sh
+# sourced by run.sh
 
 # prints the number of the line of FILE that reads exactly TEXT, taking the
 # match nearest to HINT; prints the reason and returns 1 when no line or two

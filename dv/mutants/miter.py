@@ -1,13 +1,6 @@
 #!/usr/bin/env python3
-"""Equivalence proof of one planted fault by a SymbiYosys miter.
-
-usage: dv/mutants/miter.py ID [ID...]
-
-The row's module and its copy with the fault run side by side on the same
-inputs. Both start from one arbitrary state with reset asserted in the first
-cycle. Every output is asserted equal in every cycle, and every register
-outside the row's free list is asserted equal from the second cycle on.
-"""
+# usage: dv/mutants/miter.py ID [ID...]
+# proves a surviving row equivalent to the design, with the settings of its line in proofs/proofs.tsv
 
 import json
 import os
@@ -227,39 +220,87 @@ def prove(row_id, table, proofs):
     with open(os.path.join(work, "hl_miter.sv"), "w") as handle:
         handle.write("\n".join(text) + "\n")
 
-    engines = {"pdr": "abc pdr", "induction": "smtbmc yices"}
+    engines = {"pdr": "abc pdr", "induction": "smtbmc yices", "shared": "smtbmc yices"}
     if engine not in engines:
         raise SystemExit(f"{row_id}: unknown engine {engine}")
     all_files = sources + gate_files + [os.path.join(work, "hl_miter.sv")]
-    # a cover run after the proof fails when the assumptions leave no trace past the first cycle
-    options = {
-        "prove": ["mode prove", f"depth {depth}", "", "[engines]", engines[engine]],
-        "cover": ["mode cover", "depth 2", "", "[engines]", "smtbmc yices"],
-    }
-    passed = True
-    for task, lines in options.items():
-        sby = ["[options]", "multiclock " + {"gated": "on", "single": "off"}[clocks]] + lines + [
-            "",
-            "[script]",
-            f"read_slang {include} --top hl_miter " + " ".join(all_files),
-            "prep -top hl_miter",
-            "flatten",
-            "memory_map" if engine == "pdr" else "opt_clean",
-            "opt -keepdc",
-            "setundef -anyseq",
-        ]
-        with open(os.path.join(work, task + ".sby"), "w") as handle:
-            handle.write("\n".join(sby) + "\n")
-        code = run(["sby", "-f", task + ".sby"], work, task + ".log")
-        with open(os.path.join(work, task + ".log")) as handle:
-            log = handle.read()
-        if code != 0 or re.search(r"DONE \(PASS", log) is None:
-            passed = False
-            break
-    kind = f"{engines[engine]}, depth {depth}"
+    if engine == "shared":
+        passed = prove_shared(work, include, top, params, sources, gate_files, renamed,
+                              clocks == "gated")
+    else:
+        passed = prove_miter(work, include, clocks, engines[engine], depth, all_files)
+    kind = f"{engine}, {engines[engine]}, depth {depth}"
     print(f"{row_id} {'proven' if passed else 'not proven'} ({top}, {kind}, "
-          f"{len(registers)} registers, {work}/{task}.log)")
+          f"{len(registers)} registers, {work})")
     return passed
+
+
+def sby_run(work, task, options, script):
+    with open(os.path.join(work, task + ".sby"), "w") as handle:
+        handle.write("\n".join(["[options]"] + options + ["", "[script]"] + script) + "\n")
+    code = run(["sby", "-f", task + ".sby"], work, task + ".log")
+    with open(os.path.join(work, task + ".log")) as handle:
+        return code == 0 and re.search(r"DONE \(PASS", handle.read()) is not None
+
+
+# both copies from one arbitrary state, run side by side
+def prove_miter(work, include, clocks, engine, depth, all_files):
+    script = [
+        f"read_slang {include} --top hl_miter " + " ".join(all_files),
+        "prep -top hl_miter",
+        "check -assert",
+        "flatten",
+        "memory_map" if engine == "abc pdr" else "opt_clean",
+        "opt -keepdc",
+        "setundef -anyseq",
+    ]
+    multiclock = "multiclock " + {"gated": "on", "single": "off"}[clocks]
+    prove = [multiclock, "mode prove", f"depth {depth}", "", "[engines]", engine]
+    # the cover run fails when the assumptions leave no trace past the first cycle
+    cover = [multiclock, "mode cover", "depth 2", "", "[engines]", "smtbmc yices"]
+    return sby_run(work, "prove", prove, script) and sby_run(work, "cover", cover, script)
+
+
+# Registers and memories of both copies become shared inputs, so the check is
+# that one state and one input give the same outputs, next state and clock gate
+# enables. Logic outside the fault's cone then merges between the copies.
+# A gated clock is compared through the enable into its latch, because the
+# latch itself stays a separate state in each copy.
+def prove_shared(work, include, top, params, sources, gate_files, renamed, gated):
+    gate_top = top + "_mutant" if top in renamed else top
+    read = f"read_verilog -defer -sv {include} "
+    chparam = [f"chparam -set {item.replace('=', ' ', 1)} " for item in params]
+    script = [read + " ".join(sources)]
+    script += [line + top for line in chparam]
+    script += [
+        f"prep -top {top}",
+        "check -assert",
+        "flatten",
+        f"rename {top} gold",
+        "design -stash gold",
+        read + " ".join(sources + gate_files),
+    ]
+    script += [line + gate_top for line in chparam]
+    script += [
+        f"prep -top {gate_top}",
+        "check -assert",
+        "flatten",
+        f"rename {gate_top} gate",
+        "design -stash gate",
+        "design -copy-from gold -as gold gold",
+        "design -copy-from gate -as gate gate",
+        "memory_map",
+        "opt_clean",
+        "dffunmap",
+        "expose -evert-dff t:$dff",
+    ] + (["expose t:$dlatch %ci:+[D] w:* %i", "delete -port o:*.c"] if gated else []) + [
+        "opt_clean",
+        "miter -equiv -flatten -make_assert gold gate hl_miter",
+        "hierarchy -top hl_miter",
+        "opt -keepdc",
+        "setundef -anyseq",
+    ]
+    return sby_run(work, "prove", ["mode prove", "depth 1", "", "[engines]", "smtbmc yices"], script)
 
 
 def main():
