@@ -1414,11 +1414,11 @@ Before the rows, every test named in the table is run on an unchanged copy.
      - survived, and the row is in ``dv/mutants/known.tsv`` with its reason
    * - ``waived``
      - survived, and the row is in ``dv/mutants/waivers.tsv`` with its reason
-   * - ``equivalent``
-     - survived, and ``dv/mutants/prove.sh`` proved the copy's module
-       equivalent to the design with eqy, for a row whose waiver names it
+   * - ``proven``
+     - survived, and ``dv/mutants/miter.py`` proved the copy equivalent to
+       the design, for a row listed in ``dv/mutants/proofs/proofs.tsv``
    * - ``survived-unproven``
-     - as ``equivalent``, but the proof failed or did not finish
+     - as ``proven``, but the proof failed or did not finish
    * - ``build-error``
      - the copy did not pass the synthesis read, or the test failed without a
        failed check
@@ -1444,26 +1444,119 @@ to ``!=`` or ``1'b0`` to ``1'b1``) to the first match in its line. Lines
 whose text already stands in a row of the same file are not drawn again.
 ``dv/mutants/tests.tsv`` maps file patterns to the test run against them.
 
+No draw was made after the tag pipeline, the register block and the bank were
+split into several files. The new files belong to units that already hold their
+rows, and every unit of the block has rows in the table.
+
+Equivalence proofs
+------------------
+
+A surviving row is settled by a proof when no test can kill it.
+``dv/mutants/miter.py`` builds the proof of a row from its line in
+``dv/mutants/proofs/proofs.tsv``, which names the module, its parameters, the
+modules above it that are copied with it, the clocking, the engine, the depth
+and, for a changed reset value, the register that may differ and the invariant
+that bounds the difference. ``make mutant-proofs`` runs every listed proof and
+fails when one of them fails or does not finish within ``PROOF_TIMEOUT``
+seconds (600). The proofs are independent, so ``make -j2 mutant-proofs`` runs
+two at once. The runner runs the proof of a listed row that survives its
+test.
+
+Two engines are used:
+
+* ``shared``: the registers and memories of the design module and of its
+  faulty copy become one set of shared inputs, and the proof shows that one
+  state and one input give the same outputs, the same next state of every
+  register and the same clock-gate enables. By induction over the cycles the
+  two modules are then equivalent from any common start. Logic outside the
+  cone of the fault merges between the copies before the solver runs.
+* ``induction``: both modules run side by side in a SymbiYosys miter from one
+  arbitrary state, with reset asserted in the first cycle. Every output and
+  every register outside the row's free list is asserted equal, and the
+  invariant is asserted with them, and k-induction proves the assertions. A
+  cover run then checks that the assumptions leave a trace.
+
+Unknown values become free inputs in both engines, so a read past the end of a
+vector proves the row for any value it may take. Both read the design from
+``rtl/`` and fail when the synthesis read reports a net with two drivers.
+
+.. list-table:: Proven rows
+   :header-rows: 1
+
+   * - Row
+     - Module and parameters
+     - Engine
+     - Why the proof covers every size
+   * - M019, M028
+     - ``hl_repl``, 2 sets, 2 ways
+     - shared
+     - the default and the extra turn of the loop are overwritten or fall
+       outside ``next_still`` at any number of ways
+   * - M029
+     - ``hl_port_wr``, 2 write lines
+     - shared
+     - the two extra turns read past ``track_busy_reg`` at any ``WR_LINES``
+   * - M035, M036
+     - ``hl_wb``, 8 entries per bank, 2 MSHRs (the smallest that builds)
+     - shared
+     - the extra turn writes past ``eligible``, or a victim entry of the next
+       bank that the next bank clears, at any entry count
+   * - M039
+     - ``hl_cmp``, tag width 1
+     - shared
+     - the zero fill is cut to the width of ``wide`` whatever the tag width
+   * - M047
+     - ``hl_pred_hist``, 2 entries
+     - shared
+     - the extra turn reads and writes past the last entry at any count
+   * - M049
+     - ``hl_pwr_duel``, 1,024 sets
+     - shared
+     - the two conditions differ only at 1,024 sets, where the proof is made
+   * - M060
+     - ``hl_csr_mnt`` with one ``hl_bank_mnt`` per bank, 2 sets, 2 ways
+     - shared
+     - the copy differs at the ports of ``hl_csr_mnt`` only while
+       ``mnt_range`` is low, and its only reader takes no address then
+   * - M064
+     - ``hl_csr`` with ``hl_pwr_ways``, 2 sets, 2 ways, 2 MSHRs and 2
+       write-back slots
+     - induction, depth 3
+     - the stage register differs only in the cycle after reset, in which
+       neither the registers nor the power sequencer can start a command
+   * - M070
+     - ``hl_bank_mnt``, 2 sets, 2 ways
+     - induction, depth 3
+     - ``probed_reg`` differs only in the cycle after reset, while
+       ``waiting_reg`` is low
+
+M060 and M064 differ at the ports of their module, so each is proven over the
+module together with the modules that drive or read the difference in
+``hl_top``. The two files that connect them are in ``dv/mutants/proofs/``
+(``hl_mnt_path.v`` and ``hl_csr_pwr.v``). The invariant of M064 states that a
+differing stage register comes with an empty stage, an idle generator, no
+register selected for a write and an idle power sequencer.
 
 Results
 -------
 
-``make mutants`` was run on the whole table with ``MUTANT_JOBS=3`` and took
-175 s, the proof of M047 included.
+The rows below were not run again against their tests after the proofs were
+added. Their test verdicts are those of the last full run of
+``make mutants``, and the proofs were run one row at a time.
 
-.. list-table:: Verdicts of ``make mutants``
+.. list-table:: Row verdicts
    :header-rows: 1
 
    * - Status
      - Rows
    * - ``killed``
      - 47
-   * - ``survived-known``
-     - 10
+   * - ``proven``
+     - 11
    * - ``waived``
-     - 2
-   * - ``equivalent``
-     - 1
+     - 1 (M024)
+   * - ``survived-known``
+     - 1 (M048)
    * - ``line-gone``
      - 9
    * - ``no-build``
@@ -1471,10 +1564,11 @@ Results
    * - total
      - 72
 
-The ten survivors in ``dv/mutants/known.tsv`` are equivalent by reading, and
-none of them is proven. M060 and M064 are equivalent only within the design.
-The copy of ``hl_csr_mnt`` differs at its own ports, but only in cases that
-``hl_csr`` never produces and the banks never read.
+M024 and M048 change a reset value. Their miters did not finish, because
+``hl_port`` and ``hl_pred`` are large at every size, and the shared-state engine
+does not apply to a reset value. The reasons are given in
+``dv/mutants/waivers.tsv`` and ``dv/mutants/known.tsv``. M048 counts as a
+survivor of the target.
 
 M062 (a range command of one superblock dropped) and M072 (a power-up from
 every way off skipped) survived the first run, because ``csr_unit`` made
