@@ -1477,8 +1477,12 @@ Two engines are used:
   cover run then checks that the assumptions leave a trace.
 
 Unknown values become free inputs in both engines, so a read past the end of a
-vector proves the row for any value it may take. Both read the design from
-``rtl/`` and fail when the synthesis read reports a net with two drivers.
+vector proves the row for any value it may take. The shared engine reads the
+design with the Verilog reader of Yosys, because the SystemVerilog reader turns
+the variables of a function called in a clocked block into registers that drive
+the nets of real registers (``advance`` in ``hl_bank_mpq``). The induction
+engine needs the SystemVerilog reader for its references into both copies, so
+both engines stop when the read design has a net with two drivers.
 
 .. list-table:: Proven rows
    :header-rows: 1
@@ -1540,9 +1544,9 @@ register selected for a write and an idle power sequencer.
 Results
 -------
 
-The rows below were not run again against their tests after the proofs were
-added. Their test verdicts are those of the last full run of
-``make mutants``, and the proofs were run one row at a time.
+The test verdicts are those of the last full run of ``make mutants``. Of the
+proven rows only M070 was run again through ``dv/mutants/run.sh``, which ran
+its test and then its proof. The proofs were run by ``make -j2 mutant-proofs``.
 
 .. list-table:: Row verdicts
    :header-rows: 1

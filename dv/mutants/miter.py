@@ -261,11 +261,10 @@ def prove_miter(work, include, clocks, engine, depth, all_files):
     return sby_run(work, "prove", prove, script) and sby_run(work, "cover", cover, script)
 
 
-# Registers and memories of both copies become shared inputs, so the check is
-# that one state and one input give the same outputs, next state and clock gate
-# enables. Logic outside the fault's cone then merges between the copies.
-# A gated clock is compared through the enable into its latch, because the
-# latch itself stays a separate state in each copy.
+# registers and memories of both copies become shared inputs, and one state and
+# one input must give the same outputs, next state and clock gate enables
+# a gated clock is compared through the enable into its latch, because the latch
+# stays a separate state in each copy
 def prove_shared(work, include, top, params, sources, gate_files, renamed, gated):
     gate_top = top + "_mutant" if top in renamed else top
     read = f"read_verilog -defer -sv {include} "
