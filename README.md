@@ -159,11 +159,11 @@ with its command generator, error log and counters with +101.6 ps
 report. Layout has not been run.
 
 Planted faults (`make mutants`): the table holds 72 drawn rows. Of the 60 that
-still apply, 47 are killed by their tests, 1 is proven equivalent, 2 are
-waived with a written reason and 10 survive as known issues, each equivalent by
-reading. Nine rows are `line-gone` because their lines left the design, and
-three are `no-build` because their faults did not build when drawn. The run
-took 175 s with three rows at a time.
+still apply, 47 are killed by their tests in the last full run, 11 survivors are
+proven equivalent to the design by SymbiYosys (`make mutant-proofs`), 1 is
+waived with a written reason and 1 survives as a known issue. Nine rows are
+`line-gone` because their lines left the design, and three are `no-build`
+because their faults did not build when drawn.
 
 ## Known issues
 
@@ -188,7 +188,7 @@ took 175 s with three rows at a time.
 | Aging follows evictions only | A set ages only when a fill evicts, and adds nothing while any of its lines is at RRPV 7, so a way of four recently hit lines stays resident while cheaper candidates exist. This follows from the placement rules, and the model agrees. |
 | Hits under misses at the target exactly | `make test-top_hit_under_miss` measures 1.000 hits per cycle per bank against a target of 1.0, so one lost cycle fails it. A hit that follows an operation on its own set keeps its MSHR reservation until its decision. |
 | Error injection under traffic | In `top_err_random_1` to `_3` each injection is armed while its bank takes no request, and its first read is made while its set and the sets of earlier uncorrectable data errors take none, so that the log entry can be checked. Other banks keep their four-port load. Reads of a superblock with an uncorrectable data error may answer SLVERR on any of its four lines, because the testbench does not know the ways. The model checks the poison of such a line only when the line is refilled. |
-| Planted faults not killed | Ten rows of `dv/mutants/table.tsv` survive and are listed in `dv/mutants/known.tsv` as equivalent by reading, because their equivalence proofs did not finish or do not apply. Nine rows are `line-gone` and three `no-build`. |
+| Planted faults not settled | M048 survives `pred_unit` and is equivalent by reading, but its proof did not finish, because the predictor's history RAM is ten 64x256 macros at every size. M024 is waived because its proof on `hl_port` did not finish within 300 s. Both change a reset value, which the shared-state proof of the other survivors cannot take. Of the 11 proven rows only M070 was run again through the runner after the proofs were added. |
 | Predictor limits | The 16-bit partial tag lets lines that differ only in higher tag bits share a history entry, `CTRL.PRED_EN` must change only while the banks are idle, and traffic concentrated on one sampled set is held at admission while the sample queue is full. The dueling tests run with `PRED_EN` clear, so the predictor and dueling together are covered by `top_pred_modes`, `top_pred_reset` and the random runs only. The sampler rate is checked at 16 sets only. |
 | Reference model limits | The model does not check read data, response codes or latency, and checks the error counters only where a test logs an `errcnt` record (the `top_err_random_*` tests). The scoreboard checks read data and responses. The testbench logs a register write when its APB task returns, a few cycles after the register changed, so tests change `CTRL` and `SIG_SRC` only while no request is in flight. A missing counter write is found 256 cycles after its sample, and writes still queued at the end of a log are counted, not failed, except in `top_pred_sample_queue`. After an MSHR that leaves without a fill, a later miss inside the 16 cycles the specification allows for its release (Misses to one line) may take either outcome, and the model then accepts a fill that matches either miss. |
 | The Verilator build of the top-level testbench leaves tests out | `top_verilator` and `top_verilator_assert` build the testbench with `HL_TB_BASE_TESTS`, which leaves out the compression, predictor, maintenance and workload tests, because with them the largest C++ file of the build grew to about 100 MB and took over half an hour to compile. Those tests run in the simulator only, so line and branch coverage from Verilator would not see them. |
