@@ -73,6 +73,20 @@ def rename(text, names):
     return text
 
 
+def descendants(root):
+    parents = {}
+    for entry in os.listdir("/proc"):
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                parents[int(entry)] = int(handle.read().rsplit(")", 1)[1].split()[1])
+        except (ValueError, OSError):
+            continue
+    found = [root]
+    for pid in found:
+        found += [child for child, parent in parents.items() if parent == pid]
+    return [pid for pid in found[1:] if pid in parents]
+
+
 def run(command, work, log):
     with open(os.path.join(work, log), "w") as handle:
         process = subprocess.Popen(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
@@ -80,6 +94,9 @@ def run(command, work, log):
         try:
             return process.wait(timeout=TIMEOUT)
         except subprocess.TimeoutExpired:
+            # sby starts its engines in sessions of their own
+            for pid in descendants(process.pid):
+                os.kill(pid, signal.SIGKILL)
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             handle.write(f"\nstopped after {TIMEOUT} s\n")
