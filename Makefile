@@ -148,4 +148,4 @@ mutants:
 	dv/mutants/run.sh dv/mutants/table.tsv
 
 tool-names:
-	@echo verilator verilator_coverage slang timeout g++ python3 flock eqy $(TOOL_NAMES)
+	@echo verilator verilator_coverage slang timeout g++ python3 flock yosys yosys-abc sby yices-smt2 $(TOOL_NAMES)

@@ -292,8 +292,9 @@ module hl_port_rd #(
 
   assign s_axi_rvalid = rst_n && !out_empty;
   assign s_axi_rid = out_head[OUT_W-1-:`HL_S_ID_W];
-  assign s_axi_rresp = out_head[`HL_S_DATA_W+1+:2];
-  assign s_axi_rlast = out_head[`HL_S_DATA_W];
+  // response and last are forced while the queue is empty, because its storage is not reset
+  assign s_axi_rresp = out_empty ? `HL_RESP_OKAY : out_head[`HL_S_DATA_W+1+:2];
+  assign s_axi_rlast = !out_empty && out_head[`HL_S_DATA_W];
   assign s_axi_rdata = out_head[`HL_S_DATA_W-1:0];
 
 endmodule
