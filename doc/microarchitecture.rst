@@ -594,9 +594,10 @@ neither reads nor writes and loses its content, and it must not be written
 for the wake-up time after its sleep pin falls (see RAM wrappers). A way
 therefore leaves ``way_off`` only after it has been cleared in every set, and
 the power unit starts the clears only once the wake-up time has passed. A
-lookup still enables the RAMs of an off way, including one that is waking,
-and the cycle-2 select discards what they return. The RRPV row holds every way
-of a set in one word and stays awake.
+lookup enables the RAMs of a way only while it is clear in ``way_off``. The
+power unit keeps ``way_off`` set from before the sleep pins rise until the
+clears have finished, so no lookup reads a sleeping or waking RAM. The RRPV
+row holds every way of a set in one word and stays awake.
 
 Tag entry
 =========
@@ -1479,9 +1480,7 @@ and a plusarg ``+ram_seed=N`` is mixed into it. A read during the wake-up
 time returns the same, and a write then is dropped.
 
 The bound checker ``hl_ram_chk`` fails a write while the RAM is asleep or
-waking. It only counts the reads during the wake-up time, and prints the count
-at the end of the run, because the tag unit enables the RAMs of every way on
-each lookup (see Way power).
+waking, and a read during the wake-up time.
 
 Errors
 ======

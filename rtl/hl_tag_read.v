@@ -169,7 +169,7 @@ module hl_tag_read #(
             .WIDTH(CODE_W)
         ) u_ram (
             .clk(clk),
-            .en(ram_write || half_read[half]),
+            .en(ram_write || half_read[half] && !way_off[g]),
             .we(ram_write),
             .addr(!init_done_reg ? half_addr(
                 init_set_reg

@@ -10,7 +10,6 @@ module hl_ram_chk #(
   // cycles since the sleep pin fell, held at WAKE_CYCLES once awake; the pin is unknown only
   // before the power unit leaves reset
   int awake_cycles = WAKE_CYCLES;
-  int waking_reads = 0;
 
   always @(posedge clk) begin
     if (sleep) awake_cycles <= 0;
@@ -27,15 +26,9 @@ module hl_ram_chk #(
   assert property (@(posedge clk) $isunknown(sleep) || !(sleep && write))
   else $error("RAM written while asleep");
 
-  // The tag unit reads the RAMs of off ways on every lookup, waking ones included, so a read in
-  // the wake-up time is counted here and its data is unknown in the wrapper's model.
-  always @(posedge clk) begin
-    if (waking && read) waking_reads <= waking_reads + 1;
-  end
-
-  final begin
-    if (waking_reads > 0) $display("note: %m read %0d times during its wake-up time", waking_reads);
-  end
+  a_wake_read :
+  assert property (@(posedge clk) $isunknown(sleep) || !(waking && read))
+  else $error("RAM read during its wake-up time");
 
 endmodule
 

@@ -176,7 +176,6 @@ took 175 s with three rows at a time.
 | Maintenance throughput | A bank takes at most one maintenance operation every three cycles, and a range clean that may need another pass holds the bank's operation register for the whole pass, so a range command costs about 8 cycles per superblock per bank. No make target measures it. |
 | Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible, a poison or scrub operation can take its urgent cycle, and an operation short of victim-buffer credits or queue room waits. `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
 | Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. An invalidate with traffic to its scope (`top_err_inv_range`, `top_err_inv_set_way`) is checked by settling the scope from reads after completion and comparing with the reference model, and the reads made while it runs are checked only against every value their bytes have held. Memory is not compared at an invalidate's completion. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
-| Reads of waking tag RAMs | The tag unit enables the tag RAMs of every way on each lookup, off ways included, so a lookup in the 16-cycle wake-up time after a power-up reads a waking RAM. The way select discards the data, which the simulation model returns as X. The bound checker `hl_ram_chk` fails writes to a sleeping or waking RAM but only counts these reads, and `top_mnt_power` makes six of them. The tag unit must keep the RAMs of an off way disabled for reads before the count can become an assertion. |
 | RAM wake-up time | The 16 cycles (`HL_RAM_WAKE_CYCLES`) are the model's figure, because the ASAP7 macros have no sleep pin and state no wake-up time. |
 | Reset while ways are asleep | Reset wakes every RAM at its first edge, and the tag unit writes set 0 in every cycle of reset and then one set per cycle, so the first writes of its reset sweep fall in the wake-up time and are lost in the model. A copy of `top_mnt_power` with an 8-cycle reset after a power-down, run outside the repository, failed `hl_ram_chk` 256 times, left X in the tags and hung its next power change. No committed test resets while a way is asleep, though `top_mnt_reset` would if its power-down finished before the reset. The reset sweep must not write a RAM before its wake-up time has passed, which can add up to 16 cycles to the time until `STATUS.INIT_DONE`. |
 | No formal proofs, no coverage target | The SymbiYosys proofs and the line and branch coverage target are not written. |
