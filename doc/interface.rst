@@ -626,9 +626,11 @@ One clock domain means one reset, so resetting it resets the whole block. While
 ``rst_n`` is low every valid and ready output is low and ``irq`` is low. The
 registers take their reset values in the first clock edge with ``rst_n`` low.
 
-After ``rst_n`` rises each bank invalidates every tag and clears every
-replacement row, one set per cycle. The slave ports accept nothing until all
-four banks have finished, ``NUM_SETS + 16`` cycles after reset at most, and
+After ``rst_n`` rises each bank waits out the wake-up time of the RAMs, 16
+cycles, because reset takes every way out of sleep. It then invalidates every
+tag and clears every replacement row, one set per cycle. The slave ports accept
+nothing until all four banks have finished, ``NUM_SETS + 32`` cycles after
+reset at most, and
 ``STATUS.INIT_DONE`` reads 1 from then on. The APB port works from the first
 cycle after reset. Reset asserted in mid-traffic discards every request in
 flight and the whole cache contents, dirty lines included. The masters and

@@ -599,6 +599,14 @@ power unit keeps ``way_off`` set from before the sleep pins rise until the
 clears have finished, so no lookup reads a sleeping or waking RAM. The RRPV
 row holds every way of a set in one word and stays awake.
 
+Reset clears ``way_sleep`` at its first edge, so a way that was asleep is
+still waking when reset ends. The initialization sweep therefore waits
+``WAKE_CYCLES`` cycles after the last reset cycle before its first write, and
+``init_done`` rises ``NUM_SETS + WAKE_CYCLES`` cycles after reset. Queue writes
+are blocked until ``init_done``. The data macros need no wait of their own,
+because their enables are reset and no data operation is admitted before
+``init_done``.
+
 Tag entry
 =========
 

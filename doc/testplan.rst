@@ -342,6 +342,10 @@ model drops the same data from its own copy.
        power-down, with accesses on all ports in the first cycle after reset,
        ``START``, ``PWR_STATUS`` and ``MNT_STATUS`` reading 0, and traffic and a
        clean afterwards
+   * - ``top_wake_reset``
+     - power-down of ways 0 and 1, then an 8-cycle reset while they sleep,
+       after which every new line misses with no error logged, and traffic and
+       a power-down and power-up of the same ways complete with shadow data
    * - ``top_mnt_ecc``
      - a corrected tag error and a corrected data error in a line read while
        random traffic and a whole-cache clean run, with their log entries and

@@ -8,7 +8,8 @@ module hl_tag_read #(
     parameter SET_W = $clog2(NUM_SETS),
     parameter EN_W = NUM_WAYS * ENTRY_W,
     parameter CHECK_W = `HL_SECDED_CHECK_W(ENTRY_W),
-    parameter ROW_W = NUM_WAYS * `HL_LINES_PER_SB * `HL_RRPV_W
+    parameter ROW_W = NUM_WAYS * `HL_LINES_PER_SB * `HL_RRPV_W,
+    parameter WAKE_CYCLES = `HL_RAM_WAKE_CYCLES
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -78,16 +79,28 @@ module hl_tag_read #(
   localparam [SET_W-1:0] LAST_SET = LAST_INDEX[SET_W-1:0];
   localparam HALF_DEPTH = NUM_SETS < 4 ? 2 : NUM_SETS / 2;
   localparam HALF_W = $clog2(HALF_DEPTH);
+  localparam WAKE_W = (WAKE_CYCLES > 0) ? $clog2(WAKE_CYCLES + 1) : 1;
+  localparam integer WAKE_VALUE = WAKE_CYCLES;
+  localparam [WAKE_W-1:0] WAKE_LAST = WAKE_VALUE[WAKE_W-1:0];
 
   // initialization sweep
 
+  // Reset clears the sleep pins at its first edge, so the sweep waits out the wake-up time
+  // after reset before its first write. The wait counts from the last reset cycle, which is
+  // never earlier than the pins fell.
   reg init_done_reg;
   reg [SET_W-1:0] init_set_reg;
+  reg [WAKE_W-1:0] init_wait_reg;
+
+  wire init_write = !init_done_reg && init_wait_reg == {WAKE_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       init_done_reg <= 1'b0;
       init_set_reg  <= {SET_W{1'b0}};
+      init_wait_reg <= WAKE_LAST;
+    end else if (init_wait_reg != {WAKE_W{1'b0}}) begin
+      init_wait_reg <= init_wait_reg - 1'b1;
     end else if (!init_done_reg) begin
       init_set_reg <= init_set_reg + 1'b1;
       if (init_set_reg == LAST_SET) begin
@@ -152,7 +165,8 @@ module hl_tag_read #(
       for (half = 0; half < 2; half = half + 1) begin : g_half
         wire [CODE_W-1:0] wr_code;
         wire [CODE_W-1:0] ram_wdata;
-        wire ram_write = !init_done_reg || half_write[half] && write_ways[half*NUM_WAYS+g];
+        wire ram_write = init_write || init_done_reg && half_write[half]
+            && write_ways[half*NUM_WAYS+g];
 
         hl_secded_enc #(
             .DATA_W(ENTRY_W)

@@ -156,6 +156,9 @@ task automatic test_regs();
   check_reset_values();
 endtask
 
+// reset to STATUS.INIT_DONE: one set per cycle after the RAMs' wake-up time
+localparam int INIT_LIMIT = NUM_SETS + 32;
+
 // reset alone
 task automatic test_reset();
   bit [31:0] data;
@@ -195,7 +198,7 @@ task automatic test_reset();
     if (error || data != 32'h484c4c43)
       fail($sformatf("first APB read after reset: ID %08h, error %0d", data, error));
 
-    // INIT_DONE within NUM_SETS + 16 cycles and 1 from then on
+    // INIT_DONE within INIT_LIMIT cycles and 1 from then on
     first_one = -1;
     last_zero = -1;
     while (cycle - release_cycle < NUM_SETS + 200) begin
@@ -209,10 +212,10 @@ task automatic test_reset();
       if (first_one >= 0 && cycle - release_cycle > NUM_SETS + 40) break;
     end
     if (first_one < 0) fail("STATUS.INIT_DONE never set");
-    if (last_zero > NUM_SETS + 16)
+    if (last_zero > INIT_LIMIT)
       fail($sformatf(
-           "STATUS.INIT_DONE still 0 %0d cycles after reset, limit %0d", last_zero, NUM_SETS + 16));
-    $display("MEASURE init_done_cycles %0d limit %0d (round %0d)", first_one, NUM_SETS + 16, round);
+           "STATUS.INIT_DONE still 0 %0d cycles after reset, limit %0d", last_zero, INIT_LIMIT));
+    $display("MEASURE init_done_cycles %0d limit %0d (round %0d)", first_one, INIT_LIMIT, round);
     check_reset_values();
   end
 endtask
@@ -229,7 +232,7 @@ task automatic first_access(bit at_release);
   if (!at_release) begin
     rst_n <= 1'b1;
     release_cycle = cycle + 1;
-    tick(NUM_SETS + 16);
+    tick(INIT_LIMIT);
   end
   for (int p = 0; p < PORTS; p++) begin
     address   = line_at(p, 1, 7 + p);
@@ -1810,6 +1813,7 @@ endtask
 `include "hl_tests_mnt.svh"
 `include "hl_tests_work.svh"
 `include "hl_tests_err.svh"
+`include "hl_tests_wake.svh"
 `endif
 
 task automatic run_test(string name);
@@ -1891,6 +1895,7 @@ task automatic run_test(string name);
       found = 0;
 `ifndef HL_TB_BASE_TESTS
       run_err_test(name, found);
+      if (!found) run_wake_test(name, found);
 `endif
       if (!found) fail($sformatf("unknown test %s", name));
     end

@@ -1422,7 +1422,7 @@ module tb;
     while (!init_done) begin
       @(posedge clk);
       waited++;
-      if (waited > NUM_SETS + 16) begin
+      if (waited > NUM_SETS + 32) begin
         fail($sformatf("init_done missing %0d cycles after reset", waited));
         break;
       end
