@@ -182,6 +182,7 @@ took 175 s with three rows at a time.
 | Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another. The write-back rate with compressed victims is not measured. |
 | One double-bit error poisons every victim of a fill | A victim read that finds an uncorrectable error in any macro it enables marks all the lines it reads as poisoned in the write-back. |
 | `top_cmp_ecc_4x_extract` fails (listed in `KNOWN_FAIL`) | When the read of an extraction finds a double-bit error in a 4x way, the specification (Error detection) poisons every data line of the way. The extracted line is poisoned, but its three siblings read OKAY and are written back with `m_axi_wuser` clear. The 2x case of `top_cmp_poison_extract` still only reports the sibling's response. |
+| `top_mnt_power` fails in the reference model at seed 1 | The reset sweep now waits out the RAM wake-up time, which moves the test's traffic by 16 cycles, and the model stops with "maintenance admitted while a miss of line 0x0480000e1 is outstanding". The simulation itself passes. A partial write merged into a no-allocate MSHR 16 cycles after its memory read, a read that allocates merged into the same MSHR 86 cycles later, and the MSHR then read memory again and wrote the line back without a fill. The model keeps the release time of the first memory read, so it takes the read as a new miss that must fill. Seeds 2 and 3 pass. |
 | Narrow memory mix | Of the 256 combinations of line kinds in a superblock, the memory contents mix gives 52, with at most two 16 B lines and one zero line, so tests build full 16 B ways with full-line writes. |
 | Aging follows evictions only | A set ages only when a fill evicts, and adds nothing while any of its lines is at RRPV 7, so a way of four recently hit lines stays resident while cheaper candidates exist. This follows from the placement rules, and the model agrees. |
 | Hits under misses at the target exactly | `make test-top_hit_under_miss` measures 1.000 hits per cycle per bank against a target of 1.0, so one lost cycle fails it. A hit that follows an operation on its own set keeps its MSHR reservation until its decision. |
