@@ -2,8 +2,6 @@ ERR_TESTS := top_err_random_1 top_err_random_2 top_err_random_3 top_err_inv_rang
 
 TESTS += $(ERR_TESTS)
 
-# an uncorrectable extraction read poisons the extracted line but not its way's other lines (README, known issues)
-KNOWN_FAIL += top_cmp_ecc_4x_extract
 
 .PHONY: $(addprefix test-,$(ERR_TESTS))
 

@@ -161,7 +161,9 @@ module hl_bank_iq #(
   wire [WAY_W-1:0] issue_way = issue_now ? rec_way : rec_way_reg[rec_issue_index];
   wire issue_bad = rec_issue && ((issue_now && !rec_push) || issue_set != rec_issue_set
       || issue_way != rec_issue_way);
-  wire ecc_read = ecc_kind == `HL_DOP_READ || ecc_kind == `HL_DOP_WRITE;
+  wire ecc_read = ecc_kind == `HL_DOP_READ || ecc_kind ==
+  `HL_DOP_WRITE
+  || ecc_kind == `HL_DOP_EXTRACT;
   wire event_bad = ecc_valid && (ecc_read != ecc_recorded
       || (ecc_recorded && !rec_live_reg[ecc_record]));
   wire done_bad = done_valid && !rec_live_reg[done_record];
@@ -175,8 +177,9 @@ module hl_bank_iq #(
   // events of one recorded operation
 
   // The events of an operation arrive back to back, and all of them go into one data entry,
-  // opened by the first. Events of unrecorded operations (victim and extraction reads) queue
-  // nothing, because their lines have already left the way.
+  // opened by the first. An extraction read is recorded, so its poison operation marks the
+  // lines left in the way. Events of victim reads queue nothing, because their lines have
+  // already left the way.
   reg open_reg;
   reg [DATA_PTR_W-1:0] open_slot_reg;
   wire event_first = ecc_recorded && !open_reg;

@@ -403,13 +403,14 @@ module hl_tag_decide #(
               dec_wr_entry[hit_way*ENTRY_W+:ENTRY_W] = new_entry;
               dec_wr_ways[hit_way] = 1'b1;
               dec_dop_b = dec_extract_read;
+              dec_record = dec_extract_read;
               dec_dop_b_data = dop_entry(
                 hit_class,
                 {`HL_VICS_W{1'b0}},
                 1'b0,
                 {`HL_IDX_W{1'b0}},
                 {`HL_PORT_W{1'b0}},
-                1'b0,
+                1'b1,
                 line_addr,
                 {`HL_MASK_W{1'b0}},
                 {`HL_LINE_W{1'b0}},

@@ -3,5 +3,4 @@
 `include "hl_tests_mnt.svh"
 `include "hl_tests_work.svh"
 `include "hl_tests_err.svh"
-
 `include "hl_tests_wake.svh"
