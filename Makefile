@@ -48,8 +48,9 @@ include $(LEAF_FRAGMENT)
 include $(filter-out $(LEAF_FRAGMENT),$(sort $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk)))
 include syn/pnr/pnr.mk
 
-# every top-level test again in Verilator, after the builds of all sizes
-TOP_VERILATOR_TESTS := $(addsuffix _verilator,$(filter top_% work_%,$(TESTS)))
+# top-level tests again in Verilator, after the builds of all sizes (dv/top.mk, VERILATOR_SCOPE)
+TOP_VERILATOR_TESTS := $(addsuffix _verilator,$(if $(filter ci,$(VERILATOR_SCOPE)), \
+	$(filter $(TOP_VERILATOR_CI),$(TESTS)),$(filter top_% work_%,$(TESTS))))
 TESTS += $(TOP_VERILATOR_TESTS)
 KNOWN_FAIL += $(addsuffix _verilator,$(filter top_% work_%,$(KNOWN_FAIL)))
 $(addprefix $(RESULTS)/,$(addsuffix .result,$(TOP_VERILATOR_TESTS))): | top-verilator-builds

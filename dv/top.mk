@@ -232,11 +232,21 @@ test-top_hit_macros:
 # Every top-level test also runs as NAME_verilator in a Verilator build of its size, with
 # assertions on and line and user coverage. A build holds the common tests and the groups of
 # dv/tests/hl_test_groups.svh, or only the groups named in TOP_VERILATOR_GROUPS_size.
-TOP_VERILATOR_BUILD := $(BUILD)/verilator
+# make test runs the forms of TOP_VERILATOR_CI alone, from one build of the common tests, to keep
+# CI within its time; VERILATOR_SCOPE=all runs every form from builds with the test groups.
+VERILATOR_SCOPE ?= ci
+TOP_VERILATOR_CI := top_regs top_reset top_first_access top_bursts top_order top_random_1 \
+	top_victim_poison top_poison_race
+TOP_VERILATOR_BUILD := $(BUILD)/verilator-$(VERILATOR_SCOPE)
+ifeq ($(VERILATOR_SCOPE),ci)
+TOP_VERILATOR_SIZES := s16_w4_m4
+TOP_VERILATOR_GROUPS_s16_w4_m4 :=
+else
 TOP_VERILATOR_SIZES := s16_w4_m4 s2_w4_m2 s16_w4_m32 s1024_w16_m32
 TOP_VERILATOR_GROUPS_s2_w4_m2 := cmp mnt
 TOP_VERILATOR_GROUPS_s16_w4_m32 := cmp
 TOP_VERILATOR_GROUPS_s1024_w16_m32 :=
+endif
 TOP_VERILATOR_OPT := -O0
 TOP_VERILATOR_SOURCES = $(shell cat $(RTL_LIST) $(MACRO_LIST) | grep -v '^+') $(wildcard rtl/*.vh \
 	$(RTL_LIST) dv/tb/* dv/tests/*.svh dv/checkers/*.sv) $(COV_CONFIG)
