@@ -13,9 +13,21 @@ package hl_oplog_pkg;
   localparam int ORDER_OP = 1;
   localparam int ORDER_DUEL = 2;
 
-  // records of one cycle are held and written in bank order, so both simulators give the same file
+  // records are held a few cycles and written in cycle and bank order, so both simulators give
+  // the same file and a miss record can take its join flag from the MSHR stage a cycle later
+  localparam int HOLD_CYCLES = 4;
+
+  typedef struct {
+    longint unsigned cycle;
+    int bank;
+    int order;
+    string text;
+    bit awaits_join;
+    longint unsigned line;
+  } held_t;
+
   longint unsigned held_cycle = 0;
-  string held[`HL_NUM_BANKS][ORDERS][$];
+  held_t held[$];
 
   function automatic int open_log();
     string path;
@@ -29,22 +41,54 @@ package hl_oplog_pkg;
     return log_fd;
   endfunction
 
-  function automatic void flush();
-    for (int bank = 0; bank < `HL_NUM_BANKS; bank++) begin
-      for (int order = 0; order < ORDERS; order++) begin
-        while (held[bank][order].size() != 0) begin
-          $fwrite(log_fd, "%s\n", held[bank][order].pop_front());
-        end
-      end
+  function automatic void flush_before(longint unsigned limit);
+    longint unsigned first;
+    int count;
+    while (held.size() != 0 && held[0].cycle < limit) begin
+      first = held[0].cycle;
+      count = 0;
+      while (count < held.size() && held[count].cycle == first) count++;
+      for (int bank = 0; bank < `HL_NUM_BANKS; bank++)
+        for (int order = 0; order < ORDERS; order++)
+          for (int i = 0; i < count; i++)
+            if (held[i].bank == bank && held[i].order == order)
+              $fwrite(log_fd, "%s\n", held[i].text);
+      repeat (count) void'(held.pop_front());
     end
   endfunction
 
+  function automatic void flush();
+    flush_before(64'hFFFF_FFFF_FFFF_FFFF);
+  endfunction
+
   function automatic void write(longint unsigned cycle, bit [`HL_BANK_W-1:0] bank, string text,
-                                int order = ORDER_OP);
+                                int order = ORDER_OP, bit awaits_join = 1'b0,
+                                longint unsigned line = 0);
+    held_t entry;
     if (log_fd == 0) return;
-    if (cycle != held_cycle) flush();
+    if (cycle >= HOLD_CYCLES) flush_before(cycle - HOLD_CYCLES);
     held_cycle = cycle;
-    held[bank][order].push_back(text);
+    entry.cycle = cycle;
+    entry.bank = int'(bank);
+    entry.order = order;
+    entry.text = text;
+    entry.awaits_join = awaits_join;
+    entry.line = line;
+    held.push_back(entry);
+  endfunction
+
+  // misses reach the MSHR stage in tag-pipeline order, so the oldest waiting record of the line
+  // is the one
+  function automatic bit mark_join(longint unsigned line, bit joined);
+    if (log_fd == 0) return 1'b1;
+    foreach (held[i]) begin
+      if (held[i].awaits_join && held[i].line == line) begin
+        held[i].text = {held[i].text, $sformatf(" join=%0d", joined)};
+        held[i].awaits_join = 1'b0;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
 endpackage
@@ -216,6 +260,13 @@ module hl_oplog #(
     return text;
   endfunction
 
+  // every miss and extraction passes the MSHR stage
+  function automatic bit takes_mshr();
+    if (log_op != `HL_OP_READ && log_op != `HL_OP_WRITE) return 1'b0;
+    return log_result == `HL_RESULT_MISS ||
+        (log_op == `HL_OP_WRITE && log_result == `HL_RESULT_HIT && log_extract === 1'b1);
+  endfunction
+
   function automatic string reset_text();
     return
         $sformatf("reset cycle=%0d bank=%0d sets=%0d ways=%0d", cycle, BANK_ID, NUM_SETS, NUM_WAYS);
@@ -234,7 +285,8 @@ module hl_oplog #(
 
     // an unknown valid is logged, so the model refuses the file
     if (rst_n === 1'b1 && log_valid !== 1'b0)
-      hl_oplog_pkg::write(cycle, BANK_ID[`HL_BANK_W-1:0], record_text());
+      hl_oplog_pkg::write(cycle, BANK_ID[`HL_BANK_W-1:0], record_text(), hl_oplog_pkg::ORDER_OP,
+                          takes_mshr(), longint'(log_line_addr));
   end
 
   final hl_oplog_pkg::flush();
@@ -315,6 +367,22 @@ module hl_oplog_duel #(
                             duel_log_macro_n[bank*MACRO_COUNT_W+:MACRO_COUNT_W]
                             ), hl_oplog_pkg::ORDER_DUEL);
     end
+  end
+
+endmodule
+
+module hl_oplog_mshr (
+    input logic clk,
+    input logic rst_n,
+    input logic mq_valid,
+    input logic [`HL_LINE_ADDR_W-1:0] mq_line_addr,
+    input logic alloc
+);
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && mq_valid === 1'b1)
+      if (!hl_oplog_pkg::mark_join(longint'(mq_line_addr), alloc !== 1'b1))
+        $error("oplog: MSHR request of line 0x%h has no miss record", mq_line_addr);
   end
 
 endmodule

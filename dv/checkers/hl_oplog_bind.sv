@@ -64,3 +64,11 @@ bind hl_pwr hl_oplog_duel #(
     .duel_log_macro_c(duel_log_macro_c),
     .duel_log_macro_n(duel_log_macro_n)
 );
+
+bind hl_mshr hl_oplog_mshr u_oplog_mshr (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mq_valid(mq_valid),
+    .mq_line_addr(mq_line_addr),
+    .alloc(alloc)
+);

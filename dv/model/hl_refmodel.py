@@ -43,7 +43,8 @@ VICTIM_FIELDS = {"victim_sb", "victim_lines", "victim_dirty", "victim_zero", "vi
 REQUEST_FIELDS = {"alloc"}
 HIT_FIELDS = {"class", "slot"}
 WRITE_HIT_FIELDS = {"extract"}
-FLAG_FIELDS = {"placed", "dirty", "poison", "victim", "comp", "zdet", "zero", "extract"}
+JOIN_FIELDS = {"join"}
+FLAG_FIELDS = {"placed", "dirty", "poison", "victim", "comp", "zdet", "zero", "extract", "join"}
 COMPRESSION_FIELDS = {"comp", "zdet", "class", "slot", "zero", "extract", "victim_zero",
                       "victim_slots"}
 WRITE_FIELDS = {"wmask", "wdata"}
@@ -52,11 +53,6 @@ RESET_FIELDS = {"cycle", "bank"}
 RESET_SIZE_FIELDS = {"sets", "ways"}
 MEMORY_READ_FIELDS = {"cycle", "bank", "line", "id", "resp"}
 MEMORY_WRITE_FIELDS = {"cycle", "bank", "line", "id"}
-
-# cycles after the R handshake of its memory read by which an MSHR that leaves without a fill
-# has left, as the interface specification states
-MSHR_RELEASE_CYCLES = 16
-
 
 class Mismatch(Exception):
     pass
@@ -325,6 +321,10 @@ def parse_record(text, lineno, form=None):
                 required |= WRITE_HIT_FIELDS
         if result == "tag_error":
             required |= ERROR_FIELDS
+        takes_mshr = op in ("read", "write") and \
+            (result == "miss" or (result == "hit" and parsed.get("extract") == 1))
+        if takes_mshr and "join" in fields:
+            required |= JOIN_FIELDS
         expected = required & COMPRESSION_FIELDS
         if expected and form is not None:
             carries = bool(expected & set(fields))
@@ -356,6 +356,31 @@ def parse_record(text, lineno, form=None):
     return Record(kind, parsed, lineno, text)
 
 
+def takes_mshr(record):
+    if record.kind != "op" or record["op"] not in ("read", "write"):
+        return False
+    return record["result"] == "miss" or \
+        (record["result"] == "hit" and record.get("extract") == 1)
+
+
+def check_joins(records):
+    """Every miss gives join or none does, except a miss cut off by a reset of its bank."""
+    misses = [record for record in records if takes_mshr(record)]
+    if not any("join" in record.fields for record in misses):
+        return
+    resets = {}
+    for record in records:
+        if record.kind == "reset":
+            resets.setdefault(record["bank"], []).append(record["cycle"])
+    for record in misses:
+        if "join" in record.fields:
+            continue
+        cut = any(record["cycle"] <= cycle <= record["cycle"] + 2
+                  for cycle in resets.get(record["bank"], ()))
+        if not cut:
+            raise LogError("line %d: join field missing, other misses give it" % record.lineno)
+
+
 def read_log(path, form=None):
     records = []
     last_cycle = -1
@@ -378,6 +403,7 @@ def read_log(path, form=None):
                 seen.add(key)
             last_cycle = cycle
             records.append(record)
+    check_joins(records)
     return records
 
 
@@ -503,8 +529,8 @@ class Model:
                           victims=0, dirty_victims=0, tag_errors=0, resets=0,
                           fills_64=0, fills_32=0, fills_16=0, fills_zero=0,
                           class_unknown=0, extractions=0, evicted_lines=0,
-                          zero_victims=0, multi_victims=0, memory_reads=0, mshr_released=0,
-                          mshr_release_races=0)
+                          zero_victims=0, multi_victims=0, memory_reads=0, mshr_joins=0,
+                          mshr_released=0, mshr_release_races=0)
         self.exact_release = False
         self.pred = hl_ref_pred.PredReplay(self, Mismatch, predictor)
         self.maintenance = Maintenance(self, Mismatch, LogError)
@@ -764,43 +790,51 @@ class Model:
         new = fill_outcome(write, wmask) if allocates else NO_FILL
         self.pred.miss(bank, record, line_addr, line_addr in bank.pending)
 
-        # the miss joins the outstanding MSHR of the line, or finds it gone and takes a new one
         outcomes = bank.pending.get(line_addr)
         if outcomes is None:
+            if record.get("join", 0):
+                raise Mismatch("miss joined an MSHR, model has no miss of line 0x%09x "
+                               "outstanding" % line_addr)
             bank.pending[line_addr] = {new}
             bank.reads[line_addr] = not write or wmask != FULL_MASK
             return
-        release = bank.release.get(line_addr)
-        if self.exact_release and release is None and bank.reads.get(line_addr, True):
-            # the MSHR is held at least until its memory read returns
-            following = set()
-            for outcome in outcomes:
-                if outcome == NO_FILL:
-                    following.add(NO_FILL)
-                elif outcome[1]:
-                    following.add(fill_outcome(True, outcome[2] | wmask))
-                else:
-                    following.add(fill_outcome(write, wmask))
-            bank.pending[line_addr] = merge_outcomes(following)
-            return
-        if self.exact_release and release is not None and \
-                record["cycle"] > release + MSHR_RELEASE_CYCLES:
+
+        # a miss that finds the MSHR of its line keeps that MSHR's allocation
+        joined = set()
+        for outcome in outcomes:
+            if outcome == NO_FILL:
+                joined.add(NO_FILL)
+            elif outcome[1]:
+                joined.add(fill_outcome(True, outcome[2] | wmask))
+            else:
+                joined.add(fill_outcome(write, wmask))
+
+        if "join" in record.fields:
+            if record["join"]:
+                self.stats["mshr_joins"] += 1
+                bank.pending[line_addr] = merge_outcomes(joined)
+                return
+            if NO_FILL not in outcomes:
+                raise Mismatch("miss took a new MSHR, model has a miss of line 0x%09x "
+                               "outstanding that fills" % line_addr)
             self.stats["mshr_released"] += 1
             bank.pending[line_addr] = {new}
             bank.reads[line_addr] = not write or wmask != FULL_MASK
-            del bank.release[line_addr]
+            bank.release.pop(line_addr, None)
             return
-        if self.exact_release:
-            self.stats["mshr_release_races"] += 1
-        following = set()
+
+        # without the join field, an MSHR that leaves without a fill may be gone once its
+        # memory read or write-back is logged, and without memory records at any time, so either
+        # outcome is taken
+        release = bank.release.get(line_addr)
+        if self.exact_release and release is None and bank.reads.get(line_addr, True):
+            bank.pending[line_addr] = merge_outcomes(joined)
+            return
+        self.stats["mshr_release_races"] += 1
+        following = set(joined)
         for outcome in outcomes:
-            if outcome == NO_FILL:
-                following |= {NO_FILL, new}
-            elif outcome[1]:
-                following.add(fill_outcome(True, outcome[2] | wmask))
-            else:
-                # a clean miss whose memory read failed leaves without a fill
-                following |= {fill_outcome(write, wmask), new}
+            if outcome == NO_FILL or not outcome[1]:
+                following.add(new)
         bank.pending[line_addr] = merge_outcomes(following)
 
     def take_fill(self, bank, record, line_addr):

@@ -145,9 +145,10 @@ class ErrorCase(LogCase):
         self.mismatch(fault(10, SB_A, "data", 2), "does not hold")
 
 
-def read_miss(cycle, line, alloc):
-    return ("op cycle=%d bank=0 op=read line=0x%09x port=0 index=0x00 result=miss way=0 "
-            "alloc=0x%04x\n" % (cycle, line, alloc))
+def read_miss(cycle, line, alloc, join=None):
+    text = ("op cycle=%d bank=0 op=read line=0x%09x port=0 index=0x00 result=miss way=0 "
+            "alloc=0x%04x" % (cycle, line, alloc))
+    return text + ("\n" if join is None else " join=%d\n" % join)
 
 
 def memory_read(cycle, line, resp=0):
@@ -165,16 +166,36 @@ class ReleaseCase(LogCase):
         text = read_miss(10, SB_A, 0x0) + read_miss(20, SB_A, 0xF)
         self.mismatch(text + memory_read(60, SB_A) + clean_fill(80, SB_A), "empty allocation")
 
-    def test_new_mshr_after_release(self):
-        text = read_miss(10, SB_A, 0x0) + memory_read(60, SB_A) + read_miss(77, SB_A, 0xF)
+    def test_either_after_release(self):
+        text = read_miss(10, SB_A, 0x0) + memory_read(60, SB_A) + read_miss(200, SB_A, 0xF)
+        model = self.replay(text + memory_read(240, SB_A) + clean_fill(260, SB_A))
+        self.assertEqual(model.stats["mshr_release_races"], 1)
+        self.replay(text)
+
+    def test_join_keeps_empty_mask(self):
+        text = read_miss(10, SB_A, 0x0, join=0) + memory_read(60, SB_A) + \
+            read_miss(200, SB_A, 0xF, join=1)
+        model = self.replay(text)
+        self.assertEqual(model.stats["mshr_joins"], 1)
+        self.mismatch(text + clean_fill(260, SB_A), "empty allocation")
+
+    def test_new_mshr_fills(self):
+        text = read_miss(10, SB_A, 0x0, join=0) + memory_read(60, SB_A) + \
+            read_miss(70, SB_A, 0xF, join=0)
         model = self.replay(text + memory_read(140, SB_A) + clean_fill(160, SB_A))
         self.assertEqual(model.stats["mshr_released"], 1)
 
-    def test_either_inside_the_window(self):
-        text = read_miss(10, SB_A, 0x0) + memory_read(60, SB_A) + read_miss(76, SB_A, 0xF)
-        model = self.replay(text + memory_read(140, SB_A) + clean_fill(160, SB_A))
-        self.assertEqual(model.stats["mshr_release_races"], 1)
-        self.replay(text)
+    def test_new_mshr_beside_a_fill(self):
+        text = read_miss(10, SB_A, 0xF, join=0) + read_miss(20, SB_A, 0xF, join=0)
+        self.mismatch(text, "took a new MSHR")
+
+    def test_join_without_mshr(self):
+        self.mismatch(read_miss(10, SB_A, 0xF, join=1), "joined an MSHR")
+
+    def test_join_field_on_every_miss(self):
+        text = read_miss(10, SB_A, 0x0, join=0) + read_miss(20, SB_A, 0xF)
+        with self.assertRaisesRegex(ref.LogError, "join field missing"):
+            self.replay(text)
 
     def test_failed_read_leaves_without_fill(self):
         text = read_miss(10, SB_A, 0xF) + memory_read(60, SB_A, 2) + read_miss(90, SB_A, 0x0)
