@@ -192,6 +192,11 @@ class ReleaseCase(LogCase):
     def test_join_without_mshr(self):
         self.mismatch(read_miss(10, SB_A, 0xF, join=1), "joined an MSHR")
 
+    def test_reset_cuts_off_the_join(self):
+        text = read_miss(10, SB_A, 0xF, join=0) + read_miss(20, SB_B, 0xF) + \
+            "reset cycle=21 bank=0 sets=2 ways=4\n"
+        self.replay(text)
+
     def test_join_field_on_every_miss(self):
         text = read_miss(10, SB_A, 0x0, join=0) + read_miss(20, SB_A, 0xF)
         with self.assertRaisesRegex(ref.LogError, "join field missing"):
