@@ -428,22 +428,24 @@ Misses to one line
 ------------------
 
 A miss takes a miss status holding register (MSHR) for its line, and a later
-miss to the line joins the MSHR while it is held. An MSHR whose line is placed
+miss to the line joins the MSHR while one is held. An MSHR whose line is placed
 is held until its fill passes the tag pipeline. Some MSHRs leave without a
 fill: those of a miss whose port's effective mask was empty when it passed the
 tag pipeline, and those whose memory read fails with no write merged. A read
 miss or a partial write miss reads memory and holds its MSHR at least until
 the R handshake of that read. A miss that writes the whole line reads nothing
-and may leave at once. An MSHR that leaves without a fill has left 16 cycles
-after the R handshake of its read, or for a miss that writes the whole line,
-16 cycles after the AW handshake of its write-back.
+and may leave at once. No time is stated by which an MSHR that leaves without a
+fill has left, because it can wait for a fill-buffer entry, which in turn can
+wait for room in the victim buffer while the master W channel is stalled.
 
 A later miss that joins such an MSHR ends with it, so its line is not placed
 either and a read among its requests is answered with the MSHR's data and
 response. A later miss that passes the tag pipeline after the MSHR has left
 takes a new MSHR, reads memory again and is placed by its own mask. Which of the
-two happens is free only for a miss that passes the tag pipeline within those
-16 cycles, or before that AW handshake for a miss that wrote the whole line.
+two happens is free for a miss that passes the tag pipeline after the R
+handshake of that read, or after the AW handshake of the write-back of a miss
+that wrote the whole line. A later read of the line then hits only if the
+second miss took a new MSHR.
 
 Latency and bandwidth
 ---------------------

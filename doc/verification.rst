@@ -89,6 +89,16 @@ same file for the same run. Two more loggers in the same file add the
 its ``hl_pred``, and the ``duel`` records, bound into ``hl_pwr`` on its
 decision outputs.
 
+A fourth logger, ``hl_oplog_mshr``, is bound into every ``hl_mshr``. A miss
+or an extraction reaches the MSHR stage (``mq_valid``) in the cycle after its
+record, and the logger adds ``join`` to the oldest record of that line still
+waiting for it. The flag is 0 when the stage took a new MSHR (``alloc``) and 1
+when the request found the MSHR or the fill-buffer entry of its line. Records
+are held for four cycles before they are written to leave room for the flag. An
+MSHR request that finds no waiting record is reported as an error, and a record
+still waiting after four cycles is written without the flag, which the model
+refuses.
+
 The checker ``hl_gate_chk`` is bound into every ``hl_cmp``, ``hl_dcmp`` and
 ``hl_pred``. At the end of a run it reports an error when the number of gated clock
 edges differs from the number of cycles with the gate enabled, and prints the
@@ -190,6 +200,10 @@ each applying to the later ``op`` records of its bank.
    * - ``inval``
      - ``result=tag_error``
      - ``log_invalidate_ways``
+   * - ``join``
+     - reads and writes with ``result=miss``, writes with ``extract=1``
+     - 1 when the request joined an MSHR or fill-buffer entry of its line, 0
+       when it took a new MSHR
    * - ``wmask``, ``wdata``
      - writes
      - hexadecimal, byte 0 in the least significant bits, bytes outside the
@@ -390,8 +404,8 @@ macros of a 64 B line read in part by a write in place, an extraction that
 poisons its way and a sibling refill without its poison, a full-line write
 that clears it, uncorrectable and corrected tag faults, a tag error with no
 fault, a counter write, and an MSHR of an empty mask joined while its read is
-out, replaced after its release, raced inside the 16 cycles, and one whose
-read failed.
+out, joined or replaced by ``join`` after its read, taking either outcome in a
+log without ``join``, and one whose read failed.
 
 Compressed placement
 --------------------
@@ -430,22 +444,26 @@ their bytes in its image of the line, and the line is not resident afterwards.
 A later miss to the line joins such an MSHR whatever its own mask, and its
 writes also go to memory.
 
-The op records do not show an MSHR that is freed without a fill. This happens
-to a miss with an empty mask, and to a read miss whose memory read fails with no
-write merged (with a write merged, the line is filled dirty and poisoned). The
-model takes the time it leaves from the ``mrd`` and ``mwr`` records, by the
-rule of the interface specification (Misses to one line). A later miss joins
-the MSHR while its memory read is outstanding, and takes a new MSHR when it
-passes the tag pipeline more than 16 cycles after the R handshake of that read,
-or after the AW handshake of the write-back of a miss that wrote the whole
-line. A read whose ``mrd`` record has an error response turns a clean MSHR
-into one that leaves without a fill. Only a miss inside those 16 cycles, or a
-miss behind an MSHR of a whole-line write whose write-back has not started,
-keeps both outcomes, and the model then accepts a fill and its ``dirty`` flag
-when either allows them. The summary counts ``memory_reads`` (R handshakes of
-lines with a miss outstanding), ``mshr_released`` and ``mshr_release_races``.
-A log without ``mrd`` records, such as a hand-made one, keeps both outcomes
-after every such MSHR, as before these records existed.
+The ``join`` field decides where a miss goes. A miss with ``join=1`` must find
+a miss of its line outstanding in the model and keeps that MSHR's outcome, with
+its own write merged. A miss with ``join=0`` takes a new MSHR and is placed by
+its own mask, and the model refuses it while the outstanding miss of its line
+is still to be filled. This happens only after an MSHR that leaves without a
+fill: that of a miss with an empty mask, or of a read miss whose memory read
+fails with no write merged (with a write merged, the line is filled dirty and
+poisoned). The interface specification states no time by which such an MSHR
+has left (Misses to one line), so the log gives the outcome. A log that gives
+``join`` on some misses and not on others is refused.
+
+A log without ``join``, such as a hand-made one, is replayed with the ``mrd``
+and ``mwr`` records. A later miss joins the MSHR while its memory read is
+outstanding. After the R handshake of that read, or the AW handshake of the
+write-back of a miss that wrote the whole line, it keeps both outcomes, and the
+model then accepts a fill and its ``dirty`` flag when either allows them. A log
+without ``mrd`` records keeps both outcomes at any time. The summary counts
+``memory_reads`` (R handshakes of lines with a miss outstanding),
+``mshr_joins``, ``mshr_released`` (misses with ``join=0`` behind an MSHR that
+left without a fill) and ``mshr_release_races``.
 
 Predictor and dueling
 ---------------------

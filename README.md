@@ -182,14 +182,13 @@ because their faults did not build when drawn.
 | Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another. The write-back rate with compressed victims is not measured. |
 | One double-bit error poisons every victim of a fill | A victim read that finds an uncorrectable error in any macro it enables marks all the lines it reads as poisoned in the write-back. |
 | `top_cmp_ecc_4x_extract` fails (listed in `KNOWN_FAIL`) | When the read of an extraction finds a double-bit error in a 4x way, the specification (Error detection) poisons every data line of the way. The extracted line is poisoned, but its three siblings read OKAY and are written back with `m_axi_wuser` clear. An extraction read takes no error record, so its error event opens no poison operation for the way. The tag unit can record it, but the bank's error queue drops the events of extraction reads, and takes a recorded one as a record mismatch. The 2x case of `top_cmp_poison_extract` still only reports the sibling's response. |
-| `top_mnt_power` fails in the reference model at seed 1 | The reset sweep now waits out the RAM wake-up time, which moves the test's traffic by 16 cycles, and the model stops with "maintenance admitted while a miss of line 0x0480000e1 is outstanding". The simulation itself passes. A partial write merged into a no-allocate MSHR 16 cycles after its memory read, a read that allocates merged into the same MSHR 86 cycles later, and the MSHR then read memory again and wrote the line back without a fill. The model keeps the release time of the first memory read, so it takes the read as a new miss that must fill. Seeds 2 and 3 pass. |
 | Narrow memory mix | Of the 256 combinations of line kinds in a superblock, the memory contents mix gives 52, with at most two 16 B lines and one zero line, so tests build full 16 B ways with full-line writes. |
 | Aging follows evictions only | A set ages only when a fill evicts, and adds nothing while any of its lines is at RRPV 7, so a way of four recently hit lines stays resident while cheaper candidates exist. This follows from the placement rules, and the model agrees. |
 | Hits under misses at the target exactly | `make test-top_hit_under_miss` measures 1.000 hits per cycle per bank against a target of 1.0, so one lost cycle fails it. A hit that follows an operation on its own set keeps its MSHR reservation until its decision. |
 | Error injection under traffic | In `top_err_random_1` to `_3` each injection is armed while its bank takes no request, and its first read is made while its set and the sets of earlier uncorrectable data errors take none, so that the log entry can be checked. Other banks keep their four-port load. Reads of a superblock with an uncorrectable data error may answer SLVERR on any of its four lines, because the testbench does not know the ways. The model checks the poison of such a line only when the line is refilled. |
 | Planted faults not settled | M048 survives `pred_unit` and is equivalent by reading, but its proof did not finish, because the predictor's history RAM is ten 64x256 macros at every size. M024 is waived because its proof on `hl_port` did not finish within 600 s. Both change a reset value, which the shared-state proof of the other survivors cannot take. Of the 11 proven rows only M070 was run again through the runner after the proofs were added. |
 | Predictor limits | The 16-bit partial tag lets lines that differ only in higher tag bits share a history entry, `CTRL.PRED_EN` must change only while the banks are idle, and traffic concentrated on one sampled set is held at admission while the sample queue is full. The dueling tests run with `PRED_EN` clear, so the predictor and dueling together are covered by `top_pred_modes`, `top_pred_reset` and the random runs only. The sampler rate is checked at 16 sets only. |
-| Reference model limits | The model does not check read data, response codes or latency, and checks the error counters only where a test logs an `errcnt` record (the `top_err_random_*` tests). The scoreboard checks read data and responses. The testbench logs a register write when its APB task returns, a few cycles after the register changed, so tests change `CTRL` and `SIG_SRC` only while no request is in flight. A missing counter write is found 256 cycles after its sample, and writes still queued at the end of a log are counted, not failed, except in `top_pred_sample_queue`. After an MSHR that leaves without a fill, a later miss inside the 16 cycles the specification allows for its release (Misses to one line) may take either outcome, and the model then accepts a fill that matches either miss. |
+| Reference model limits | The model does not check read data, response codes or latency, and checks the error counters only where a test logs an `errcnt` record (the `top_err_random_*` tests). The scoreboard checks read data and responses. The testbench logs a register write when its APB task returns, a few cycles after the register changed, so tests change `CTRL` and `SIG_SRC` only while no request is in flight. A missing counter write is found 256 cycles after its sample, and writes still queued at the end of a log are counted, not failed, except in `top_pred_sample_queue`. Whether a miss after an MSHR that leaves without a fill joined it or took a new MSHR is read from the `join` field of the log, which the logger bound into the MSHR stage adds. A log without that field keeps both outcomes after the memory read, and the model then accepts a fill that matches either miss. |
 | The Verilator build of the top-level testbench leaves tests out | `top_verilator` and `top_verilator_assert` build the testbench with `HL_TB_BASE_TESTS`, which leaves out the compression, predictor, maintenance and workload tests, because with them the largest C++ file of the build grew to about 100 MB and took over half an hour to compile. Those tests run in the simulator only, so line and branch coverage from Verilator would not see them. |
 | Test run times | On a loaded machine the workload short forms take 95 to 132 s and several maintenance tests 60 to 115 s, above the aim of about a minute per test. At a load average of 15 to 50 on 8 cores, `top_err_random_1` to `_3` took 308, 315 and 130 s, `top_err_inv_range` 159 s, `top_err_inv_set_way` 219 s and `top_err_power` 68 s. Each error injection run simulates about 60,000 cycles. |
 | Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
