@@ -154,3 +154,19 @@ targets (``make test-NAME``).
        leaders enable fewer macros.
      - ``top_pred_duel_macros`` (4x lines that fit either way keep
        compression on by the macro count) and ``make buffers-2mib``
+   * - V7
+     - The memory model stalls the master W channel, so the victim buffers are
+       full and all 8 fill-buffer entries wait. A read miss of line X from port
+       0, whose effective mask is empty, gets its R handshake at ``r`` but
+       cannot move to the full fill buffer, so its MSHR stays. A read of X from
+       port 1 with a full mask passes the tag pipeline at ``r + 30``, joins
+       that MSHR and is not placed. The stated release 16 cycles after ``r``
+       made it a new miss that is placed, so a later read of X hit in the model
+       and missed in the design.
+     - medium
+     - The release time is dropped from the interface specification (Misses to
+       one line), and a miss after the R handshake may join or take a new MSHR.
+       Every miss record of the operation log carries ``join``, taken from the
+       MSHR stage, and the reference model follows it.
+     - ``top_join_held_mshr``. ``top_mnt_power``, whose partial write joined a
+       no-allocate MSHR 16 cycles after its read, passes at seeds 1 to 3
