@@ -48,11 +48,14 @@ package hl_oplog_pkg;
       first = held[0].cycle;
       count = 0;
       while (count < held.size() && held[count].cycle == first) count++;
-      for (int bank = 0; bank < `HL_NUM_BANKS; bank++)
-        for (int order = 0; order < ORDERS; order++)
-          for (int i = 0; i < count; i++)
+      for (int bank = 0; bank < `HL_NUM_BANKS; bank++) begin
+        for (int order = 0; order < ORDERS; order++) begin
+          for (int i = 0; i < count; i++) begin
             if (held[i].bank == bank && held[i].order == order)
               $fwrite(log_fd, "%s\n", held[i].text);
+          end
+        end
+      end
       repeat (count) void'(held.pop_front());
     end
   endfunction

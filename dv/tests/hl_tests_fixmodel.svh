@@ -15,7 +15,8 @@ task automatic test_join_held_mshr();
 
   // dirty ways in every set of bank 0
   for (int set = 0; set < NUM_SETS; set++)
-    for (int way = 0; way < NUM_WAYS; way++) fills.push_back(write_line(1, line_at(0, set, 200 + way)));
+    for (int way = 0; way < NUM_WAYS; way++)
+      fills.push_back(write_line(1, line_at(0, set, 200 + way)));
   wait_idle();
 
   // stall W so that the dirty victims of 13 fills take the victim buffer and the next 8 fills
@@ -25,7 +26,7 @@ task automatic test_join_held_mshr();
   for (int i = 0; i < reads; i++) fills.push_back(read_line(1, line_at(0, i % NUM_SETS, 300 + i)));
   tick(120 * reads / NUM_MSHRS + 200);
 
-  line = line_at(0, 5, 500);
+  line  = line_at(0, 5, 500);
   first = read_line(0, line);
   tick(delay);
   second = read_line(1, line);
