@@ -453,7 +453,14 @@ fill: that of a miss with an empty mask, or of a read miss whose memory read
 fails with no write merged (with a write merged, the line is filled dirty and
 poisoned). The interface specification states no time by which such an MSHR
 has left (Misses to one line), so the log gives the outcome. A log that gives
-``join`` on some misses and not on others is refused.
+``join`` on some misses and not on others is refused, except for a miss whose
+bank is reset within two cycles of its record, before it reaches the MSHR stage.
+
+``top_join_held_mshr`` stalls the master W channel until the victim buffer is
+full and eight fills wait in the fill buffer. A read with an empty mask then
+keeps its MSHR after its R handshake, a read of the same line with a full mask
+joins it 29 cycles later and is not placed, and the next read of the line
+misses.
 
 A log without ``join``, such as a hand-made one, is replayed with the ``mrd``
 and ``mwr`` records. A later miss joins the MSHR while its memory read is
