@@ -15,7 +15,7 @@ package hl_oplog_pkg;
 
   // records are held a few cycles and written in cycle and bank order, so both simulators give
   // the same file and a miss record can take its join flag from the MSHR stage a cycle later
-  localparam int HOLD_CYCLES = 4;
+  localparam longint unsigned HOLD_CYCLES = 4;
 
   typedef struct {
     longint unsigned cycle;
