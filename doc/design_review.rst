@@ -3,7 +3,10 @@ Design review
 =============
 
 The architecture was reviewed before design work by reviewers who had no part
-in it, working concrete cases through it. A second review of the plan followed.
+in it, working concrete cases through it. A second review of the plan followed,
+and a third review of the changed internal operation queues, admission payload,
+tag write queues, data macro registers, RAM sleep and error rules gave the rows
+from V1.
 Each finding that held is below, with the case that fails, its severity, the fix
 or the reason for none, and the test or run that covers it. Test names are make
 targets (``make test-NAME``).
@@ -170,3 +173,25 @@ targets (``make test-NAME``).
        MSHR stage, and the reference model follows it.
      - ``top_join_held_mshr``. ``top_mnt_power``, whose partial write joined a
        no-allocate MSHR 16 cycles after its read, passes at seeds 1 to 3
+   * - V2
+     - A way is powered down, so its RAM words are lost. A one-cycle reset
+       clears ``way_sleep``, and the tag unit's reset sweep writes sets 0, 1,
+       2 and on into every way while the way's RAMs are still waking. Those
+       writes are dropped, and after ``INIT_DONE`` the sets read unwritten
+       entries, which can give a tag error or a false hit.
+     - high
+     - The reset sweep starts after the RAM wake-up time, and the limit from
+       reset to ``STATUS.INIT_DONE`` is ``NUM_SETS`` + 32 cycles (interface
+       specification, Reset).
+     - ``top_wake_reset`` (two ways powered down, reset, then traffic and a
+       power change), with ``hl_ram_chk`` failing any access during a
+       wake-up time; ``top_reset`` measures the limit
+   * - V10
+     - Every lookup enables the tag RAMs of an off way, so a lookup in the
+       16 cycles after a power-up reads a waking RAM, and every lookup spends
+       energy on ways that are off.
+     - low
+     - A way's tag RAMs are enabled by a lookup only while the way is not in
+       ``way_off``, which holds through the wake-up time and the clears.
+     - ``hl_ram_chk`` fails a read during a wake-up time (``a_wake_read``) in
+       every top-level test, among them ``top_mnt_power`` and ``top_err_power``
