@@ -423,6 +423,12 @@ scope while it arms an injection or settles a result.
        must poison the extracted line and the three other lines of the way, a
        sibling that keeps its poison through its own extraction, and
        ``m_axi_wuser`` on every dirty line written back
+   * - ``top_join_held_mshr``
+     - a read miss with an empty allocation mask held in its MSHR while the
+       victim buffers are full and the master W channel stalls, a read of the
+       same line with a full mask that joins that MSHR and is not placed, and a
+       later read of the line, each checked against the reference model's
+       reading of the ``join`` field
 
 Cover points
 ============
