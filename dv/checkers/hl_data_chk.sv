@@ -46,7 +46,8 @@ module hl_data_chk #(
     input wire s2_bad_any,
     input wire [`HL_MACROS_PER_WAY-1:0] s3_write_reg,
     input wire [`HL_MACROS_PER_WAY-1:0] late_load,
-    input wire [NUM_WAYS*`HL_MACROS_PER_WAY-1:0] ram_en_reg
+    input wire [NUM_WAYS*`HL_MACROS_PER_WAY-1:0] ram_en_reg,
+    input wire [NUM_WAYS-1:0] way_sleep
 );
 
   // dq_ready covers the operations of the next six cycles
@@ -146,6 +147,21 @@ module hl_data_chk #(
   ))
   else $error("data response flag unknown");
 
+  // no macro access to a sleeping way
+  // The wrapper enable is gated by way_sleep, so an access here would read stale data silently.
+  wire [NUM_WAYS-1:0] way_access;
+  genvar access_way;
+  generate
+    for (access_way = 0; access_way < NUM_WAYS; access_way = access_way + 1) begin : g_access
+      assign way_access[access_way] =
+          |ram_en_reg[access_way*`HL_MACROS_PER_WAY+:`HL_MACROS_PER_WAY];
+    end
+  endgenerate
+
+  a_no_sleeping_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (way_access & way_sleep) == 0)
+  else $error("data operation addresses sleeping way %h", way_access & way_sleep);
+
 endmodule
 
 bind hl_data hl_data_chk #(
@@ -194,5 +210,6 @@ bind hl_data hl_data_chk #(
     .s2_bad_any(s2_bad_any),
     .s3_write_reg(s3_write_reg),
     .late_load(late_load),
-    .ram_en_reg(ram_en_reg)
+    .ram_en_reg(ram_en_reg),
+    .way_sleep(way_sleep)
 );
