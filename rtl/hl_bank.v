@@ -79,6 +79,7 @@ module hl_bank #(
     // way power
     input wire [NUM_WAYS-1:0] way_off,
     input wire [NUM_WAYS-1:0] way_sleep,
+    output wire drained,
 
     // register block
     input wire [`HL_NUM_PORTS*`HL_WAY_MASK_W-1:0] part_mask,
@@ -177,6 +178,8 @@ module hl_bank #(
   wire [REC_W-1:0] tag_dop_record;
   wire dq_ready;
   wire [3:0] dop_backlog;
+  wire tag_drained;
+  wire data_drained;
 
   wire drsp_valid;
   wire [`HL_PORT_W-1:0] drsp_port;
@@ -478,6 +481,7 @@ module hl_bank #(
       .adm_mnt_clear(maint_clear),
       .way_off(way_off),
       .way_sleep(way_sleep),
+      .drained(tag_drained),
       .part_mask(part_mask),
       .zero_en(zero_en),
       .dop_valid(tag_dop_valid),
@@ -648,6 +652,9 @@ module hl_bank #(
   );
 
   assign dop_valid = dq_ready && (!dopq_empty || tag_dop_valid);
+
+  // nothing left between the tag pipeline and the data macros
+  assign drained = tag_drained && dopq_empty && data_drained;
   assign {
     dop_class,
     dop_victims,
@@ -717,7 +724,8 @@ module hl_bank #(
       .inj_arm(inj_arm && inj_target_data),
       .inj_mask(inj_mask),
       .inj_done(data_inj_done),
-      .way_sleep(way_sleep)
+      .way_sleep(way_sleep),
+      .drained(data_drained)
   );
 
   // misses and fill buffer

@@ -67,7 +67,8 @@ module hl_data #(
     output wire inj_done,
 
     // power
-    input wire [NUM_WAYS-1:0] way_sleep
+    input wire [NUM_WAYS-1:0] way_sleep,
+    output wire drained
 );
 
   localparam MACROS = `HL_MACROS_PER_WAY;
@@ -274,6 +275,7 @@ module hl_data #(
     end
   end
   assign dq_ready = dq_ready_reg;
+  assign drained  = queue_empty && !s1_valid_reg && !s2_valid_reg && s3_write_reg == {MACROS{1'b0}};
 
   // late write of s2, loaded into the macro registers with the issue of this cycle
   // The columns, addresses and data of the late write are chosen by its mask before the error

@@ -42,6 +42,7 @@ module hl_pwr #(
     output wire sweep_clear,
     output wire [NUM_WAYS-1:0] sweep_ways,
     input wire sweep_done,
+    input wire [`HL_NUM_BANKS-1:0] bank_drained,
 
     // way state, the same in every bank
     output wire [NUM_WAYS-1:0] way_off,
@@ -85,6 +86,7 @@ module hl_pwr #(
   // way power sequencer
   hl_pwr_ways #(
       .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(`HL_NUM_BANKS),
       .WAKE_CYCLES(WAKE_CYCLES)
   ) u_ways (
       .clk(clk),
@@ -97,6 +99,7 @@ module hl_pwr #(
       .sweep_clear(sweep_clear),
       .sweep_ways(sweep_ways),
       .sweep_done(sweep_done),
+      .bank_drained(bank_drained),
       .way_off(way_off),
       .way_sleep(way_sleep),
       .ways_masked(ways_masked)

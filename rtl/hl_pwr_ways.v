@@ -2,6 +2,7 @@
 
 module hl_pwr_ways #(
     parameter NUM_WAYS = 16,
+    parameter NUM_BANKS = `HL_NUM_BANKS,
     parameter WAKE_CYCLES = `HL_RAM_WAKE_CYCLES
 ) (
     input wire clk,
@@ -19,25 +20,29 @@ module hl_pwr_ways #(
     output wire [NUM_WAYS-1:0] sweep_ways,
     input wire sweep_done,
 
+    // banks with no data operation or queued tag write in this cycle
+    input wire [NUM_BANKS-1:0] bank_drained,
+
     // way state toward the banks and the allocation masks
     output wire [NUM_WAYS-1:0] way_off,
     output wire [NUM_WAYS-1:0] way_sleep,
     output wire [NUM_WAYS-1:0] ways_masked
 );
 
-  localparam [2:0] STATE_IDLE = 3'd0;
-  localparam [2:0] STATE_DOWN_REQUEST = 3'd1;
-  localparam [2:0] STATE_DOWN_SWEEP = 3'd2;
-  localparam [2:0] STATE_DOWN_SLEEP = 3'd3;
-  localparam [2:0] STATE_UP_WAKE = 3'd4;
-  localparam [2:0] STATE_UP_REQUEST = 3'd5;
-  localparam [2:0] STATE_UP_CLEAR = 3'd6;
-  localparam [2:0] STATE_FINISH = 3'd7;
+  localparam [3:0] STATE_IDLE = 4'd0;
+  localparam [3:0] STATE_DOWN_REQUEST = 4'd1;
+  localparam [3:0] STATE_DOWN_SWEEP = 4'd2;
+  localparam [3:0] STATE_DOWN_DRAIN = 4'd3;
+  localparam [3:0] STATE_DOWN_SLEEP = 4'd4;
+  localparam [3:0] STATE_UP_WAKE = 4'd5;
+  localparam [3:0] STATE_UP_REQUEST = 4'd6;
+  localparam [3:0] STATE_UP_CLEAR = 4'd7;
+  localparam [3:0] STATE_FINISH = 4'd8;
   localparam WAKE_W = (WAKE_CYCLES > 0) ? $clog2(WAKE_CYCLES + 1) : 1;
   localparam integer WAKE_VALUE = WAKE_CYCLES;
   localparam [WAKE_W-1:0] WAKE_LAST = WAKE_VALUE[WAKE_W-1:0];
 
-  reg [2:0] state_reg;
+  reg [3:0] state_reg;
   reg [NUM_WAYS-1:0] target_reg;
   reg [NUM_WAYS-1:0] down_reg;
   reg [NUM_WAYS-1:0] up_reg;
@@ -45,10 +50,24 @@ module hl_pwr_ways #(
   reg [NUM_WAYS-1:0] sleep_reg;
   reg [NUM_WAYS-1:0] masked_reg;
   reg [WAKE_W-1:0] wake_reg;
+  reg [NUM_BANKS-1:0] drained_reg;
+  reg [NUM_BANKS-1:0] seen_reg;
 
   wire [NUM_WAYS-1:0] start_down = pwr_ways_off & ~off_reg;
   wire [NUM_WAYS-1:0] start_up = off_reg & ~pwr_ways_off;
   wire up_any = up_reg != {NUM_WAYS{1'b0}};
+  wire [NUM_BANKS-1:0] seen_next = seen_reg | drained_reg;
+
+  // samples taken before way_off was set do not count
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drained_reg <= {NUM_BANKS{1'b0}};
+    end else if (state_reg == STATE_DOWN_DRAIN) begin
+      drained_reg <= bank_drained;
+    end else begin
+      drained_reg <= {NUM_BANKS{1'b0}};
+    end
+  end
 
   // Ways going down leave the masks at the start, before their sweep, so that
   // no fill admitted behind a sweep operation can place a line in them.
@@ -62,6 +81,7 @@ module hl_pwr_ways #(
       sleep_reg  <= {NUM_WAYS{1'b0}};
       masked_reg <= {NUM_WAYS{1'b0}};
       wake_reg   <= {WAKE_W{1'b0}};
+      seen_reg   <= {NUM_BANKS{1'b0}};
     end else begin
       case (state_reg)
         STATE_IDLE: begin
@@ -80,8 +100,16 @@ module hl_pwr_ways #(
         STATE_DOWN_SWEEP: begin
           if (sweep_done) begin
             off_reg   <= off_reg | down_reg;
-            state_reg <= STATE_DOWN_SLEEP;
+            seen_reg  <= {NUM_BANKS{1'b0}};
+            state_reg <= STATE_DOWN_DRAIN;
           end
+        end
+        // A read or a queued tag write decided before way_off can still be on its way to the
+        // RAMs of the ways going down. Each bank must show an empty data path and tag write
+        // queue once after way_off is set, and nothing new can target those ways by then.
+        STATE_DOWN_DRAIN: begin
+          seen_reg <= seen_next;
+          if (seen_next == {NUM_BANKS{1'b1}}) state_reg <= STATE_DOWN_SLEEP;
         end
         STATE_DOWN_SLEEP: begin
           sleep_reg <= sleep_reg | down_reg;

@@ -44,6 +44,7 @@ module hl_tag #(
     // way power
     input wire [NUM_WAYS-1:0] way_off,
     input wire [NUM_WAYS-1:0] way_sleep,
+    output wire drained,
 
     // data operations
     output wire dop_valid,
@@ -287,6 +288,8 @@ module hl_tag #(
     end
   endgenerate
 
+  wire wq_empty;
+
   hl_tag_wq #(
       .NUM_SETS(NUM_SETS),
       .NUM_WAYS(NUM_WAYS),
@@ -310,8 +313,11 @@ module hl_tag #(
       .merge_set(set_reg[2]),
       .merge_ways(queue_fwd),
       .merge_entry(queue_entry),
-      .hold(wq_hold)
+      .hold(wq_hold),
+      .empty(wq_empty)
   );
+
+  assign drained = wq_empty && dop_backlog == 4'd0;
 
   // tag arrays, check and forwarding in cycles 1 to 4
 

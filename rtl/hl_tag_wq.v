@@ -37,7 +37,10 @@ module hl_tag_wq #(
     output reg [EN_W-1:0] merge_entry,
 
     // admission hold per half, bit 0 even
-    output reg [1:0] hold
+    output reg [1:0] hold,
+
+    // both halves empty, for the way power drain
+    output wire empty
 );
 
   localparam SLOTS = 2 * DEPTH;
@@ -135,5 +138,7 @@ module hl_tag_wq #(
       end
     end
   end
+
+  assign empty = count_reg[0] == {CNT_W{1'b0}} && count_reg[1] == {CNT_W{1'b0}};
 
 endmodule

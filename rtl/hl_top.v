@@ -352,6 +352,7 @@ module hl_top #(
   wire sweep_clear;
   wire [NUM_WAYS-1:0] sweep_ways;
   wire sweep_done;
+  wire [NUM_BANKS-1:0] bank_drained;
   wire [NUM_WAYS-1:0] pwr_way_off;
   wire [NUM_WAYS-1:0] pwr_way_sleep;
   wire [NUM_WAYS-1:0] ways_masked;
@@ -391,6 +392,7 @@ module hl_top #(
       .sweep_clear(sweep_clear),
       .sweep_ways(sweep_ways),
       .sweep_done(sweep_done),
+      .bank_drained(bank_drained),
       .way_off(pwr_way_off),
       .way_sleep(pwr_way_sleep),
       .ways_masked(ways_masked)
@@ -478,6 +480,7 @@ module hl_top #(
           .mnt_error(mnt_error[b]),
           .way_off(way_off[b*NUM_WAYS+:NUM_WAYS]),
           .way_sleep(way_sleep[b*NUM_WAYS+:NUM_WAYS]),
+          .drained(bank_drained[b]),
           .part_mask(part_mask),
           .zero_en(zero_en),
           .pred_en(pred_en),

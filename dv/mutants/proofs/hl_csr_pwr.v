@@ -170,6 +170,7 @@ module hl_csr_pwr #(
       .sweep_clear(sweep_clear),
       .sweep_ways(sweep_ways),
       .sweep_done(sweep_done),
+      .bank_drained({`HL_NUM_BANKS{1'b1}}),
       .way_off(way_off),
       .way_sleep(way_sleep),
       .ways_masked(ways_masked)

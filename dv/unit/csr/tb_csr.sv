@@ -186,6 +186,7 @@ module tb;
       .sweep_clear(sweep_clear),
       .sweep_ways(sweep_ways),
       .sweep_done(sweep_done),
+      .bank_drained({`HL_NUM_BANKS{1'b1}}),
       .way_off(way_off),
       .way_sleep(way_sleep),
       .ways_masked(ways_masked)
@@ -284,6 +285,7 @@ module tb;
       .sweep_clear(small_sweep_clear),
       .sweep_ways(small_sweep_ways),
       .sweep_done(small_sweep_done),
+      .bank_drained({`HL_NUM_BANKS{1'b1}}),
       .way_off(small_way_off),
       .way_sleep(small_way_sleep),
       .ways_masked(small_ways_masked)
@@ -1130,7 +1132,7 @@ module tb;
 
     // a range of one superblock
     clear_model();
-    base = 32'h0012_3457;
+    base  = 32'h0012_3457;
     limit = base;
     set_range(base, limit);
     start_mnt(2'd2, 1'b1);

@@ -17,6 +17,7 @@ module tb;
   localparam NUM_WAYS = 16;
   localparam WAKE_CYCLES = `HL_RAM_WAKE_CYCLES;
   localparam SWEEP_CYCLES = 20;
+  localparam DRAIN_CYCLES = 12;
   localparam POWER_LIMIT = 200;
 
   localparam [1:0] MODE_DUEL = 2'd0;
@@ -95,6 +96,7 @@ module tb;
   wire [NUM_WAYS-1:0] sweep_ways;
   wire [NUM_WAYS-1:0] way_off;
   wire [NUM_WAYS-1:0] way_sleep;
+  logic [NUM_BANKS-1:0] bank_drained = '1;
   wire [NUM_WAYS-1:0] ways_masked;
 
   hl_pwr #(
@@ -126,10 +128,37 @@ module tb;
       .sweep_clear(sweep_clear),
       .sweep_ways(sweep_ways),
       .sweep_done(sweep_done),
+      .bank_drained(bank_drained),
       .way_off(way_off),
       .way_sleep(way_sleep),
       .ways_masked(ways_masked)
   );
+
+  // Bank 2 keeps operations in its data path for DRAIN_CYCLES cycles after every sweep, and no
+  // way may sleep before each bank has been seen empty with way_off already set.
+  logic [NUM_BANKS-1:0] drain_seen = '0;
+  logic [NUM_WAYS-1:0] off_before = '0;
+  int drain_left = 0;
+  int drain_waits = 0;
+
+  always @(negedge clk) begin
+    bank_drained = '1;
+    if (drain_left > 0) begin
+      drain_left--;
+      bank_drained[2] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    off_before <= way_off;
+    if (rst_n && sweep_done) drain_left <= DRAIN_CYCLES;
+    if ((way_off & ~off_before) != '0) drain_seen <= bank_drained;
+    else drain_seen <= drain_seen | bank_drained;
+    if (rst_n && (way_sleep & ~sleep_before) != '0) begin
+      drain_waits <= drain_waits + 1;
+      if (drain_seen != '1) report("way put to sleep before every bank drained its data path");
+    end
+  end
 
   // way power, with a generator model that completes each sweep after SWEEP_CYCLES
   reg sweep_done = 1'b0;
@@ -639,6 +668,7 @@ module tb;
              clear_cycle - wake_cycle);
 
     power_change(16'h0000);
+    if (drain_waits != 1) report($sformatf("%0d drained power-downs, expected 1", drain_waits));
   endtask
 
   initial begin
