@@ -154,3 +154,29 @@ targets (``make test-NAME``).
        leaders enable fewer macros.
      - ``top_pred_duel_macros`` (4x lines that fit either way keep
        compression on by the macro count) and ``make buffers-2mib``
+   * - V3
+     - A read hit of a clean line in the last set of a way going down waits in
+       its bank's data queue behind partial writes that hold one macro column.
+       The sweep operation of that set drops the line with no victim, the power
+       change completes, and the way sleeps about nine cycles after the read's
+       tag decision. The read then reaches a sleeping macro and returns an
+       older output with good ECC and OKAY.
+     - high
+     - ``way_sleep`` is set only after every bank has been seen drained once
+       with ``way_off`` set: tag write queues, owed data operations, the
+       operation queue and the data queue and stages all empty in one cycle.
+     - ``top_pwr_drain_backlog`` with ``hl_data_chk`` (no macro access to a
+       way in ``way_sleep``, in every simulation), and ``pwr_unit``, which
+       holds one bank busy after the sweep. The top-level test passed before
+       the fix as well, because its data queue never held more than three
+       operations, so it does not show the failing timing
+   * - V9
+     - The last sweep operation of a power-down makes its tag write while
+       cycle 1 reads the same half, so the write is queued. Reads of that half
+       in every cycle keep it queued, the way sleeps, and the write reaches a
+       sleeping or waking tag RAM. The value is the empty entry, so no data is
+       lost.
+     - low
+     - The drain of V3 includes both tag write queues of every bank.
+     - ``hl_ram_chk`` in every simulation. No test reads one half in every
+       cycle during a power-down

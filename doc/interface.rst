@@ -1054,8 +1054,10 @@ A way is powered down in three steps:
    operation for the way, issued and admitted as for a set and way command, so
    dirty lines reach memory and the way is emptied.
 3. When these operations have completed by the rule for a command, write-backs
-   included, lookups ignore the way. In the next cycle its RAMs are put to sleep
-   and ``PWR_STATUS`` shows it.
+   included, lookups ignore the way. Its RAMs are put to sleep, and
+   ``PWR_STATUS`` shows it, once every read and tag write decided before that
+   point has reached the RAMs. A read that passed before the way's
+   clean-and-invalidate operation therefore returns the cached data.
 
 A way is powered up in three steps:
 

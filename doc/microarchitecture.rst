@@ -1676,6 +1676,9 @@ tag pipeline in the next cycle. The read mux returns the register itself.
      - down sweep
    * - down sweep
      - at completion of the sweep sets ``way_off``
+     - down drain
+   * - down drain
+     - waits until every bank has been drained once
      - down sleep
    * - down sleep
      - sets ``way_sleep``
@@ -1697,10 +1700,25 @@ tag pipeline in the next cycle. The read mux returns the register itself.
 
 The ways going down leave the masks before their sweep starts, because a fill
 admitted behind the sweep operation of its set must not place a line in them.
-``way_sleep`` is set one cycle after ``way_off``, so every lookup that can read
-a sleeping tag RAM already ignores the way. A sweep waits for its write-backs
-like a command, and the data of the last victim is then read out of the way
-before it sleeps.
+A sweep waits for its write-backs like a command, so the data of the last
+victim has been read out of the way by then. Reads and tag writes decided
+before ``way_off`` can still be on their way to the RAMs, because a read hit
+waits in the data path and a tag write in the tag write queue. Completion of
+the sweep does not wait for either. A bank is drained in a cycle in which its
+tag write queues, the data operations owed by its tag pipeline, the operation
+queue between the tag and data units, and the data queue and stages s1 to s3
+are all empty. The down drain state samples this flag of every bank in a
+register, taking no sample from before ``way_off`` was set, and ``way_sleep``
+is set once every bank has been seen drained. Every operation decided after
+``way_off`` is set leaves the way alone, because the way is out of every
+allocation mask and reads as empty, so an older operation is then the only one
+that could reach it. ``way_sleep`` therefore rises at least three cycles after
+``way_off``.
+
+Note that the drain needs a cycle with no data operation in each bank. A bank
+whose data path is busy in every cycle, or whose tag write queue half is read
+in every cycle, postpones ``way_sleep`` and ``PWR_DONE`` for as long as that
+lasts.
 
 The up wake state lasts ``WAKE_CYCLES + 1`` cycles, so the clear sweep is
 requested ``WAKE_CYCLES`` cycles after the first cycle with the sleep pins

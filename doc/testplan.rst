@@ -418,6 +418,13 @@ scope while it arms an injection or settles a result.
        way, each followed by a power-up, under four-port traffic with writes on
        the mix. Every read is checked against the shadow throughout, and memory
        is checked when every way is down
+   * - ``top_pwr_drain_backlog``
+     - with compression off, all four ports mix partial writes to the low sets
+       of bank 0 with reads of clean lines in its last two sets, while each way
+       in turn powers down and up 40 times. Reads are checked against the
+       shadow, and ``hl_data_chk`` fails any macro access to a way in
+       ``way_sleep``. In this run the data queue of bank 0 held at most three
+       operations, so a read still queued when its way sleeps was not reached
    * - ``top_cmp_ecc_4x_extract``
      - a double-bit error in a 4x way found by the read of an extraction, which
        must poison the extracted line and the three other lines of the way, a

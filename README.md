@@ -193,4 +193,5 @@ because their faults did not build when drawn.
 | The Verilator build of the top-level testbench leaves tests out | `top_verilator` and `top_verilator_assert` build the testbench with `HL_TB_BASE_TESTS`, which leaves out the compression, predictor, maintenance and workload tests, because with them the largest C++ file of the build grew to about 100 MB and took over half an hour to compile. Those tests run in the simulator only, so line and branch coverage from Verilator would not see them. |
 | Test run times | On a loaded machine the workload short forms take 95 to 132 s and several maintenance tests 60 to 115 s, above the aim of about a minute per test. At a load average of 15 to 50 on 8 cores, `top_err_random_1` to `_3` took 308, 315 and 130 s, `top_err_inv_range` 159 s, `top_err_inv_set_way` 219 s and `top_err_power` 68 s. Each error injection run simulates about 60,000 cycles. |
 | Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
+| Power-down waits for every bank to drain | After its sweep, a way is put to sleep only once each bank has shown, in one cycle, an empty data path and empty tag write queues (Harstad-LLC microarchitecture, Way power sequencer). A bank kept busy in every cycle postpones the sleep and `PWR_DONE` for as long as the traffic lasts. No test measures the wait. `top_pwr_drain_backlog` passed before this drain was added, because it did not build a data backlog deep enough to reach a sleeping way. |
 | SRAM macro behaviour | The simulation models hold read data until the next read and return old data on a register-file read of the address being written. The Liberty files do not state either. |
