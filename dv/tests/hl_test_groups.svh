@@ -5,3 +5,4 @@
 `include "hl_tests_err.svh"
 `include "hl_tests_wake.svh"
 `include "hl_tests_fixmodel.svh"
+`include "hl_tests_fixpwr.svh"
