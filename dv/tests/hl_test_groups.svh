@@ -3,4 +3,5 @@
 `include "hl_tests_mnt.svh"
 `include "hl_tests_work.svh"
 `include "hl_tests_err.svh"
+`include "hl_tests_fixpoison.svh"
 `include "hl_tests_wake.svh"

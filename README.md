@@ -181,6 +181,7 @@ because their faults did not build when drawn.
 | Timing misses the clock by 307 ps in the synthesis tool's estimate (`make synth`) | The worst path runs from a port's bank request queue through the admission choice into the tag pipeline's cycle-1 registers. The holds added for maintenance operations and full sample queues sit on it. Earlier worst paths were removed in the RTL: the fill buffer's offer (70 ps), now registered, the APB address into the error counters (156 ps), now decoded in the APB setup phase, and the admission choice into the predictor's sample-place counter (128 ps), now registered. Since that run the write data and byte mask no longer pass through the admission choice and reach the tag unit from copies in the cycle after admission (Harstad-LLC microarchitecture, Admission), and full-size synthesis has not been run again. The choice itself still reads the holds and counts of its own cycle, because registering them without a lost cycle needs a view of the second entry of each port's bank queue. A bank synthesized alone (`make synth-hl_bank`) meets the clock in the estimate with +49.0 ps, on a path to `req_ready`, and +30.8 ps before the change, so the unit run does not show the full-size path, which starts in the port. The netlist report before buffering misses by 2,055 ps. Layout, the equivalence check and the gate-level test are not built. |
 | Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another. The write-back rate with compressed victims is not measured. |
 | One double-bit error poisons every victim of a fill | A victim read that finds an uncorrectable error in any macro it enables marks all the lines it reads as poisoned in the write-back. |
+| `top_poison_partial_race` fails (listed in `KNOWN_FAIL`) | A read of a 64 B line with a double-bit error in macro 0 takes its error record, and a partial write of the line from another port decided after it (byte 63 only, no byte, or macro 0 whole) clears the line in that record. The read answers SLVERR but leaves the line unpoisoned, so once macro 0 is rewritten whole a read answers OKAY, where the specification (Error detection, Responses) keeps the line poisoned. Letting only full-line writes, fills, extractions and evictions clear records passes the test but fails `top_poison_older`, which expects a partial write that rewrites the failing macro whole to cancel the poison. |
 | `top_cmp_ecc_4x_extract` fails (listed in `KNOWN_FAIL`) | When the read of an extraction finds a double-bit error in a 4x way, the specification (Error detection) poisons every data line of the way. The extracted line is poisoned, but its three siblings read OKAY and are written back with `m_axi_wuser` clear. An extraction read takes no error record, so its error event opens no poison operation for the way. The tag unit can record it, but the bank's error queue drops the events of extraction reads, and takes a recorded one as a record mismatch. The 2x case of `top_cmp_poison_extract` still only reports the sibling's response. |
 | `top_mnt_power` fails in the reference model at seed 1 | The reset sweep now waits out the RAM wake-up time, which moves the test's traffic by 16 cycles, and the model stops with "maintenance admitted while a miss of line 0x0480000e1 is outstanding". The simulation itself passes. A partial write merged into a no-allocate MSHR 16 cycles after its memory read, a read that allocates merged into the same MSHR 86 cycles later, and the MSHR then read memory again and wrote the line back without a fill. The model keeps the release time of the first memory read, so it takes the read as a new miss that must fill. Seeds 2 and 3 pass. |
 | Narrow memory mix | Of the 256 combinations of line kinds in a superblock, the memory contents mix gives 52, with at most two 16 B lines and one zero line, so tests build full 16 B ways with full-line writes. |
