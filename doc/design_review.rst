@@ -154,3 +154,37 @@ targets (``make test-NAME``).
        leaders enable fewer macros.
      - ``top_pred_duel_macros`` (4x lines that fit either way keep
        compression on by the macro count) and ``make buffers-2mib``
+   * - V4
+     - A 64 B line has a double-bit error in macro 0. A read of it takes its
+       error record, and a partial write from another port (one strobe in
+       byte 63, or none) is admitted a cycle later and clears the line in the
+       read's record. The read fails, the line is not poisoned, and once macro
+       0 is rewritten whole a read returns OKAY instead of SLVERR.
+     - medium
+     - Not applied. Only a full-line write hit, a fill placed in the way, an
+       extraction and an eviction would clear a line in records and poison
+       operations, and S3 would still hold. With that change
+       ``top_poison_older`` fails, because it expects a partial write that
+       rewrites the failing macro whole to cancel the poison, which the
+       interface does not allow (README, known issues).
+     - ``top_poison_partial_race``, which fails
+   * - V5
+     - A read fails in a 4x way whose record holds lines 0 and 1. A fill
+       places line 2 in the free slot before the poison, and the interface
+       said that every data line the way holds when the error is found is
+       poisoned, line 2 included, which the design does not do.
+     - low
+     - The interface now poisons the lines of the way at the failing
+       operation's decision, less those replaced or taken out of the way
+       since, as the error records do.
+     - None, a specification change. The reference model must take the line
+       set of the record
+   * - V8
+     - Sixteen read hits of one bank each find corrected errors in four
+       macros, so 64 data scrubs are queued. A range clean in that bank then
+       waits more than 60 admissible cycles, against one admission in eight.
+     - low
+     - The interface states the exception. Each poison or scrub operation
+       admitted during the wait adds a cycle, and at most 88 are queued or
+       owed when the wait starts.
+     - None, a specification change. No test measures the bound

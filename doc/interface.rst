@@ -332,7 +332,9 @@ and alternate when equal. At each bank the four ports compete by the AxQOS of
 their oldest waiting line request, round robin among equal values. A port that
 has waited ``QOS_WAIT_LIMIT`` cycles at a bank is served ahead of every QoS
 value. Maintenance and internal operations of the bank are served ahead of
-port requests, with one admission slot in eight guaranteed to maintenance.
+port requests, with one admission slot in eight guaranteed to maintenance
+except while poison and scrub operations take those slots (Maintenance
+commands gives the bound).
 
 Responses
 ---------
@@ -885,11 +887,18 @@ A partial write that extracts its line is merged and answered OKAY whatever its
 read finds.
 
 An uncorrectable data error found by a read hit, by a write performed in place
-or by the read of an extraction poisons every data line that its way holds
-when the error is found, the line read included. A double-bit error in one
-macro of a 4x way therefore poisons all four lines. Zero lines of the way keep
-their data in the tag and are not poisoned. Each poisoned line keeps its poison
-through a later extraction and refill unless a full-line write clears it.
+or by the read of an extraction poisons the data lines that its way held when
+the failing operation passed the tag pipeline, the line read included. A
+double-bit error in one macro of a 4x way therefore poisons all four lines.
+Zero lines of the way keep their data in the tag and are not poisoned. A line
+is left out when, between that operation and the poison, a full-line write
+replaced it, or a fill, an extraction or an eviction placed it in the way or
+took it out. A line placed in the way after the failing operation is never
+poisoned by it. A partial write that follows the failing operation does not
+prevent the poison, also when it rewrites the failing macro whole, because a
+partial write to a poisoned line leaves it poisoned. Each poisoned line keeps
+its poison through a later extraction and refill unless a full-line write
+clears it.
 
 Error injection
 ---------------
@@ -989,8 +998,15 @@ no MSHR and no fill-buffer entry remains for its superblock (range) or set
 (set and way). From the moment it waits, new port requests to that superblock
 or set are held behind it. Each bank admits at least one maintenance operation
 in every eight cycles while one is waiting and admissible, also under full
-port load. A command completes when every one of its operations has passed the
-tag pipeline and every write-back that was in the victim buffer one cycle after
+port load, with one exception. Poison and scrub operations are served ahead of
+maintenance, so each one admitted while a maintenance operation waits adds one
+cycle to the eight. When the maintenance operation starts to wait, at most 88
+of them are queued or owed: 8 tag scrubs and 16 data error entries of one
+poison operation and up to four data scrubs each. Only a tag error that these
+operations find in a further set can add to them.
+
+A command completes when every one of its operations has passed the tag
+pipeline and every write-back that was in the victim buffer one cycle after
 the last of them passed has its B response. Memory then holds every line the
 command cleaned and every line evicted before its last operation passed.
 

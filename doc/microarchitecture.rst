@@ -1507,15 +1507,18 @@ poison operation carrying the set, the way, the superblock and the lines that
 were in the way. Poison and scrub operations are admitted ahead of fills.
 
 A poison operation must not mark data written after the failing read. Each
-bank keeps 32 error records. Every data operation with a response (a read hit
-or a write hit) takes the next record at its decision, in decision order, and
-the bank attaches that record's index to the operation as it leaves the tag
-pipeline, in the same order. The index travels with the operation through the
-data-operation queues and ``hl_data`` and comes back with each of its error
-events. Every decision that writes data of a line (a write hit, full or
-partial, or a fill placed in the way) clears that line in every record and in
-every queued poison operation for the same set and way. The record of the
-deciding operation itself is not cleared.
+bank keeps 32 error records. Every read hit, write hit and extraction read takes
+the next record at its decision, in decision order, and the bank attaches that
+record's index to the operation as it leaves the tag pipeline, in the same
+order. The index travels with the operation through the data-operation queues
+and ``hl_data`` and comes back with each of its error events.
+
+Every decision that writes data of a line (a write hit, full or partial, or a
+fill placed in the way) clears that line in every record and in every queued
+poison operation for the same set and way. The record of the deciding
+operation itself is not cleared. Note that a partial write hit clears the line
+also when it leaves the failing macro untouched, so an older failing read
+leaves that line unpoisoned, against the interface (README, known issues).
 
 The first uncorrectable event of an operation queues exactly one poison
 operation, whose mask is the set of lines still left in that operation's own
@@ -1536,10 +1539,11 @@ go into the entry opened by the first. An uncorrectable event gives the entry
 its poison operation and mask, and each corrected macro adds a scrub of that
 macro. The entry is admitted as its poison operation first and then as one
 data scrub per corrected macro, lowest macro first, and leaves the queue with
-its last operation. Only operations with an error record (read hits and write
-hits) open entries. A victim read or an extraction read queues nothing,
-because its lines have left the way at its decision. Tag scrubs are admitted
-ahead of the data error queue.
+its last operation. Only operations with an error record (read hits, write
+hits and extraction reads) open entries. The poison operation of an extraction
+read marks the lines left in the way. A victim read queues nothing, because its
+lines have left the way at its decision. Tag scrubs are admitted ahead of the
+data error queue.
 
 No operation is admitted unless every place it may fill is held for it, so
 neither queue can overflow. The places are held as follows.
