@@ -42,7 +42,10 @@ module hl_tag_chk #(
     input logic [2:0] log_mnt,
     input logic [`HL_LINES_PER_SB-1:0] log_wb,
     input logic [`HL_RESULT_W-1:0] log_result,
-    input logic [3:0] log_way
+    input logic [3:0] log_way,
+    input logic [`HL_MASK_W-1:0] wmask5,
+    input logic extract5,
+    input logic dw_valid
 );
 
   localparam LINES = `HL_LINES_PER_SB;
@@ -225,6 +228,12 @@ module hl_tag_chk #(
       log_wb
   ));
 
+  // a full-line write hit clears its line in older records and poison operations
+  wire write_hit5 = log_valid && log_op == `HL_OP_WRITE && log_result == `HL_RESULT_HIT && !extract5;
+
+  a_full_write_clears_records :
+  assert property (@(posedge clk) disable iff (!rst_n) write_hit5 && (&wmask5) |-> dw_valid);
+
 endmodule
 
 bind hl_tag hl_tag_chk #(
@@ -265,5 +274,8 @@ bind hl_tag hl_tag_chk #(
     .log_mnt(u_log.log_mnt),
     .log_wb(u_log.log_wb),
     .log_result(u_log.log_result),
-    .log_way(u_log.log_way)
+    .log_way(u_log.log_way),
+    .wmask5(wmask_reg[5]),
+    .extract5(mq_extract),
+    .dw_valid(dw_valid)
 );
