@@ -3,6 +3,7 @@
 `include "hl_tests_mnt.svh"
 `include "hl_tests_work.svh"
 `include "hl_tests_err.svh"
+`include "hl_tests_fixpoison.svh"
 `include "hl_tests_wake.svh"
 `include "hl_tests_fixmodel.svh"
 `include "hl_tests_fixpwr.svh"
