@@ -39,9 +39,9 @@ crossbar (`hl_xbar_rsp`) to the ports.
 | `rtl/` | Verilog-2005 RTL, `hl_top.f` file list, `hl_defs.vh` shared definitions |
 | `rtl/macros/` | behavioral models of the ASAP7 SRAM macros, simulation only |
 | `include/hl_regs.h` | register header for software |
-| `dv/` | testbench, bound checkers, unit tests, reference model, protocol models |
+| `dv/` | testbench, bound checkers, unit tests, reference model, protocol models, proofs (`dv/formal`), netlist checks (`dv/gate`) |
 | `doc/` | specification (`interface.rst`), `microarchitecture.rst`, `verification.rst`, `design_review.rst` |
-| `syn/` | constraints |
+| `syn/` | constraints, and the layout settings, constraints and report check in `syn/pnr` |
 | `tools/` | tool-specific make include and scripts, see `tools/README.rst` |
 
 ## Build and test
@@ -91,11 +91,12 @@ synthesis tool and their options are set in `tools/tools.mk`, and
   compression off and `CTRL.ZERO_EN` turns zero detection off.
 - Two AXI4 master ports with a victim buffer, a write-back hazard table and
   the poison flag on `m_axi_wuser`.
-- Error handling as specified, except the poison of the other lines of a way
-  whose extraction read fails (known issues): corrected and uncorrectable tag and data errors,
+- Error handling as specified: corrected and uncorrectable tag and data errors,
   poison and scrub operations that find their line through the failing
-  operation's own error record, memory read and write errors, the error log,
-  error injection and the interrupt.
+  operation's own error record (extraction reads included), internal
+  operation queues with a place held for every operation before admission,
+  memory read and write errors, the error log, error injection and the
+  interrupt. A partial write racing the poison of its line is a known issue.
 - A signature predictor per bank (`hl_pred`) that replays a greedy
   compressed Belady over sampled sets and gives the insertion and promotion
   RRPV of every fill and hit, and set dueling per bank (`hl_pwr`) that turns
