@@ -4,3 +4,4 @@
 `include "hl_tests_work.svh"
 `include "hl_tests_err.svh"
 `include "hl_tests_wake.svh"
+`include "hl_tests_fixdata.svh"

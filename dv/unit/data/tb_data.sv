@@ -557,8 +557,8 @@ module tb;
       @(posedge clk);
       waited++;
       if (waited > 5000) begin
-        $error("outputs missing: %0d responses, %0d victims, %0d events, %0d records", rsp_q.size(),
-               vic_q.size(), event_q.size(), done_q.size());
+        $error("outputs missing: %0d responses, %0d victims, %0d events, %0d records",
+               rsp_q.size(), vic_q.size(), event_q.size(), done_q.size());
         errors++;
         rsp_q.delete();
         vic_q.delete();
@@ -757,8 +757,8 @@ module tb;
   // two reads of one way in flight, only the younger or only the older failing: the events
   // carry the failing read's record and the clean read returns its own
   task automatic test_record_pairs();
-    int set = random_set();
-    int way = random_way();
+    int  set = random_set();
+    int  way = random_way();
     op_t op;
     send(make_op(WRITE, set, way));
     wait_idle();
@@ -804,6 +804,35 @@ module tb;
       end
       send(make_op(WRITE, set, 0));
       wait_idle();
+    end
+  endtask
+
+  // A scrub of a corrected macro rewrites it two cycles after issue. A full write of the same
+  // macro issued in the next cycle or the one after must not be undone by that late write.
+  task automatic test_scrub_write();
+    op_t op;
+    int  set = set_pool[$];
+    rate = 100;
+    for (int gap = 0; gap < 3; gap++) begin
+      for (int backlog = 0; backlog < 2; backlog++) begin
+        int way = (gap + backlog) % NUM_WAYS;
+        inject(one_bit(), make_op(WRITE, set, way), 1'b0);
+
+        // reads of another set make the queue issue back to back
+        if (backlog != 0) begin
+          for (int i = 0; i < 4; i++) send(make_op(READ, set_pool[0], i % NUM_WAYS));
+        end
+
+        op = make_op(SCRUB, set, way);
+        op.macro_mask = 4'b0001;
+        send(op);
+        for (int i = 0; i < gap; i++) send(make_op(READ, set_pool[0], i % NUM_WAYS));
+        op = make_op(WRITE, set, way);
+        op.respond = backlog != 0;
+        send(op);
+        send(make_op(READ, set, way));
+        wait_idle();
+      end
     end
   endtask
 
@@ -869,6 +898,7 @@ module tb;
     test_latency();
     test_alignment();
     test_errors();
+    test_scrub_write();
     test_record_pairs();
     test_event_room();
     seed_errors(8);
