@@ -154,3 +154,41 @@ targets (``make test-NAME``).
        leaders enable fewer macros.
      - ``top_pred_duel_macros`` (4x lines that fit either way keep
        compression on by the macro count) and ``make buffers-2mib``
+   * - V1
+     - A read hit finds a single-bit error in macro 0 and queues a data scrub.
+       The scrub issues to the data arrays in cycle ``c`` and a full-line
+       write of the same line in ``c+1``. The specification held a later
+       operation only behind a partial write in s1, so the write fills macro 0
+       in ``c+2`` and the scrub's rewrite of the old corrected data follows in
+       ``c+3``.
+     - high
+     - Every late write, a partial write or a data scrub, holds a later
+       operation on its macros in the same set and way while it is in s1
+       (Data arrays, Partial writes). The RTL already held it.
+     - ``data_unit`` (scrub then full write at gaps of 0 to 2 issues, with
+       and without a backlog) and ``top_fixdata_scrub_write``. Both fail with
+       the hold limited to partial writes
+   * - V6
+     - Partial writes to one macro column keep the data-operation queue's
+       places owed. A data scrub, which outranks every source and reserved no
+       data operation in the specification, is admitted and pushes into a
+       full queue that the tag pipeline cannot stall.
+     - medium
+     - A data scrub reserves one data operation at admission and waits while
+       none is free (Admission). The queue drains without admission, so no
+       deadlock follows. The RTL already reserved it, and ``a_dop_claim`` now
+       bounds the count.
+     - ``top_fixdata_scrub_queue``. ``a_dop_claim`` fails in it when data
+       scrubs reserve nothing, and ``a_dopq`` does not, because the queue
+       peaks at six
+   * - V11
+     - The Admission text gave the data-operation queue's size, bypass and
+       count of cycles 1 to 4 as if they described the tag scrub queue, whose
+       count covers cycles 1 to 5. A checker written from it allows nine
+       places.
+     - low
+     - Admission lists the places of each source in a table and describes the
+       data-operation queue on its own. The tag scrub count is given only in
+       Internal operation queues.
+     - Document review. ``a_iq_tag_claim`` counts the admissions of cycles 1
+       to 5 (``HL_TAG_WRITE_STAGE``)

@@ -332,17 +332,42 @@ Admission
 
 Sources are served in this order: poison and scrub operations, fills from the
 fill buffer, maintenance operations, and port requests by AxQOS with round robin
-among equals and promotion after ``QOS_WAIT_LIMIT`` cycles. A port request is
-admitted only when it can reserve one MSHR, one read target, one place in the
-response queue, one error record and one place in each of the two internal
-operation queues (see Errors), and a place in the bank's
-data-operation queue. Fills and maintenance operations reserve a place in the
-tag scrub queue. That queue
-holds eight operations, passes them to the data arrays while ``dq_ready`` is
-high and is bypassed when empty. Admission counts against it the operations
-reserved in cycles 1 to 4, the tag pipeline's backlog and the queue itself. A
-fill reserves four victim-buffer entries and two data operations. Reservations
-not used are returned at the decision.
+among equals and promotion after ``QOS_WAIT_LIMIT`` cycles. An operation is
+admitted only when it can reserve every place it may fill, as listed below.
+Reservations not used are returned at the decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Places reserved at admission
+   * - port request
+     - one MSHR, one read target, one place in the response queue, one error
+       record, one place in each of the two internal operation queues and one
+       data operation
+   * - fill
+     - four victim-buffer entries, one place in the tag scrub queue and two
+       data operations
+   * - maintenance operation
+     - four victim-buffer entries, one place in the tag scrub queue and one
+       data operation
+   * - data scrub
+     - one data operation
+   * - poison operation, tag scrub
+     - none
+
+The places in the two internal operation queues are counted as Internal
+operation queues describes.
+
+Data operations leave the tag pipeline in decision order into the bank's
+data-operation queue. The queue holds eight operations, passes them to the data
+arrays while ``dq_ready`` is high and is bypassed when empty. Admission counts
+against it the data operations reserved by the operations in cycles 1 to 4,
+those decided and still held in the tag pipeline's backlog, and those in the
+queue. The count is formed from registers and never exceeds eight, which
+``a_dop_claim`` in the bank checker asserts. A data scrub waits while no place
+is free, even though it outranks every other source. The data arrays drain the
+queue without any admission, so the wait always ends.
 
 The choice names its source and carries only the narrow fields of the
 operation (kind, set, line address, port, index, signature, fill and
@@ -727,10 +752,14 @@ Partial writes
 --------------
 
 A write that covers only part of a macro reads that macro in s1, merges the
-new bytes in s2 and writes the macro in s3. A later operation that touches one
-of those macros in the same set and way is held while the partial write is in
-s1. Any operation that touches a macro column is held while a late write of
-that column is in s2, because both would reach the column in the same cycle.
+new bytes in s2 and writes the macro in s3. A data scrub also reads its macros
+in s1 and rewrites in s3 each macro that its check corrected. Both are late
+writes. A later operation that touches a macro of a late write in the same set
+and way is held while the late-writing operation is in s1. Without that hold a
+write of whole macros issued one cycle after a scrub would write the macro in
+s1 and then be overwritten with the old data that the scrub corrected. Any
+operation that touches a macro column is held while a late write of that column
+is in s2, because both would reach the column in the same cycle.
 That hold uses the late-write mask from before the error check, to keep the
 check off the issue path, so a late write cancelled by an uncorrectable error
 still holds its columns for one cycle. The same mask selects the address and

@@ -5,6 +5,7 @@ module hl_bank_chk #(
     parameter VB_ENTRIES = 16,
     parameter IQ_TAG_DEPTH = 8,
     parameter IQ_DATA_DEPTH = 16,
+    parameter DOPQ_DEPTH = 8,
     parameter RSP_CNT_W = $clog2(RSPQ_DEPTH + 1),
     parameter VB_CNT_W = $clog2(VB_ENTRIES + 1),
     parameter IQ_TAG_CNT_W = $clog2(IQ_TAG_DEPTH + 1),
@@ -36,6 +37,7 @@ module hl_bank_chk #(
     input logic rspq_overflow,
     input logic errq_overflow,
     input logic dopq_overflow,
+    input logic [4:0] dop_claim,
     input logic iq_overflow,
     input logic [IQ_TAG_CNT_W:0] iq_tag_claim,
     input logic [IQ_DATA_CNT_W:0] iq_data_claim,
@@ -152,6 +154,10 @@ module hl_bank_chk #(
   a_dopq :
   assert property (@(posedge clk) disable iff (!rst_n) !dopq_overflow);
 
+  // data operations owed to the data-operation queue, data scrubs included
+  a_dop_claim :
+  assert property (@(posedge clk) disable iff (!rst_n) dop_claim <= DOPQ_DEPTH);
+
   a_iq :
   assert property (@(posedge clk) disable iff (!rst_n) !iq_overflow);
 
@@ -177,7 +183,8 @@ bind hl_bank hl_bank_chk #(
     .RSPQ_DEPTH(RSPQ_DEPTH),
     .VB_ENTRIES(VB_ENTRIES),
     .IQ_TAG_DEPTH(IQ_TAG_DEPTH),
-    .IQ_DATA_DEPTH(IQ_DATA_DEPTH)
+    .IQ_DATA_DEPTH(IQ_DATA_DEPTH),
+    .DOPQ_DEPTH(DOPQ_DEPTH)
 ) u_bank_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -205,6 +212,7 @@ bind hl_bank hl_bank_chk #(
     .rspq_overflow(rspq_overflow),
     .errq_overflow(errq_overflow),
     .dopq_overflow(dopq_overflow),
+    .dop_claim(u_adm.dop_owed),
     .iq_overflow(iq_overflow),
     .iq_tag_claim(iq_tag_claim),
     .iq_data_claim(iq_data_claim),
