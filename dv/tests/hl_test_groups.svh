@@ -7,3 +7,4 @@
 `include "hl_tests_wake.svh"
 `include "hl_tests_fixmodel.svh"
 `include "hl_tests_fixpwr.svh"
+`include "hl_tests_fixdata.svh"
