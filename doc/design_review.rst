@@ -267,7 +267,7 @@ targets (``make test-NAME``).
        operation on its macros in the same set and way while it is in s1
        (Data arrays, Partial writes). The RTL already held it.
      - ``data_unit`` (scrub then full write at gaps of 0 to 2 issues, with
-       and without a backlog) and ``top_fixdata_scrub_write``. Both fail with
+       and without a backlog) and ``top_scrub_write``. Both fail with
        the hold limited to partial writes
    * - V6
      - Partial writes to one macro column keep the data-operation queue's
@@ -279,7 +279,7 @@ targets (``make test-NAME``).
        none is free (Admission). The queue drains without admission, so no
        deadlock follows. The RTL already reserved it, and ``a_dop_claim`` now
        bounds the count.
-     - ``top_fixdata_scrub_queue``. ``a_dop_claim`` fails in it when data
+     - ``top_scrub_queue``. ``a_dop_claim`` fails in it when data
        scrubs reserve nothing, and ``a_dopq`` does not, because the queue
        peaks at six
    * - V11

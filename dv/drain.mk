@@ -1,9 +1,9 @@
-FIXPWR_TESTS := top_pwr_drain_backlog
+DRAIN_TESTS := top_pwr_drain_backlog
 
-TESTS += $(FIXPWR_TESTS)
+TESTS += $(DRAIN_TESTS)
 
 
-.PHONY: $(addprefix test-,$(FIXPWR_TESTS))
+.PHONY: $(addprefix test-,$(DRAIN_TESTS))
 
 test-top_pwr_drain_backlog:
 	@$(call top_test,top_pwr_drain_backlog,$(TOP_SMALL),pwr-drain-backlog,16,4,+seed=7)

@@ -1,37 +1,37 @@
 // data scrubs of bank 0 followed within two cycles by a port write to the scrubbed line, and
 // issues of bank 0 held by a data scrub in s1 alone
 int fixdata_meetings;
-int fixdata_scrub_holds;
-bit fixdata_scrub_reg[2];
-line_addr_t fixdata_scrub_line_reg[2];
+int scrub_holds;
+bit scrub_reg[2];
+line_addr_t scrub_line_reg[2];
 
 always @(posedge clk) begin
   if (!rst_n) begin
-    fixdata_scrub_reg <= '{1'b0, 1'b0};
+    scrub_reg <= '{1'b0, 1'b0};
   end else begin
     if (u_dut.g_bank[0].u_bank.u_adm.port_go &&
         u_dut.g_bank[0].u_bank.u_adm.adm_kind == `HL_OP_WRITE) begin
       for (int age = 0; age < 2; age++) begin
-        if (fixdata_scrub_reg[age] &&
-            fixdata_scrub_line_reg[age] == u_dut.g_bank[0].u_bank.u_adm.adm_line_addr)
+        if (scrub_reg[age] &&
+            scrub_line_reg[age] == u_dut.g_bank[0].u_bank.u_adm.adm_line_addr)
           fixdata_meetings++;
       end
     end
     if (u_dut.g_bank[0].u_bank.u_data.s1_hazard && !u_dut.g_bank[0].u_bank.u_data.s3_hazard &&
         u_dut.g_bank[0].u_bank.u_data.s1_kind_reg == `HL_DOP_SCRUB)
-      fixdata_scrub_holds++;
-    fixdata_scrub_reg[0] <= u_dut.g_bank[0].u_bank.u_adm.iq_go &&
+      scrub_holds++;
+    scrub_reg[0] <= u_dut.g_bank[0].u_bank.u_adm.iq_go &&
         u_dut.g_bank[0].u_bank.u_adm.adm_kind == `HL_OP_SCRUB_DATA;
-    fixdata_scrub_line_reg[0] <= u_dut.g_bank[0].u_bank.u_adm.adm_line_addr;
-    fixdata_scrub_reg[1] <= fixdata_scrub_reg[0];
-    fixdata_scrub_line_reg[1] <= fixdata_scrub_line_reg[0];
+    scrub_line_reg[0] <= u_dut.g_bank[0].u_bank.u_adm.adm_line_addr;
+    scrub_reg[1] <= scrub_reg[0];
+    scrub_line_reg[1] <= scrub_line_reg[0];
   end
 end
 
 // fullness of the data-operation queue of bank 0, and cycles in which a data scrub waits with
 // every place of that queue owed
 int fixdata_dopq_peak;
-int fixdata_scrub_waits;
+int scrub_waits;
 
 always @(posedge clk) begin
   if (rst_n) begin
@@ -40,14 +40,14 @@ always @(posedge clk) begin
     if (u_dut.g_bank[0].u_bank.u_adm.iq_valid &&
         u_dut.g_bank[0].u_bank.u_adm.iq_kind == `HL_OP_SCRUB_DATA &&
         u_dut.g_bank[0].u_bank.u_adm.dop_owed >= 8)
-      fixdata_scrub_waits++;
+      scrub_waits++;
   end
 end
 
 // A read hit finds a single-bit error in macro 0 and queues its scrub. A full-line write of the
 // same line arrives from another port after a swept delay, and a later read must see its data.
 // The error is written by a partial write of macro 0, so that only that macro is scrubbed.
-task automatic fixdata_scrub_write(int set, int tag, int delay);
+task automatic scrub_write(int set, int tag, int delay);
   addr_t line;
   txn r;
   txn w;
@@ -70,16 +70,16 @@ task automatic fixdata_scrub_write(int set, int tag, int delay);
   clear_errors();
 endtask
 
-task automatic test_fixdata_scrub_write();
+task automatic test_scrub_write();
   start();
   fixdata_meetings = 0;
-  fixdata_scrub_holds = 0;
+  scrub_holds = 0;
   for (int delay = 0; delay < 32; delay++)
-    fixdata_scrub_write(1 + delay % (NUM_SETS - 1), 600 + delay, delay);
-  $display("MEASURE fixdata_scrub_write meetings %0d holds_by_scrub_in_s1 %0d", fixdata_meetings,
-           fixdata_scrub_holds);
+    scrub_write(1 + delay % (NUM_SETS - 1), 600 + delay, delay);
+  $display("MEASURE scrub_write meetings %0d holds_by_scrub_in_s1 %0d", fixdata_meetings,
+           scrub_holds);
   if (fixdata_meetings == 0) fail("no write was admitted within two cycles of a data scrub");
-  if (fixdata_scrub_holds == 0) fail("no operation was held by a data scrub in s1 alone");
+  if (scrub_holds == 0) fail("no operation was held by a data scrub in s1 alone");
   wait_memory_quiet();
   final_readback();
 endtask
@@ -87,7 +87,7 @@ endtask
 // Partial writes from every port to macro 0 of a line of its own hold the data arrays on the
 // column, so every place of the data-operation queue is owed, while four read hits of another set
 // leave sixteen data scrubs in the error queue. The bank checker fails on a push into a full data-operation queue.
-task automatic test_fixdata_scrub_queue();
+task automatic test_scrub_queue();
   addr_t hot[PORTS];
   addr_t line;
   txn t[$];
@@ -116,13 +116,13 @@ task automatic test_fixdata_scrub_queue();
     tick(100);
     clear_errors();
   end
-  $display("MEASURE fixdata_scrub_queue dopq_peak %0d scrub_wait_cycles %0d", fixdata_dopq_peak,
-           fixdata_scrub_waits);
-  if (fixdata_scrub_waits == 0)
+  $display("MEASURE scrub_queue dopq_peak %0d scrub_wait_cycles %0d", fixdata_dopq_peak,
+           scrub_waits);
+  if (scrub_waits == 0)
     fail("no data scrub waited while the data-operation queue was owed");
   final_readback();
 endtask
 
 // dispatch
-`HL_TB_TEST("fixdata-scrub-write", test_fixdata_scrub_write())
-`HL_TB_TEST("fixdata-scrub-queue", test_fixdata_scrub_queue())
+`HL_TB_TEST("scrub-write", test_scrub_write())
+`HL_TB_TEST("scrub-queue", test_scrub_queue())
