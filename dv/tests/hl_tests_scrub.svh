@@ -1,6 +1,6 @@
 // data scrubs of bank 0 followed within two cycles by a port write to the scrubbed line, and
 // issues of bank 0 held by a data scrub in s1 alone
-int fixdata_meetings;
+int scrub_meetings;
 int scrub_holds;
 bit scrub_reg[2];
 line_addr_t scrub_line_reg[2];
@@ -14,7 +14,7 @@ always @(posedge clk) begin
       for (int age = 0; age < 2; age++) begin
         if (scrub_reg[age] &&
             scrub_line_reg[age] == u_dut.g_bank[0].u_bank.u_adm.adm_line_addr)
-          fixdata_meetings++;
+          scrub_meetings++;
       end
     end
     if (u_dut.g_bank[0].u_bank.u_data.s1_hazard && !u_dut.g_bank[0].u_bank.u_data.s3_hazard &&
@@ -30,13 +30,13 @@ end
 
 // fullness of the data-operation queue of bank 0, and cycles in which a data scrub waits with
 // every place of that queue owed
-int fixdata_dopq_peak;
+int scrub_dopq_peak;
 int scrub_waits;
 
 always @(posedge clk) begin
   if (rst_n) begin
-    if (u_dut.g_bank[0].u_bank.dopq_count > fixdata_dopq_peak)
-      fixdata_dopq_peak = u_dut.g_bank[0].u_bank.dopq_count;
+    if (u_dut.g_bank[0].u_bank.dopq_count > scrub_dopq_peak)
+      scrub_dopq_peak = u_dut.g_bank[0].u_bank.dopq_count;
     if (u_dut.g_bank[0].u_bank.u_adm.iq_valid &&
         u_dut.g_bank[0].u_bank.u_adm.iq_kind == `HL_OP_SCRUB_DATA &&
         u_dut.g_bank[0].u_bank.u_adm.dop_owed >= 8)
@@ -72,13 +72,13 @@ endtask
 
 task automatic test_scrub_write();
   start();
-  fixdata_meetings = 0;
+  scrub_meetings = 0;
   scrub_holds = 0;
   for (int delay = 0; delay < 32; delay++)
     scrub_write(1 + delay % (NUM_SETS - 1), 600 + delay, delay);
-  $display("MEASURE scrub_write meetings %0d holds_by_scrub_in_s1 %0d", fixdata_meetings,
+  $display("MEASURE scrub_write meetings %0d holds_by_scrub_in_s1 %0d", scrub_meetings,
            scrub_holds);
-  if (fixdata_meetings == 0) fail("no write was admitted within two cycles of a data scrub");
+  if (scrub_meetings == 0) fail("no write was admitted within two cycles of a data scrub");
   if (scrub_holds == 0) fail("no operation was held by a data scrub in s1 alone");
   wait_memory_quiet();
   final_readback();
@@ -116,7 +116,7 @@ task automatic test_scrub_queue();
     tick(100);
     clear_errors();
   end
-  $display("MEASURE scrub_queue dopq_peak %0d scrub_wait_cycles %0d", fixdata_dopq_peak,
+  $display("MEASURE scrub_queue dopq_peak %0d scrub_wait_cycles %0d", scrub_dopq_peak,
            scrub_waits);
   if (scrub_waits == 0)
     fail("no data scrub waited while the data-operation queue was owed");
