@@ -2157,9 +2157,18 @@ Verilator runs
 
 Every top-level test also runs in Verilator as ``NAME_verilator``, with
 assertions on, the same plusargs and seed as in the simulator, and the same
-checks of its operation log by the reference model. ``make test`` runs both
-forms. ``TOP_RUNNER=verilator`` selects Verilator inside ``top_test`` and the
-workload runs, and ``make test-NAME_verilator`` sets it.
+checks of its operation log by the reference model. ``TOP_RUNNER=verilator``
+selects Verilator inside ``top_test`` and the workload runs, and
+``make test-NAME_verilator`` sets it.
+
+``make test`` runs the Verilator forms of ``TOP_VERILATOR_CI`` alone
+(``top_regs``, ``top_reset``, ``top_first_access``, ``top_bursts``,
+``top_order``, ``top_random_1``, ``top_victim_poison`` and
+``top_poison_race``), from one build of the common tests at 16 sets, 4 ways
+and 4 MSHRs in ``build/verilator-ci``, because the builds with every test group
+do not fit the time of CI. ``make test VERILATOR_SCOPE=all`` runs the form of
+every top-level test from the builds below, in ``build/verilator-all``. That
+scope has not been run to its end.
 
 Builds
 ------
@@ -2173,7 +2182,7 @@ about 170,000 lines, and ``--output-split`` spreads the functions over about
 200 files that compile in parallel.
 
 Verilator fixes the parameters at build time, so there is one build for each
-size that a test uses, in ``build/verilator/SIZE``. A build holds the common
+size that a test uses, in ``build/verilator-all/SIZE``. A build holds the common
 tests of ``dv/tests/hl_tests.svh`` and the groups that its size needs. The
 groups of the predictor, maintenance and workload tests use helpers of the
 compression group, so they are built with it.

@@ -49,23 +49,30 @@ crossbar (`hl_xbar_rsp`) to the ports.
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
-`.ci/run` installs what is missing, checks that every tool is on the path and
-runs that command, in about 16 minutes on 8 cores. `make help` lists the other targets. The simulator, the
-synthesis tool and their options are set in `tools/tools.mk`, and
-`tools/README.rst` lists the tool versions and which tool runs each step.
+`.ci/run` installs what is missing (SciPy among it), checks that every tool is
+on the path and runs that command, in about @CITIME@ minutes on 8 cores.
+`make help` lists the other targets. The simulator, the synthesis tool, the
+router, the equivalence checker and their options are set in `tools/tools.mk`,
+and `tools/README.rst` lists the tool versions and which tool runs each step.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/hl_top.f` at the full size and at 2 sets, 4 ways, 2 MSHRs, waivers in `rtl/lint/hl_top.vlt` |
-| `make test` | every unit and top-level test in parallel, ending with an `N passed, N failed` line |
+| `make test` | every unit and top-level test in the simulator, every unit test and eight top-level tests also in Verilator (`NAME_verilator`), in parallel, ending with an `N passed, N failed` line |
+| `make test VERILATOR_SCOPE=all` | the same with the Verilator form of every top-level test, from one Verilator build per size with every test group, outside CI |
 | `make elab` | synthesis read of the whole design, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make mutants` | planted faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its test |
+| `make formal` | the five SymbiYosys proofs of `dv/formal` at 2 sets, 4 ways and 2 MSHRs, one line per property, failing on a failed or undecided proof not listed as a known issue |
+| `make mutants` | planted faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its test, with the equivalence proof of a listed survivor |
+| `make mutant-proofs` | the equivalence proofs of the proven planted faults alone |
+| `make coverage` | line and branch coverage of the RTL merged from the Verilator runs, per file and in total, failing under 90% of lines or branches or when a run left no data, and the cover bins never hit; with `VERILATOR_SCOPE=all` over every top-level test, outside CI |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
 | `make synth` | full-size synthesis against the ASAP7 slow corner at 1,875 ps, outside CI |
 | `make synth-UNIT`, `make elab-UNIT` | synthesis or synthesis read of one unit alone from `rtl/UNIT.f` (`hl_bank`, `hl_pred`, `hl_pwr`, `hl_csr`, `hl_data`), outside CI |
+| `make pnr`, `make pnr-UNIT` | synthesis, layout of each unit through the router with the flow settings of `syn/pnr`, the report check and the equivalence check of the routed netlist, outside CI |
+| `make gate-synth`, `make gate` | synthesis of the whole block at 2 sets, 4 ways, 2 MSHRs, then `top_smoke` on that netlist and a reset from unknown state, outside CI |
 | `make workloads` | the sixteen synthetic workloads of `dv/tests/cases/workloads/` on the RTL with compression on and off, failing when the mean gain is under 4 points or a run's log disagrees with the reference model, outside CI (about 40 minutes) |
 | `make dueling-incompressible` | all-incompressible traffic (a loop over half the cache with a scan) at the full size, failing when a bank still compresses after 65,536 accesses or mode 0 then makes fewer hits than plain SRRIP, outside CI (about an hour on a loaded machine) |
 | `make buffers-2mib` | successive buffers of half the cache on the 30/40/20/10 mix, failing when compression turns off or read hits enable more than 2.5 macros, outside CI (about 5 minutes) |
@@ -143,47 +150,94 @@ runs use 32 MSHRs).
 | Maintenance operations admitted under full read-hit load while one waits | at least one in eight cycles per bank | one in eight for range operations, 2.3 in eight for set-and-way | `make test-top_mnt_load` |
 
 Full-size synthesis (`make synth`) against the ASAP7 slow corner at 1,875 ps
-gives 2.31 million cells with 1,576 SRAM macros. The synthesis tool's
-placement-aware estimate misses the clock by 307 ps. Its worst path runs from a
-port's bank request queue through admission into the tag pipeline's
-cycle-1 registers (write data and poison line mask), at -129 ps in the
-estimate's path list, and because that path is out of reach the tool relaxes
-the whole clock. Its netlist timing report, taken before any buffering, shows a
-worst slack of -2,055 ps, on high-fanout nets such as the write data into the
-data macros of a bank. Synthesized alone from the same constraints, the
-compressor meets the clock with +373.7 ps (`make synth TOP=hl_cmp`), the
-decompressor with +503.0 ps (`make synth TOP=hl_dcmp`), the predictor with
-+160.7 ps (`make synth-hl_pred`), the power unit (set dueling and the way
-power sequencer) with +267.7 ps (`make synth-hl_pwr`) and the register block
-with its command generator, error log and counters with +101.6 ps
-(`make synth-hl_csr`), the last two as the worst slack of the netlist timing
-report. Layout has not been run.
+gives 2,335,292 cells, 470,664 of them registers, and 1,576 SRAM macros, in
+3.47 mm2. The synthesis tool's placement-aware estimate misses the clock by
+222 ps. Its worst path now runs inside a bank's data arrays, from the stage-2
+way select through the SECDED correction of the macro output into the
+late-write data register (`hl_data`, `ram_wdata_reg`). The earlier worst path
+from a port's bank request queue through the admission choice into the tag
+pipeline no longer appears, because write data and byte masks reach the tag
+unit from copies in the cycle after admission. The netlist timing report, taken
+before any buffering, shows a worst slack of -744 ps (-2,055 ps before the
+macro inputs were registered per group of four ways), from the response
+crossbar's index register into a port's read-order registers. Synthesized alone
+from the same constraints, the compressor meets the clock with +373.7 ps
+(`make synth TOP=hl_cmp`), the decompressor with +503.0 ps
+(`make synth TOP=hl_dcmp`), the predictor with +160.7 ps
+(`make synth-hl_pred`), the power unit with +267.7 ps (`make synth-hl_pwr`),
+the register block with +101.6 ps (`make synth-hl_csr`) and a bank with
++49.0 ps in the estimate (`make synth-hl_bank`).
+
+Layout (`make pnr-UNIT`) was run unit by unit through the router at the slow
+(WC) and fast (BC) corners at 1,875 ps, because the whole block is far past the
+40,000 cells at which a layout is split. Units over that size were laid out at
+reduced sizes. Every unit in the table routed with no DRC violation, no negative
+slack at either corner and a routed netlist proven equal to its RTL. `hl_tag`,
+`hl_data`, `hl_csr`, `hl_bank_iq` and `hl_bank_mnt` were laid out from the RTL
+before this release's changes to them (the split, the macro registers, the
+internal queues and the wake-up wait) and have not been laid out again.
+`doc/verification.rst` (Layout) gives cells, area and settings.
+
+| Unit | Size | Macros | WC setup / hold (ps) | BC setup / hold (ps) | Make target |
+| --- | --- | --- | --- | --- | --- |
+| `hl_pwr` | full | 0 | 467.5 / 79.3 | 976.4 / 35.0 | `make pnr-hl_pwr` |
+| `hl_xbar_rsp` | full | 0 | 575.1 / 76.8 | 867.4 / 20.9 | `make pnr-hl_xbar_rsp` |
+| `hl_cmp` | full | 0 | 407.0 / 74.1 | 495.9 / 31.1 | `make pnr-hl_cmp` |
+| `hl_dcmp` | full | 0 | 296.5 / 73.6 | 445.7 / 29.9 | `make pnr-hl_dcmp` |
+| `hl_pred` | full | 16 | 226.9 / 74.0 | 414.0 / 19.1 | `make pnr-hl_pred` |
+| `hl_port` | `ROB_LINES=16 WR_LINES=4` | 9 | 22.1 / 61.8 | 746.7 / 12.0 | `make pnr-hl_port` |
+| `hl_mshr_fb` | `FILL_ENTRIES=2` | 0 | 223.3 / 68.8 | 417.0 / 18.0 | `make pnr-hl_mshr_fb` |
+| `hl_mshr_tgt` | full | 0 | 185.1 / 70.2 | 667.2 / 22.2 | `make pnr-hl_mshr_tgt` |
+| `hl_csr` | full | 0 | 389.3 / 78.9 | 971.7 / 18.7 | `make pnr-hl_csr` |
+| `hl_tag` | `NUM_SETS=256 NUM_WAYS=4` | 10 | 221.2 / 0.0003 | 826.2 / 0.0003 | `make pnr-hl_tag` |
+| `hl_data` | `NUM_SETS=256 NUM_WAYS=4` | 16 | 26.2 / 55.9 | 804.8 / 19.2 | `make pnr-hl_data` |
+| `hl_wb` | `VB_ENTRIES=8 NUM_MSHRS=2` | 18 | 41.5 / 54.2 | 407.5 / 21.1 | `make pnr-hl_wb` |
+| `hl_bank_iq` | `DEPTH=16` | 0 | 426.8 / 62.3 | 788.0 / 13.2 | `make pnr-hl_bank_iq` |
+| `hl_bank_mnt` | full | 0 | 836.7 / 30.6 | 986.0 / 9.6 | `make pnr-hl_bank_mnt` |
 
 Planted faults (`make mutants`): the table holds 72 drawn rows. Of the 60 that
-still apply, 47 are killed by their tests in the last full run, 11 survivors are
-proven equivalent to the design by SymbiYosys (`make mutant-proofs`), 1 is
-waived with a written reason and 1 survives as a known issue. Nine rows are
-`line-gone` because their lines left the design, and three are `no-build`
-because their faults did not build when drawn.
+still apply, 47 are killed by their tests, 11 survivors are proven equivalent
+to the design by SymbiYosys miters (`make mutant-proofs`), 1 is waived with a
+written reason and 1 survives as a known issue. Nine rows are `line-gone`
+because their lines left the design, and three are `no-build` because their
+faults did not build when drawn.
+
+Formal proofs (`make formal`, at 2 sets, 4 ways and 2 MSHRs per bank, scopes
+and cuts in `doc/verification.rst`, Formal proofs):
+
+| Property | Scope | Result |
+| --- | --- | --- |
+| Each line is resident at most once | `hl_tag` with `hl_repl` | bounded, depth 16 |
+| Every way's lines share one superblock and one class and fit in 64 B | `hl_tag` with `hl_repl` | bounded, depth 16 |
+| A dirty line leaves through exactly one write-back | `hl_wb` | bounded, depth 7 |
+| No two MSHRs own one line | `hl_mshr` | proved (k-induction) |
+| Every request answered once and in order per ID | `hl_port` with a bank stub | bounded, depth 7 |
+| Every request answered within the stated bound | `hl_port` with a bank stub | undecided (known issue) |
 
 ## Known issues
 
 | Issue | Reason or state |
 | --- | --- |
-| Miss bandwidth is 91.4 B per cycle against the target of 128 (`make test-top_miss_bw`) | An MSHR lives about 77 cycles with a 64-cycle memory, so 128 MSHRs carry at most about 106 B per cycle, and the banks' request queues run empty part of the time in that test. |
+| Miss bandwidth is 91.4 B per cycle against the target of 128 (`make test-top_miss_bw`) | An MSHR lives about 77 cycles with a 64-cycle memory, so 128 MSHRs carry at most about 106 B per cycle, and one admission slot per bank serves both the lookup and the fill of every miss. Freeing the MSHR when its data lands in the fill buffer and giving fills their own way into the tag pipeline are not built. |
 | Four workloads lose hit rate with compression | In `make workloads` the mean gain is 19.06 points, but `loop_large_4x` loses 16.03 points, `loop_stride2` 8.69, `scan_loop_even` 7.13 and `scan_loop_stride4` 6.95. The model estimate (`make workloads-estimate`) also shows losses with the predictor. |
 | `make workloads` not run with the reference model | Every long workload run now replays its operation log through the reference model. `make buffers-2mib`, `make milp` and `make dueling-incompressible` were run that way, but `make workloads` was not, so its figures are from counters alone. The workload test does not run in Verilator. |
 | Compressed optimal checked in mode 0 only | `make milp` and `milp_short` compare the hardware with the superblock-homogeneous optimal on runs with `CTRL` 0x0C alone, at 16 and 4 sets, on the sets with the most accesses and hits of each run. `make milp` took 44 minutes at a load average of 35 to 47, and `milp_short` 2.5 minutes at 46, above the aims of about 30 and 2 minutes. |
+| Both dueling hit-rate comparisons are ties | On the half-cache loop with a scan, mode 0 with the predictor and plain SRRIP each hit every loop access once compression is off (36.37% at the full size, 49.90% at 16 sets), so the check can fail but does not show the predictor doing better. |
+| Timing misses the clock by 222 ps in the synthesis tool's estimate (`make synth`) | The worst path runs in a bank's data arrays from the stage-2 way select through the SECDED correction into the late-write data register, which the registered macro inputs put in one stage. The netlist report before buffering misses by 744 ps, from the response crossbar into a port's read-order registers. The admission choice still reads holds and counts formed in its own cycle, because registering them without a lost cycle needs a view of the second entry of each port's bank queue. Earlier worst paths were removed in the RTL: the fill buffer's offer, the APB address into the error counters, the admission choice into the predictor's sample-place counter, and the write data through the admission choice. |
+| Layout covers units, not the block | `hl_repl` does not route (about 2,400 router violations after six iterations). `hl_mshr` is over 40,000 cells at every size tried, so only its fill buffer and target table are laid out. The bank's admission logic and queues and `hl_top` are not laid out, so paths between units are timed only against each unit's port delays. `hl_wb` is 45,153 cells at its reduced size. Seven units pass the equivalence check only with the unknown constants of their RTL left free. The minimum input delay of 0 in the constraints counts against the whole clock tree, and `hl_xbar_rsp` and `hl_wb` need a second hold repair. |
+| Gate-level reset check | `make gate-reset` found `s_axi_rresp` and `s_axi_rlast` unknown after reset while `s_axi_rvalid` was low, from the R output queue's storage, which is not reset. Both are now held at OKAY and low while that queue is empty, and the RTL tests pass, but the netlist was not synthesized and checked again. The model does not run on the netlist in `make gate-smoke`. |
+| Formal proofs are shallow or undecided | Property 4 is proved by induction. Properties 1 and 2 are bounded at depth 16, which covers only the first two or three fills after reset, and properties 3 and 5 at depth 7. The response bound of property 5 is undecided within 180 s and listed in `FORMAL_KNOWN`, and its bank stub answers faster than a bank. Two further MSHR rules do not prove by induction and are checked in simulation only. The proof front end builds registers for the static locals of two functions, which the jobs delete. `a_response_bound` never fired its timing conditions in `top_smoke`. |
+| Coverage not in CI and measured in part | `make coverage` needs every Verilator form, and the six Verilator builds with every test group took about 40 minutes each at two jobs on a loaded machine, so CI runs eight top-level Verilator forms and `make coverage` is outside CI. It has not run to its end with `VERILATOR_SCOPE=all`. From 30 top-level and 10 unit runs it measured 99.6% of lines and 98.8% of branches (`doc/verification.rst`, Coverage), which is not the figure of the whole suite. Branches are counted once per line and arm kind. |
+| Verilator forms | `top_mnt_load_verilator` fails (listed in `KNOWN_FAIL`): after the set-and-way clean of its second phase one byte matches neither acknowledged write. The simulator passes the same test with its own random sequence, because one seed gives different sequences in the two simulators. Of the 85 top-level forms, 30 have run. |
 | Maintenance throughput | A bank takes at most one maintenance operation every three cycles, and a range clean that may need another pass holds the bank's operation register for the whole pass, so a range command costs about 8 cycles per superblock per bank. No make target measures it. |
-| Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible, a poison or scrub operation can take its urgent cycle, and an operation short of victim-buffer credits or queue room waits. `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
-| Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. An invalidate with traffic to its scope (`top_err_inv_range`, `top_err_inv_set_way`) is checked by settling the scope from reads after completion and comparing with the reference model, and the reads made while it runs are checked only against every value their bytes have held. Memory is not compared at an invalidate's completion. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
-| RAM wake-up time | The 16 cycles (`HL_RAM_WAKE_CYCLES`) are the model's figure, because the ASAP7 macros have no sleep pin and state no wake-up time. |
-| No formal proofs, no coverage target | The SymbiYosys proofs and the line and branch coverage target are not written. |
-| Timing misses the clock by 307 ps in the synthesis tool's estimate (`make synth`) | The worst path runs from a port's bank request queue through the admission choice into the tag pipeline's cycle-1 registers. The holds added for maintenance operations and full sample queues sit on it. Earlier worst paths were removed in the RTL: the fill buffer's offer (70 ps), now registered, the APB address into the error counters (156 ps), now decoded in the APB setup phase, and the admission choice into the predictor's sample-place counter (128 ps), now registered. Since that run the write data and byte mask no longer pass through the admission choice and reach the tag unit from copies in the cycle after admission (Harstad-LLC microarchitecture, Admission), and full-size synthesis has not been run again. The choice itself still reads the holds and counts of its own cycle, because registering them without a lost cycle needs a view of the second entry of each port's bank queue. A bank synthesized alone (`make synth-hl_bank`) meets the clock in the estimate with +49.0 ps, on a path to `req_ready`, and +30.8 ps before the change, so the unit run does not show the full-size path, which starts in the port. The netlist report before buffering misses by 2,055 ps. Layout, the equivalence check and the gate-level test are not built. |
+| Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible. Poison and scrub operations outrank it, an operation short of victim-buffer credits or queue room waits, and `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
+| Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. An invalidate with traffic to its scope (`top_err_inv_range`, `top_err_inv_set_way`) is checked by settling the scope from reads after completion and comparing with the reference model, and the reads made while it runs are checked only against every value their bytes have held. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
+| RAM wake-up time | The 16 cycles (`HL_RAM_WAKE_CYCLES`) are the model's figure, because the ASAP7 macros have no sleep pin and state no wake-up time. The wrappers and the power unit take the same define, and nothing checks that they agree. In Verilator the lost words are a seeded pattern, and reads of them are not checked. |
+| Internal operation queues under tag errors | Reads, fills and maintenance operations wait once the tag scrub queue holds three entries, and tag scrubs go before poison operations. Neither the wait nor its cost in throughput is measured. |
+| `top_poison_partial_race` fails (listed in `KNOWN_FAIL`) | A read of a 64 B line with a double-bit error in macro 0 takes its error record, and a partial write of the line from another port decided after it (byte 63 only, no byte, or macro 0 whole) clears the line in that record. The read answers SLVERR but leaves the line unpoisoned, so once macro 0 is rewritten whole a read answers OKAY, where the specification (Error detection, Responses) keeps the line poisoned. Letting only full-line writes, fills, extractions and evictions clear records passes the test but fails `top_poison_older`, which expects a partial write that rewrites the failing macro whole to cancel the poison. |
+| Power-down waits for every bank to drain | After its sweep, a way is put to sleep only once each bank has shown, in one cycle, an empty data path and empty tag write queues (Harstad-LLC microarchitecture, Way power sequencer). A bank kept busy in every cycle postpones the sleep and `PWR_DONE` for as long as the traffic lasts. No test measures the wait. `top_pwr_drain_backlog` passed before this drain was added, because it did not build a data backlog deep enough to reach a sleeping way. |
 | Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another. The write-back rate with compressed victims is not measured. |
 | One double-bit error poisons every victim of a fill | A victim read that finds an uncorrectable error in any macro it enables marks all the lines it reads as poisoned in the write-back. |
-| `top_poison_partial_race` fails (listed in `KNOWN_FAIL`) | A read of a 64 B line with a double-bit error in macro 0 takes its error record, and a partial write of the line from another port decided after it (byte 63 only, no byte, or macro 0 whole) clears the line in that record. The read answers SLVERR but leaves the line unpoisoned, so once macro 0 is rewritten whole a read answers OKAY, where the specification (Error detection, Responses) keeps the line poisoned. Letting only full-line writes, fills, extractions and evictions clear records passes the test but fails `top_poison_older`, which expects a partial write that rewrites the failing macro whole to cancel the poison. |
-| `top_cmp_ecc_4x_extract` fails (listed in `KNOWN_FAIL`) | When the read of an extraction finds a double-bit error in a 4x way, the specification (Error detection) poisons every data line of the way. The extracted line is poisoned, but its three siblings read OKAY and are written back with `m_axi_wuser` clear. An extraction read takes no error record, so its error event opens no poison operation for the way. The tag unit can record it, but the bank's error queue drops the events of extraction reads, and takes a recorded one as a record mismatch. The 2x case of `top_cmp_poison_extract` still only reports the sibling's response. |
 | Narrow memory mix | Of the 256 combinations of line kinds in a superblock, the memory contents mix gives 52, with at most two 16 B lines and one zero line, so tests build full 16 B ways with full-line writes. |
 | Aging follows evictions only | A set ages only when a fill evicts, and adds nothing while any of its lines is at RRPV 7, so a way of four recently hit lines stays resident while cheaper candidates exist. This follows from the placement rules, and the model agrees. |
 | Hits under misses at the target exactly | `make test-top_hit_under_miss` measures 1.000 hits per cycle per bank against a target of 1.0, so one lost cycle fails it. A hit that follows an operation on its own set keeps its MSHR reservation until its decision. |
@@ -191,8 +245,7 @@ because their faults did not build when drawn.
 | Planted faults not settled | M048 survives `pred_unit` and is equivalent by reading, but its proof did not finish, because the predictor's history RAM is ten 64x256 macros at every size. M024 is waived because its proof on `hl_port` did not finish within 600 s. Both change a reset value, which the shared-state proof of the other survivors cannot take. Of the 11 proven rows only M070 was run again through the runner after the proofs were added. |
 | Predictor limits | The 16-bit partial tag lets lines that differ only in higher tag bits share a history entry, `CTRL.PRED_EN` must change only while the banks are idle, and traffic concentrated on one sampled set is held at admission while the sample queue is full. The dueling tests run with `PRED_EN` clear, so the predictor and dueling together are covered by `top_pred_modes`, `top_pred_reset` and the random runs only. The sampler rate is checked at 16 sets only. |
 | Reference model limits | The model does not check read data, response codes or latency, and checks the error counters only where a test logs an `errcnt` record (the `top_err_random_*` tests). The scoreboard checks read data and responses. The testbench logs a register write when its APB task returns, a few cycles after the register changed, so tests change `CTRL` and `SIG_SRC` only while no request is in flight. A missing counter write is found 256 cycles after its sample, and writes still queued at the end of a log are counted, not failed, except in `top_pred_sample_queue`. Whether a miss after an MSHR that leaves without a fill joined it or took a new MSHR is read from the `join` field of the log, which the logger bound into the MSHR stage adds. A log without that field keeps both outcomes after the memory read, and the model then accepts a fill that matches either miss. |
-| The Verilator build of the top-level testbench leaves tests out | `top_verilator` and `top_verilator_assert` build the testbench with `HL_TB_BASE_TESTS`, which leaves out the compression, predictor, maintenance and workload tests, because with them the largest C++ file of the build grew to about 100 MB and took over half an hour to compile. Those tests run in the simulator only, so line and branch coverage from Verilator would not see them. |
 | Test run times | On a loaded machine the workload short forms take 95 to 132 s and several maintenance tests 60 to 115 s, above the aim of about a minute per test. At a load average of 15 to 50 on 8 cores, `top_err_random_1` to `_3` took 308, 315 and 130 s, `top_err_inv_range` 159 s, `top_err_inv_set_way` 219 s and `top_err_power` 68 s. Each error injection run simulates about 60,000 cycles. |
+| Unit sizes | `hl_bank` is 915 lines and `hl_tag` 788, almost all declarations and named connections of their sub-units, and `hl_tag_decide`, `hl_wb` and `hl_data` are 588, 547 and 551 lines of logic without comments, blank lines and port lists. |
 | Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
-| Power-down waits for every bank to drain | After its sweep, a way is put to sleep only once each bank has shown, in one cycle, an empty data path and empty tag write queues (Harstad-LLC microarchitecture, Way power sequencer). A bank kept busy in every cycle postpones the sleep and `PWR_DONE` for as long as the traffic lasts. No test measures the wait. `top_pwr_drain_backlog` passed before this drain was added, because it did not build a data backlog deep enough to reach a sleeping way. |
 | SRAM macro behaviour | The simulation models hold read data until the next read and return old data on a register-file read of the address being written. The Liberty files do not state either. |
