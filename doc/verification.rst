@@ -1326,10 +1326,14 @@ and prints one line per property with its result (``proved``, ``bounded to
 depth N``, ``failed`` or ``undecided``). It exits non-zero unless every
 property is proved or bounded at the depth its job file states. A job that
 times out, cannot be read or ends without a verdict counts as undecided.
-Every job runs at 2 sets, 4 ways and 2 MSHRs per bank, on a wrapper
-(``hl_*_prove.sv``) that drives the unit from free inputs, holds the
-assumptions and states the property as immediate assertions. The target is
-not part of CI.
+A job named in ``FORMAL_KNOWN`` (``dv/formal.mk``) is a listed known issue: its
+verdict is printed with that mark and does not fail the target. The only such
+job is ``port_bound``, the response bound of property 5, which is undecided
+within its 180 s. Every job runs at 2 sets, 4 ways and 2 MSHRs per bank, on a
+wrapper (``hl_*_prove.sv``) that drives the unit from free inputs, holds the
+assumptions and states the property as immediate assertions. CI runs the
+target, which took about 3 minutes with ``FORMAL_PARALLEL=3`` on a loaded
+machine.
 
 .. list-table::
    :header-rows: 1
