@@ -875,8 +875,9 @@ Targets
      - Runs
      - Fails when
    * - ``workloads``
-     - the sixteen workloads, on and off, at 64 sets
-     - the mean hit-rate gain of on over off is below 4 points
+     - the sixteen workloads, on, off and SRRIP, at 64 sets
+     - the mean hit-rate gain of on over off is below 4 points. The SRRIP
+       figures are reported and have no limit
    * - ``dueling-incompressible``
      - ``dueling/incompressible.json``, on and SRRIP, at 1,024 sets
      - compression is not off in every bank within 65,536 accesses, or the
@@ -952,96 +953,132 @@ the measured phase alone.
 
 ``make workloads`` at 64 sets, 16 ways and 32 MSHRs gives a mean gain of
 19.06 points against the target of 4 points, which is met. Four of the
-workloads lose hit rate with compression on.
+workloads lose hit rate with compression on, for the causes given in "Losses
+with compression". Every one of the 48 runs was replayed through the reference
+model, which agreed with its log.
 
 .. list-table::
    :header-rows: 1
 
    * - Workload
      - Accesses measured
-     - Off (%)
      - On (%)
+     - Off (%)
+     - SRRIP (%)
      - Gain (points)
+     - Cause of a loss
    * - ``loop_fit``
      - 15,360
-     - 44.38
      - 96.99
+     - 44.38
+     - 43.40
      - 52.61
+     -
    * - ``loop_large_4x``
      - 30,720
-     - 20.13
      - 4.10
+     - 20.13
+     - 0.00
      - -16.03
+     - sampler capacity model
    * - ``loop_small``
      - 9,216
      - 100.00
      - 100.00
+     - 100.00
      - 0.00
+     -
    * - ``loop_incompressible``
      - 15,360
-     - 44.13
      - 51.99
+     - 44.13
+     - 21.33
      - 7.86
+     -
    * - ``loop_stride2``
      - 18,432
-     - 32.75
      - 24.06
+     - 32.75
+     - 0.50
      - -8.69
+     - sampler capacity model
    * - ``loop_zero_heavy``
      - 18,432
-     - 36.84
      - 99.16
+     - 36.84
+     - 90.04
      - 62.32
+     -
    * - ``scan_loop_half``
      - 18,432
-     - 12.64
      - 56.15
+     - 12.64
+     - 3.43
      - 43.51
+     -
    * - ``scan_loop_even``
      - 36,864
-     - 10.49
      - 3.36
+     - 10.49
+     - 0.15
      - -7.13
+     - sampler capacity model, first dueling decision without hits
    * - ``scan_loop_heavy``
      - 18,432
-     - 22.02
      - 24.14
+     - 22.02
+     - 2.00
      - 2.12
+     -
    * - ``scan_loop_stride4``
      - 23,040
-     - 6.95
      - 0.00
+     - 6.95
+     - 0.08
      - -6.95
+     - sampler capacity model
    * - ``scan_loop_large``
      - 30,720
-     - 0.25
      - 0.28
+     - 0.25
+     - 0.07
      - 0.03
+     -
    * - ``chase_fit``
      - 15,360
-     - 2.43
      - 95.20
+     - 2.43
+     - 24.08
      - 92.77
+     -
    * - ``chase_large``
      - 24,576
-     - 9.30
      - 56.76
+     - 9.30
+     - 8.89
      - 47.46
+     -
    * - ``chase_small``
      - 9,216
      - 100.00
      - 100.00
+     - 100.00
      - 0.00
+     -
    * - ``chase_stride2``
      - 18,432
-     - 14.79
      - 29.54
+     - 14.79
+     - 9.14
      - 14.75
+     -
    * - ``chase_mixed``
      - 18,432
-     - 16.46
      - 36.86
+     - 16.46
+     - 10.90
      - 20.40
+     -
 
 ``make dueling-incompressible`` at 1,024 sets, 16 ways and 32 MSHRs finds
 every bank's dueling state off after 16,401 accesses, against the limit of
@@ -1067,8 +1104,8 @@ reference model agrees with its log.
      - Wall time
      - Settings
    * - ``workloads``
-     - 40 min, before its runs were replayed
-     - ``JOBS=2``, load average 20 to 50
+     - 35 min, with the SRRIP runs and the replays
+     - ``JOBS=2``, load average 11 to 45
    * - ``dueling-incompressible``
      - 57 min, with the replays, of which about 14 min were lost when the
        simulator restarted the mode-0 run after an internal fault
@@ -1085,6 +1122,88 @@ The short forms took 95 s (``work_gain_short``) and 101 s
 ``work_incompressible_short``, with its SRRIP run, took 116 s at a load
 average of 9 to 14. None was timed on a quiet
 machine.
+
+Losses with compression
+-----------------------
+
+The four losses of ``make workloads`` were traced in the operation logs of its
+runs and in a copy of the idealized cache of ``hl_workload.py`` to which set
+dueling and the measured phase were added. That copy was run outside the make
+targets, so its figures are not given here, and its hit rates lie close to
+those of the hardware on these traces. Every replay of the runs passed the
+reference model, so the hardware follows the model on them.
+
+The cause of every loss is the predictor's training. The greedy compressed
+Belady of the sampler runs on a model of a heterogeneous cache, which holds
+any mix of sizes up to 64 units of 16 B a set. "Understanding Compressed
+Caching through the Compressed Optimal" builds its greedy approximations by
+running Belady on a model of the cache architecture (section 3.3.4), and its
+compression-aware oracle learns from one (chapter 4). The placement here is
+superblock-homogeneous and holds the lines of one superblock and one class in
+a way, so a superblock whose lines differ in class, or of which the loop uses
+only one or two lines, takes more ways than its units suggest. The thesis
+finds the heterogeneous and superblock-homogeneous optima close on its SPEC
+traces (section 3.4), but on these four traces the sampler's model and the
+placement differ widely.
+
+On ``loop_large_4x`` a set sees 40 loop lines a pass, about 60 units but
+about 20 ways. The sampler finds that every reuse fits and trains the
+signatures of the first three quarters of the loop to 7 in every bank by the
+first dueling decision. Those lines are then inserted at RRPV 0 and the loop
+thrashes. With compression off the same lines take 160 units, and the sampler
+keeps the first quarter of the loop at 7 and trains the rest to 0, so part of
+the loop stays in the cache and hits. ``loop_stride2`` (24 lines a set, two of
+each superblock) and ``scan_loop_stride4`` (20 lines a set, one of each
+superblock, so a compressed line still takes a whole way) behave alike, with
+every loop signature at 7 in every bank by the first dueling decision and at 5
+or more to the end of the run. ``scan_loop_stride4`` then makes no hit in the
+measured phase, 18 fewer than plain SRRIP. The other three stay above plain
+SRRIP.
+
+Set dueling turns compression off in every bank at its first decision on these
+three, but the followers do not recover, because the counters retrain slowly
+once the filled lines are stored raw. On ``scan_loop_even`` the first decision
+of every bank is taken on an epoch in which both leader groups miss on every
+access, so rule 3 clears ``comp``. The compressing leaders then win clearly
+(61 read hits against none in bank 2 in the last epoch), but compression is
+back on in two banks after the second decision and in the other two only at
+the last request of the run. The followers meanwhile store raw lines under
+counters trained on compressed sizes, which keep the whole loop, and hit less
+than with compression off.
+
+In the copy of the model, the four workloads gain with compression when the
+sampler counts every line as 64 B, and they still lose when the sampled set
+that is also a compressing leader (set 0 of every bank at 64 sets) is left out
+of the sampler. Aging on every fill, in place of every evicting fill, leaves
+two of them losing and lowers the hit rate with compression off in the other
+two, so it is not the cause either. The losses also remain at 12 passes, where
+every bank takes at least three decisions in the measured phase, so the run
+length is not their cause and the workload settings keep four passes.
+
+The cases below are given to the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stimulus
+     - Expected
+     - Observed
+   * - ``loop_large_4x`` at 64 sets, 16 ways, ``CTRL`` 0x0C (``make
+       workloads``)
+     - a loop signature is trained up only when its reuse fits the space that
+       the placement can give it, so compression does not lower the hit rate
+       below that of compression off (20.13 %)
+     - signatures 0x1C00 to 0x1C02 reach counter 7 in every bank by access
+       16,391, and the hit rate is 4.10 %
+   * - ``scan_loop_even`` at 64 sets, 16 ways, ``CTRL`` 0x0C (``make
+       workloads``)
+     - the followers compress while the compressing leaders hit more than the
+       others
+     - the first decision of every bank clears ``comp`` on an epoch without a
+       hit in either group. In the two later epochs the compressing leaders
+       make 3 to 61 read hits against 0 to 7, more in seven of the eight, and
+       two banks compress again only at request 12,288 of the bank, the last
+       of the run
 
 Compressed optimal
 ==================

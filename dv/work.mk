@@ -78,7 +78,7 @@ test-work_buffers_short:
 # long runs, outside CI, each replayed through the reference model
 
 WORK_GAIN_RUNS := $(WORK_RUNS)/gain
-WORK_GAIN_FILES := $(foreach settings,$(WORK_SETTINGS),$(foreach mode,off on, \
+WORK_GAIN_FILES := $(foreach settings,$(WORK_SETTINGS),$(foreach mode,off on srrip, \
 	$(WORK_GAIN_RUNS)/$(call work_name,$(settings))/$(mode)/measure.txt))
 
 define work_gain_rules
@@ -88,6 +88,9 @@ $(WORK_GAIN_RUNS)/$(call work_name,$(1))/off/measure.txt:
 $(WORK_GAIN_RUNS)/$(call work_name,$(1))/on/measure.txt:
 	@$$(call work_checked_run,$$(@D),$(1),$(WORK_SETS),$(WORK_CTRL_ON),0) || \
 		{ echo "FAIL  $(call work_name,$(1)) on"; exit 1; }
+$(WORK_GAIN_RUNS)/$(call work_name,$(1))/srrip/measure.txt:
+	@$$(call work_checked_run,$$(@D),$(1),$(WORK_SETS),$(WORK_CTRL_SRRIP),0) || \
+		{ echo "FAIL  $(call work_name,$(1)) srrip"; exit 1; }
 endef
 
 $(foreach settings,$(WORK_SETTINGS),$(eval $(call work_gain_rules,$(settings))))
@@ -95,8 +98,8 @@ $(foreach settings,$(WORK_SETTINGS),$(eval $(call work_gain_rules,$(settings))))
 workloads:
 	@rm -rf $(WORK_GAIN_RUNS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(WORK_GAIN_FILES); runs=$$?; \
-	python3 $(WORK_MODEL) gain --runs $(WORK_GAIN_RUNS) --gain $(WORK_GAIN) $(WORK_SETTINGS) \
-		> $(WORK_RUNS)/gain.txt; status=$$?; cat $(WORK_RUNS)/gain.txt; \
+	python3 $(WORK_MODEL) gain --runs $(WORK_GAIN_RUNS) --gain $(WORK_GAIN) --srrip \
+		$(WORK_SETTINGS) > $(WORK_RUNS)/gain.txt; status=$$?; cat $(WORK_RUNS)/gain.txt; \
 	[ $$runs -eq 0 ] || echo "FAIL  a run or its replay failed"; \
 	[ $$runs -eq 0 ] && [ $$status -eq 0 ]
 

@@ -436,24 +436,24 @@ def all_off_at(decisions):
     return None
 
 
-def gain_report(settings_paths, runs, gain):
+def gain_report(settings_paths, runs, gain, srrip=False):
     print("hardware hit rates over the measured phase, from CNT[b][0..3]")
-    print("%-20s %-10s %10s %8s %8s %8s" % ("workload", "kind", "accesses", "off %", "on %",
-                                            "gain"))
+    modes = ["off", "on"] + (["srrip"] if srrip else [])
+    print("%-20s %-10s %10s" % ("workload", "kind", "accesses")
+          + "".join(" %8s" % (mode + " %") for mode in modes) + " %8s" % "gain")
     gains = []
     for path in settings_paths:
         settings = load(path)
         run = os.path.join(runs, os.path.splitext(os.path.basename(path))[0])
-        off = read_measures(os.path.join(run, "off", "measure.txt"))
-        on = read_measures(os.path.join(run, "on", "measure.txt"))
-        if off["accesses"] != on["accesses"]:
-            raise RunError("%s: %d accesses measured off, %d on" % (settings["name"],
-                                                                 off["accesses"], on["accesses"]))
-        figures = [hit_rate(off), hit_rate(on)]
-        gains.append(figures[1] - figures[0])
-        print("%-20s %-10s %10d %8.2f %8.2f %8.2f" % (settings["name"], settings["kind"],
-                                                     on["accesses"], figures[0], figures[1],
-                                                     gains[-1]))
+        measures = [read_measures(os.path.join(run, mode, "measure.txt")) for mode in modes]
+        for mode, figures in zip(modes[1:], measures[1:]):
+            if figures["accesses"] != measures[0]["accesses"]:
+                raise RunError("%s: %d accesses measured off, %d %s" % (
+                    settings["name"], measures[0]["accesses"], figures["accesses"], mode))
+        rates = [hit_rate(figures) for figures in measures]
+        gains.append(rates[1] - rates[0])
+        print("%-20s %-10s %10d" % (settings["name"], settings["kind"], measures[0]["accesses"])
+              + "".join(" %8.2f" % rate for rate in rates) + " %8.2f" % gains[-1])
     mean = sum(gains) / len(gains)
     print("mean gain %.2f points over %d workloads, target %.1f: %s" % (
         mean, len(gains), gain, "met" if mean >= gain else "MISSED"))
@@ -599,10 +599,13 @@ def main(argv=None):
                                help="trace of the run; other arguments go to the reference model")
     mix_command = commands.add_parser("mix", help="mix as the testbench's +mix takes it")
     mix_command.add_argument("settings")
-    gain_command = commands.add_parser("gain", help="hit rates of hardware runs, off and on")
+    gain_command = commands.add_parser("gain",
+                                       help="hit rates of hardware runs, off, on and SRRIP")
     gain_command.add_argument("settings", nargs="+")
     gain_command.add_argument("--runs", required=True, help="folder of the runs")
     gain_command.add_argument("--gain", type=float, default=4.0)
+    gain_command.add_argument("--srrip", action="store_true",
+                              help="also read the plain SRRIP runs")
     incompressible_command = commands.add_parser("incompressible",
                                                  help="dueling on incompressible traffic")
     incompressible_command.add_argument("--log", required=True, help="operation log, mode 0")
@@ -651,7 +654,7 @@ def main(argv=None):
 
     try:
         if args.command == "gain":
-            return gain_report(args.settings, args.runs, args.gain)
+            return gain_report(args.settings, args.runs, args.gain, args.srrip)
         if args.command == "incompressible":
             return incompressible_report(args.log, args.on, args.srrip_log, args.srrip,
                                          args.within)

@@ -143,6 +143,36 @@ class Figures(unittest.TestCase):
             self.assertEqual(work.hits_after(path, 2), (2, 3))
             self.assertEqual(work.hits_after(path, 5), (0, 0))
 
+    def test_gain_with_srrip(self):
+        import contextlib
+        import io
+        import json
+        import tempfile
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, "01_case.json")
+            with open(path, "w") as handle:
+                json.dump(settings(), handle)
+            for mode, hits in (("off", 2), ("on", 6), ("srrip", 1)):
+                os.makedirs(os.path.join(folder, "01_case", mode))
+                with open(os.path.join(folder, "01_case", mode, "measure.txt"), "w") as handle:
+                    handle.write("MEASURE work_accesses 10\nMEASURE work_hits %d\n"
+                                 "MEASURE work_read_hits 0\nMEASURE work_hit_macros 0\n" % hits)
+            text = io.StringIO()
+            with contextlib.redirect_stdout(text):
+                self.assertEqual(work.gain_report([path], folder, 4.0, srrip=True), 0)
+            self.assertIn("20.00    60.00    10.00    40.00", text.getvalue())
+            with open(os.path.join(folder, "01_case", "srrip", "measure.txt"), "w") as handle:
+                handle.write("MEASURE work_accesses 9\nMEASURE work_hits 1\n"
+                             "MEASURE work_read_hits 0\nMEASURE work_hit_macros 0\n")
+            with contextlib.redirect_stdout(io.StringIO()):
+                with self.assertRaises(work.RunError):
+                    work.gain_report([path], folder, 4.0, srrip=True)
+                self.assertEqual(work.gain_report([path], folder, 4.0), 0)
+            os.remove(os.path.join(folder, "01_case", "srrip", "measure.txt"))
+            with contextlib.redirect_stdout(io.StringIO()):
+                with self.assertRaises(work.RunError):
+                    work.gain_report([path], folder, 4.0, srrip=True)
+
     def test_missing_figures(self):
         with self.assertRaises(work.RunError):
             work.read_measures(os.path.join(os.path.dirname(os.path.abspath(__file__)), "none"))

@@ -66,7 +66,7 @@ synthesis tool and their options are set in `tools/tools.mk`, and
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
 | `make synth` | full-size synthesis against the ASAP7 slow corner at 1,875 ps, outside CI |
 | `make synth-UNIT`, `make elab-UNIT` | synthesis or synthesis read of one unit alone from `rtl/UNIT.f` (`hl_bank`, `hl_pred`, `hl_pwr`, `hl_csr`, `hl_data`), outside CI |
-| `make workloads` | the sixteen synthetic workloads of `dv/tests/cases/workloads/` on the RTL with compression on and off, failing when the mean gain is under 4 points or a run's log disagrees with the reference model, outside CI (about 40 minutes) |
+| `make workloads` | the sixteen synthetic workloads of `dv/tests/cases/workloads/` on the RTL with compression on, off and with plain SRRIP, failing when the mean gain of on over off is under 4 points or a run's log disagrees with the reference model, outside CI (about 35 minutes with `JOBS=2`) |
 | `make dueling-incompressible` | all-incompressible traffic (a loop over half the cache with a scan) at the full size, failing when a bank still compresses after 65,536 accesses or mode 0 then makes fewer hits than plain SRRIP, outside CI (about an hour on a loaded machine) |
 | `make buffers-2mib` | successive buffers of half the cache on the 30/40/20/10 mix, failing when compression turns off or read hits enable more than 2.5 macros, outside CI (about 5 minutes) |
 | `make workloads-estimate` | model estimate of the hit rate of the sixteen workloads, outside CI |
@@ -170,8 +170,8 @@ because their faults did not build when drawn.
 | Issue | Reason or state |
 | --- | --- |
 | Miss bandwidth is 91.4 B per cycle against the target of 128 (`make test-top_miss_bw`) | An MSHR lives about 77 cycles with a 64-cycle memory, so 128 MSHRs carry at most about 106 B per cycle, and the banks' request queues run empty part of the time in that test. |
-| Four workloads lose hit rate with compression | In `make workloads` the mean gain is 19.06 points, but `loop_large_4x` loses 16.03 points, `loop_stride2` 8.69, `scan_loop_even` 7.13 and `scan_loop_stride4` 6.95. The model estimate (`make workloads-estimate`) also shows losses with the predictor. |
-| `make workloads` not run with the reference model | Every long workload run now replays its operation log through the reference model. `make buffers-2mib`, `make milp` and `make dueling-incompressible` were run that way, but `make workloads` was not, so its figures are from counters alone. The workload test does not run in Verilator. |
+| Four workloads lose hit rate with compression | In `make workloads` the mean gain is 19.06 points, but `loop_large_4x` loses 16.03 points, `loop_stride2` 8.69, `scan_loop_even` 7.13 and `scan_loop_stride4` 6.95, and `scan_loop_stride4` makes no hit against 0.08 % with plain SRRIP. The predictor's sampler runs its compressed Belady on a model that holds any mix of sizes up to 64 units of 16 B a set, while the placement keeps one superblock and one class in a way. On these traces it finds that most of the loop fits and trains those signatures to 7, so the loop lines are inserted at RRPV 0 and thrash. Set dueling turns compression off, but the counters retrain slowly, and on `scan_loop_even` the first decision of every bank clears compression on an epoch without a hit in either leader group. The run length is not the cause, because the losses remain at 12 passes in a copy of the workload model with set dueling. The cases for the design are in "Harstad-LLC verification", section "Losses with compression". The model estimate (`make workloads-estimate`) also shows losses with the predictor. |
+| Workload test not run in Verilator | Every long workload run replays its operation log through the reference model. `make buffers-2mib`, `make milp` and `make dueling-incompressible` were run that way, and so was the last `make workloads`, whose 48 replays all passed. The workload test does not run in Verilator. |
 | Compressed optimal checked in mode 0 only | `make milp` and `milp_short` compare the hardware with the superblock-homogeneous optimal on runs with `CTRL` 0x0C alone, at 16 and 4 sets, on the sets with the most accesses and hits of each run. `make milp` took 44 minutes at a load average of 35 to 47, and `milp_short` 2.5 minutes at 46, above the aims of about 30 and 2 minutes. |
 | Maintenance throughput | A bank takes at most one maintenance operation every three cycles, and a range clean that may need another pass holds the bank's operation register for the whole pass, so a range command costs about 8 cycles per superblock per bank. No make target measures it. |
 | Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible, a poison or scrub operation can take its urgent cycle, and an operation short of victim-buffer credits or queue room waits. `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
