@@ -73,7 +73,7 @@ and `tools/README.rst` lists the tool versions and which tool runs each step.
 | `make synth-UNIT`, `make elab-UNIT` | synthesis or synthesis read of one unit alone from `rtl/UNIT.f` (`hl_bank`, `hl_pred`, `hl_pwr`, `hl_csr`, `hl_data`), outside CI |
 | `make pnr`, `make pnr-UNIT` | synthesis, layout of each unit through the router with the flow settings of `syn/pnr`, the report check and the equivalence check of the routed netlist, outside CI |
 | `make gate-synth`, `make gate` | synthesis of the whole block at 2 sets, 4 ways, 2 MSHRs, then `top_smoke` on that netlist and a reset from unknown state, outside CI |
-| `make workloads` | the sixteen synthetic workloads of `dv/tests/cases/workloads/` on the RTL with compression on and off, failing when the mean gain is under 4 points or a run's log disagrees with the reference model, outside CI (about 40 minutes) |
+| `make workloads` | the sixteen synthetic workloads of `dv/tests/cases/workloads/` on the RTL with compression on, off and with plain SRRIP, failing when the mean gain of on over off is under 4 points or a run's log disagrees with the reference model, outside CI (about 35 minutes with `JOBS=2`) |
 | `make dueling-incompressible` | all-incompressible traffic (a loop over half the cache with a scan) at the full size, failing when a bank still compresses after 65,536 accesses or mode 0 then makes fewer hits than plain SRRIP, outside CI (about an hour on a loaded machine) |
 | `make buffers-2mib` | successive buffers of half the cache on the 30/40/20/10 mix, failing when compression turns off or read hits enable more than 2.5 macros, outside CI (about 5 minutes) |
 | `make workloads-estimate` | model estimate of the hit rate of the sixteen workloads, outside CI |
@@ -218,9 +218,9 @@ and cuts in `doc/verification.rst`, Formal proofs):
 
 | Issue | Reason or state |
 | --- | --- |
-| Miss bandwidth is 91.4 B per cycle against the target of 128 (`make test-top_miss_bw`) | An MSHR lives about 77 cycles with a 64-cycle memory, so 128 MSHRs carry at most about 106 B per cycle, and one admission slot per bank serves both the lookup and the fill of every miss. Freeing the MSHR when its data lands in the fill buffer and giving fills their own way into the tag pipeline are not built. |
-| Four workloads lose hit rate with compression | In `make workloads` the mean gain is 19.06 points, but `loop_large_4x` loses 16.03 points, `loop_stride2` 8.69, `scan_loop_even` 7.13 and `scan_loop_stride4` 6.95. The model estimate (`make workloads-estimate`) also shows losses with the predictor. |
-| `make workloads` not run with the reference model | Every long workload run now replays its operation log through the reference model. `make buffers-2mib`, `make milp` and `make dueling-incompressible` were run that way, but `make workloads` was not, so its figures are from counters alone. The workload test does not run in Verilator. |
+| Miss bandwidth is 91.4 B per cycle against the target of 128 (`make test-top_miss_bw`) | An MSHR lives about 77 cycles with a 64-cycle memory, so 128 MSHRs carry at most about 106 B per cycle, and the banks' request queues run empty part of the time in that test. |
+| Four workloads lose hit rate with compression | In `make workloads` the mean gain is 19.06 points, but `loop_large_4x` loses 16.03 points, `loop_stride2` 8.69, `scan_loop_even` 7.13 and `scan_loop_stride4` 6.95, and `scan_loop_stride4` makes no hit against 0.08 % with plain SRRIP. The predictor's sampler runs its compressed Belady on a model that holds any mix of sizes up to 64 units of 16 B a set, while the placement keeps one superblock and one class in a way. On these traces it finds that most of the loop fits and trains those signatures to 7, so the loop lines are inserted at RRPV 0 and thrash. Set dueling turns compression off, but the counters retrain slowly, and on `scan_loop_even` the first decision of every bank clears compression on an epoch without a hit in either leader group. The run length is not the cause, because the losses remain at 12 passes in a copy of the workload model with set dueling. The cases for the design are in "Harstad-LLC verification", section "Losses with compression". The model estimate (`make workloads-estimate`) also shows losses with the predictor. |
+| Workload test not run in Verilator | Every long workload run replays its operation log through the reference model. `make buffers-2mib`, `make milp` and `make dueling-incompressible` were run that way, and so was the last `make workloads`, whose 48 replays all passed. The workload test does not run in Verilator. |
 | Compressed optimal checked in mode 0 only | `make milp` and `milp_short` compare the hardware with the superblock-homogeneous optimal on runs with `CTRL` 0x0C alone, at 16 and 4 sets, on the sets with the most accesses and hits of each run. `make milp` took 44 minutes at a load average of 35 to 47, and `milp_short` 2.5 minutes at 46, above the aims of about 30 and 2 minutes. |
 | Both dueling hit-rate comparisons are ties | On the half-cache loop with a scan, mode 0 with the predictor and plain SRRIP each hit every loop access once compression is off (36.37% at the full size, 49.90% at 16 sets), so the check can fail but does not show the predictor doing better. |
 | Timing misses the clock by 222 ps in the synthesis tool's estimate (`make synth`) | The worst path runs in a bank's data arrays from the stage-2 way select through the SECDED correction into the late-write data register, which the registered macro inputs put in one stage. The netlist report before buffering misses by 744 ps, from the response crossbar into a port's read-order registers. The admission choice still reads holds and counts formed in its own cycle, because registering them without a lost cycle needs a view of the second entry of each port's bank queue. Earlier worst paths were removed in the RTL: the fill buffer's offer, the APB address into the error counters, the admission choice into the predictor's sample-place counter, and the write data through the admission choice. |
