@@ -15,7 +15,7 @@ package hl_oplog_pkg;
 
   // records are held a few cycles and written in cycle and bank order, so both simulators give
   // the same file and a miss record can take its join flag from the MSHR stage a cycle later
-  localparam longint unsigned HOLD_CYCLES = 4;
+  localparam longint unsigned HOLD_CYCLES = 8;
 
   typedef struct {
     longint unsigned cycle;
@@ -382,10 +382,18 @@ module hl_oplog_mshr (
     input logic alloc
 );
 
+  // The miss record of a request can be written at the same edge as the request, and the two
+  // simulators order those blocks differently, so the flag is marked one edge later.
+  logic request_reg = 1'b0;
+  logic [`HL_LINE_ADDR_W-1:0] line_reg;
+  logic joined_reg;
+
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && mq_valid === 1'b1)
-      if (!hl_oplog_pkg::mark_join(longint'(mq_line_addr), alloc !== 1'b1))
-        $error("oplog: MSHR request of line 0x%h has no miss record", mq_line_addr);
+    request_reg <= rst_n === 1'b1 && mq_valid === 1'b1;
+    line_reg <= mq_line_addr;
+    joined_reg <= alloc !== 1'b1;
+    if (request_reg && !hl_oplog_pkg::mark_join(longint'(line_reg), joined_reg))
+      $error("oplog: MSHR request of line 0x%h has no miss record", line_reg);
   end
 
 endmodule

@@ -1837,7 +1837,8 @@ module tb;
     way_sleep <= NUM_WAYS'(1) << off;
     repeat (20) @(posedge clk);
     way_sleep <= '0;
-    repeat (2) @(posedge clk);
+    // the clears wait out the wake-up time, as the power sequencer does
+    repeat (`HL_RAM_WAKE_CYCLES + 2) @(posedge clk);
     for (int s = 0; s < NUM_SETS; s++)
       plan_q.push_back(maint_op(2'd0, 1'b0, 1'b1, make_line(0, s, 0), off));
     wait_idle();
