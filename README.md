@@ -53,7 +53,7 @@ make lint test elab formal mutants
 ```
 
 `.ci/run` installs what is missing (SciPy among it), checks that every tool is
-on the path and runs that command, in about @CITIME@ minutes on 8 cores.
+on the path and runs that command, in about 21 minutes on an idle 8-core machine.
 `make help` lists the other targets. The simulator, the synthesis tool, the
 router, the equivalence checker and their options are set in `tools/tools.mk`,
 and `tools/README.rst` lists the tool versions and which tool runs each step.
@@ -137,7 +137,7 @@ runs use 32 MSHRs).
 | Decompressor latency | at most 9 cycles | 8 cycles | `make test-cmp_unit` |
 | Four ports reading bank-spread hits, R cycles busy | at least 90% | 100% | `make test-top_hit_bw` |
 | Hits per cycle per bank with 28 of 32 MSHRs held by misses | 1.0 | 1.000 | `make test-top_hit_under_miss` |
-| Miss bandwidth, 64-cycle memory | 128 B per cycle | 91.4 B per cycle | `make test-top_miss_bw` |
+| Miss bandwidth, 64-cycle memory | 128 B per cycle | 89.7 B per cycle | `make test-top_miss_bw` |
 | Sequential read misses on four ports, fills per cycle per bank | reported | 0.385 | `make test-top_fill_rate` |
 | Fills through a loaded compressor, per cycle of bank 0 | reported | 0.486, backlog up to 29 lines | `make test-top_cmp_rate` |
 | Reset to `STATUS.INIT_DONE`, 16 sets | at most `NUM_SETS` + 32 cycles | 34 cycles | `make test-top_reset` |
@@ -218,7 +218,7 @@ and cuts in `doc/verification.rst`, Formal proofs):
 
 | Issue | Reason or state |
 | --- | --- |
-| Miss bandwidth is 91.4 B per cycle against the target of 128 (`make test-top_miss_bw`) | An MSHR lives about 77 cycles with a 64-cycle memory, so 128 MSHRs carry at most about 106 B per cycle, and the banks' request queues run empty part of the time in that test. |
+| Miss bandwidth is 89.7 B per cycle against the target of 128 (`make test-top_miss_bw`) | An MSHR lives about 77 cycles with a 64-cycle memory, so 128 MSHRs carry at most about 106 B per cycle, the banks' request queues run empty part of the time in that test, and one admission slot per bank serves both the lookup and the fill of every miss. The figure was 91.4 before the internal operation queues and the admission payload copies; the cause of the drop was not traced. Freeing an MSHR when its data lands in the fill buffer and a second way into the tag pipeline for fills are not built. |
 | Four workloads lose hit rate with compression | In `make workloads` the mean gain is 19.06 points, but `loop_large_4x` loses 16.03 points, `loop_stride2` 8.69, `scan_loop_even` 7.13 and `scan_loop_stride4` 6.95, and `scan_loop_stride4` makes no hit against 0.08 % with plain SRRIP. The predictor's sampler runs its compressed Belady on a model that holds any mix of sizes up to 64 units of 16 B a set, while the placement keeps one superblock and one class in a way. On these traces it finds that most of the loop fits and trains those signatures to 7, so the loop lines are inserted at RRPV 0 and thrash. Set dueling turns compression off, but the counters retrain slowly, and on `scan_loop_even` the first decision of every bank clears compression on an epoch without a hit in either leader group. The run length is not the cause, because the losses remain at 12 passes in a copy of the workload model with set dueling. The cases for the design are in "Harstad-LLC verification", section "Losses with compression". The model estimate (`make workloads-estimate`) also shows losses with the predictor. |
 | Workload test not run in Verilator | Every long workload run replays its operation log through the reference model. `make buffers-2mib`, `make milp` and `make dueling-incompressible` were run that way, and so was the last `make workloads`, whose 48 replays all passed. The workload test does not run in Verilator. |
 | Compressed optimal checked in mode 0 only | `make milp` and `milp_short` compare the hardware with the superblock-homogeneous optimal on runs with `CTRL` 0x0C alone, at 16 and 4 sets, on the sets with the most accesses and hits of each run. `make milp` took 44 minutes at a load average of 35 to 47, and `milp_short` 2.5 minutes at 46, above the aims of about 30 and 2 minutes. |
