@@ -26,6 +26,7 @@ stat
 [files]
 rtl/hl_defs.vh ../../rtl/hl_defs.vh
 rtl/hl_ram_tiling.vh ../../rtl/hl_ram_tiling.vh
+rtl/hl_ram_sleep.vh ../../rtl/hl_ram_sleep.vh
 rtl/hl_mshr.v ../../rtl/hl_mshr.v
 rtl/hl_mshr_fb.v ../../rtl/hl_mshr_fb.v
 rtl/hl_mshr_tgt.v ../../rtl/hl_mshr_tgt.v

@@ -25,6 +25,7 @@ stat
 [files]
 rtl/hl_defs.vh ../../rtl/hl_defs.vh
 rtl/hl_ram_tiling.vh ../../rtl/hl_ram_tiling.vh
+rtl/hl_ram_sleep.vh ../../rtl/hl_ram_sleep.vh
 rtl/hl_port.v ../../rtl/hl_port.v
 rtl/hl_port_rd.v ../../rtl/hl_port_rd.v
 rtl/hl_port_wr.v ../../rtl/hl_port_wr.v

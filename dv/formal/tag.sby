@@ -26,6 +26,7 @@ stat
 [files]
 rtl/hl_defs.vh ../../rtl/hl_defs.vh
 rtl/hl_ram_tiling.vh ../../rtl/hl_ram_tiling.vh
+rtl/hl_ram_sleep.vh ../../rtl/hl_ram_sleep.vh
 rtl/hl_pred_sampled.vh ../../rtl/hl_pred_sampled.vh
 rtl/hl_tag.v ../../rtl/hl_tag.v
 rtl/hl_tag_read.v ../../rtl/hl_tag_read.v

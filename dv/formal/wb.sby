@@ -26,6 +26,7 @@ stat
 [files]
 rtl/hl_defs.vh ../../rtl/hl_defs.vh
 rtl/hl_ram_tiling.vh ../../rtl/hl_ram_tiling.vh
+rtl/hl_ram_sleep.vh ../../rtl/hl_ram_sleep.vh
 rtl/hl_wb.v ../../rtl/hl_wb.v
 rtl/hl_bank_mpq.v ../../rtl/hl_bank_mpq.v
 rtl/hl_ram_1r1w.v ../../rtl/hl_ram_1r1w.v
