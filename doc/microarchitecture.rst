@@ -723,15 +723,28 @@ queue, or straight from the tag pipeline when the queue is empty.
    * - s1
      - macros read or written from their registers
    * - s2
-     - way select, SECDED check and correction, merge and encoding of a
-       partial write, late write loaded into the macro registers
+     - way select, SECDED check and correction, response, victim data, error
+       events and the data of a late write registered
    * - s3
-     - late write performed, response, victim data and error events
-       registered
+     - merge and encoding of a late write, late write loaded into the macro
+       registers
+   * - s4
+     - late write performed
 
 An unloaded read answers three cycles after it issues. The macro output is
 checked and corrected within s2, so the registers at the macro inputs cost the
-read hit no cycle.
+read hit no cycle. The response, the victim data and the error events leave
+from s2 registers, and only a late write goes on to s3. Its merge and encoding
+are kept out of s2 because the check, the correction and the encoder in one
+cycle do not meet the clock.
+
+Error events wait in a four-entry event queue (``hl_data_evq``) and leave one
+macro per cycle. Every operation that reads macros, a scrub excepted, is
+written into the tail entry in s2, and the check only decides whether the
+entry is kept. The check therefore drives the queue's pointers but not the
+load of its entries. The tail entry is always free, because an operation
+issues only while the queue has room for it and for every reading operation
+in s1 and s2.
 
 Macro registers
 ---------------
@@ -744,27 +757,53 @@ for a write. The copies therefore hold different values and synthesis keeps
 them apart.
 
 Synthesized alone (``make synth-hl_data``), the unit's netlist report before
-buffering shows a worst slack of -134 ps, from the data-operation inputs
-through the issue choice into the load enables of the write-data copies, and
-the synthesis tool's placement-aware estimate shows +29 ps.
+buffering shows a worst slack of -105 ps, from the way select of s2 through
+the check into the count of the event queue. The synthesis tool's
+placement-aware estimate shows +15 ps, from the count of the operation queue
+through the issue choice and the encoder into the write data of the macro
+registers.
 
 Partial writes
 --------------
 
-A write that covers only part of a macro reads that macro in s1, merges the
-new bytes in s2 and writes the macro in s3. A data scrub also reads its macros
-in s1 and rewrites in s3 each macro that its check corrected. Both are late
-writes. A later operation that touches a macro of a late write in the same set
-and way is held while the late-writing operation is in s1. Without that hold a
-write of whole macros issued one cycle after a scrub would write the macro in
-s1 and then be overwritten with the old data that the scrub corrected. Any
-operation that touches a macro column is held while a late write of that column
-is in s2, because both would reach the column in the same cycle.
-That hold uses the late-write mask from before the error check, to keep the
-check off the issue path, so a late write cancelled by an uncorrectable error
-still holds its columns for one cycle. The same mask selects the address and
-data loaded into the macro registers, and only the enables wait for the check.
-A write that covers whole macros needs no old data and is written in s1.
+A write that covers only part of a macro reads that macro in s1, has it
+checked and corrected in s2, merges the new bytes and encodes them in s3 and
+writes the macro in s4. A data scrub also reads its macros in s1 and rewrites
+in s4 each macro that its check in s2 corrected. Both are late writes. A write
+that covers whole macros needs no old data and is written in s1.
+
+A late write holds later operations in three windows, one for each stage that
+the late-writing operation spends between its read and its write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Late write in
+     - Held operations
+     - Hold
+   * - s1
+     - touching a macro of the late write in the same set and way
+     - ``s1_hazard``
+   * - s2
+     - touching a macro of the late write in the same set and way
+     - ``s2_hazard``
+   * - s3
+     - touching a macro column of the late write, in any set and way
+     - ``s3_hazard``
+
+An operation issued while the late write is in s1 or s2 reaches the macros
+before the late write does. Without the hold a read would return the data from
+before the late write, and a write of whole macros issued one or two cycles
+after a scrub would be overwritten with the old data that the scrub corrected.
+An operation issued while the late write is in s3 would reach its column in
+the same cycle as the late write. The s3 hold uses the late-write mask from
+before the error check, so a late write cancelled by an uncorrectable error
+still holds its columns for that cycle. The same mask selects the address and
+data loaded into the macro registers, and only the enables follow the check.
+
+The response of a partial write is registered in s2 and leaves one cycle
+before its late write reaches the macros. The holds keep every later operation
+on those macros behind that write, so none can see the old data.
 
 An injected error goes into the first macro write loaded after ``inj_arm``
 rises, a late write taking it before an issued write of the same cycle, and
@@ -1739,7 +1778,7 @@ before ``way_off`` can still be on their way to the RAMs, because a read hit
 waits in the data path and a tag write in the tag write queue. Completion of
 the sweep does not wait for either. A bank is drained in a cycle in which its
 tag write queues, the data operations owed by its tag pipeline, the operation
-queue between the tag and data units, and the data queue and stages s1 to s3
+queue between the tag and data units, and the data queue and stages s1 to s4
 are all empty. The down drain state samples this flag of every bank in a
 register, taking no sample from before ``way_off`` was set, and ``way_sleep``
 is set once every bank has been seen drained. Every operation decided after
