@@ -231,19 +231,29 @@ module hl_data #(
   reg [`HL_VICS_W-1:0] s2_victims_reg;
   reg [RECORD_W-1:0] s2_record_reg;
 
+  reg [SET_W-1:0] s3_set_reg;
+  reg [WAY_W-1:0] s3_way_reg;
+  reg [MACROS-1:0] s3_late_mask_reg;
+  reg [MACROS-1:0] s3_late_write_reg;
+  reg [`HL_LINE_W-1:0] s3_data_reg;
+  reg [`HL_LINE_W-1:0] s3_wdata_reg;
+  reg [`HL_MASK_W-1:0] s3_merge_reg;
+
   // late writes on the macros, read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [MACROS-1:0] s3_write_reg;
+  reg [MACROS-1:0] s4_write_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // hazards against the pending writes of read-modify-write operations
+  // hazards against the pending late writes
   wire s1_hazard = s1_valid_reg & (|(s1_late_mask_reg & cand_touch)) & (s1_set_reg == cand_set) &
       (s1_way_reg == cand_way);
+  wire s2_hazard = s2_valid_reg & (|(s2_late_mask_reg & cand_touch)) & (s2_set_reg == cand_set) &
+      (s2_way_reg == cand_way);
 
-  // The late write of s2 owns its macro columns in every way in the cycle after s2, which is
-  // when an issue made now would reach the macros. The mask is taken before the error check to
-  // keep the check off the issue path, so a cancelled late write still blocks.
-  wire s3_hazard = |(s2_late_mask_reg & cand_touch);
+  // The late write of s3 owns its macro columns in every way in s4, which is when an issue made
+  // now would reach the macros. The mask is taken from before the error check, so a cancelled
+  // late write still blocks and leaves an armed injection to a later cycle.
+  wire s3_hazard = |(s3_late_mask_reg & cand_touch);
 
   // every operation that can still report errors must find room in the event queue
   wire [EVQ_COUNT_W-1:0] evq_count;
@@ -256,7 +266,7 @@ module hl_data #(
   wire unroll_busy;
   wire victim_block = (cand_kind == `HL_DOP_VICTIM) & unroll_busy;
 
-  wire issue = cand_valid & ~s1_hazard & ~s3_hazard & evq_room & ~victim_block;
+  wire issue = cand_valid & ~s1_hazard & ~s2_hazard & ~s3_hazard & evq_room & ~victim_block;
   wire bypass = queue_empty & issue;
 
   assign queue_push = dop_valid & ~bypass;
@@ -275,14 +285,14 @@ module hl_data #(
     end
   end
   assign dq_ready = dq_ready_reg;
-  assign drained  = queue_empty && !s1_valid_reg && !s2_valid_reg && s3_write_reg == {MACROS{1'b0}};
+  assign drained  = queue_empty && !s1_valid_reg && !s2_valid_reg &&
+      s3_late_mask_reg == {MACROS{1'b0}} && s4_write_reg == {MACROS{1'b0}};
 
-  // late write of s2, loaded into the macro registers with the issue of this cycle
-  // The columns, addresses and data of the late write are chosen by its mask before the error
-  // check, and only the enables wait for the check, to keep the check off the wide loads. The
-  // issue never uses a column of that mask (s3_hazard).
-  wire [MACROS-1:0] late_load;
-  wire [MACROS-1:0] late_column = s2_late_mask_reg;
+  // late write of s3, loaded into the macro registers with the issue of this cycle
+  // The columns, addresses and data follow the mask from before the error check, and only the
+  // enables follow the check. The issue never uses a column of that mask (s3_hazard).
+  wire [MACROS-1:0] late_load = s3_late_write_reg;
+  wire [MACROS-1:0] late_column = s3_late_mask_reg;
 
   // error injection, taken by the first macro write after arming
   // A late write and an issued write can meet in one cycle, and the older late write then takes
@@ -315,7 +325,7 @@ module hl_data #(
 
   // next macro access per column, the late write or the issue
   wire [MACROS*MACRO_W-1:0] cand_code;
-  wire [MACROS*MACRO_W-1:0] s2_code;
+  wire [MACROS*MACRO_W-1:0] s3_code;
   reg [MACROS-1:0] next_en;
   reg [MACROS-1:0] next_we;
   reg [MACROS-1:0] plan_en;
@@ -345,9 +355,9 @@ module hl_data #(
       plan_en[macro] = late_column[macro] | issue_read[macro] | issue_write[macro];
       plan_we[macro] = late_column[macro] | issue_write[macro];
       if (late_column[macro]) begin
-        next_set[macro*SET_W+:SET_W] = s2_set_reg;
-        next_way[macro*WAY_W+:WAY_W] = s2_way_reg;
-        next_code[macro*MACRO_W+:MACRO_W] = s2_code[macro*MACRO_W+:MACRO_W] ^
+        next_set[macro*SET_W+:SET_W] = s3_set_reg;
+        next_way[macro*WAY_W+:WAY_W] = s3_way_reg;
+        next_code[macro*MACRO_W+:MACRO_W] = s3_code[macro*MACRO_W+:MACRO_W] ^
             (inj_late_code ? inj_code : {MACRO_W{1'b0}});
       end else begin
         next_set[macro*SET_W+:SET_W] = cand_set;
@@ -410,10 +420,10 @@ module hl_data #(
   always @(posedge clk) begin
     if (!rst_n) begin
       ram_en_reg   <= {NUM_WAYS * MACROS{1'b0}};
-      s3_write_reg <= {MACROS{1'b0}};
+      s4_write_reg <= {MACROS{1'b0}};
     end else begin
       ram_en_reg   <= next_ram_en;
-      s3_write_reg <= late_load;
+      s4_write_reg <= late_load;
     end
   end
 
@@ -506,7 +516,7 @@ module hl_data #(
     end
   end
 
-  // stage 2: way select, check, correct, merge and encode
+  // stage 2: way select, check and correct
   // The macros were read in s1 from registered inputs, so their data is checked and corrected in
   // this one stage, and a hit returns in the same cycle as with an unregistered access.
   wire s2_read = s2_kind_reg == `HL_DOP_READ;
@@ -518,7 +528,6 @@ module hl_data #(
   wire [MACROS*MACRO_DATA_W-1:0] s2_data;
   wire [MACROS-1:0] s2_corrected;
   wire [MACROS-1:0] s2_uncorrectable;
-  wire [MACROS*MACRO_DATA_W-1:0] s2_merged;
   wire [MACROS*MACRO_W-1:0] s2_rdata;
   wire [MACROS*SYN_W-1:0] s2_syndrome;
 
@@ -543,20 +552,6 @@ module hl_data #(
           .corrected(s2_corrected[macro_index]),
           .uncorrectable(s2_uncorrectable[macro_index])
       );
-
-      genvar byte_index;
-      for (byte_index = 0; byte_index < MACRO_BYTES; byte_index = byte_index + 1) begin : g_byte
-        localparam LINE_BYTE = macro_index * MACRO_BYTES + byte_index;
-        assign s2_merged[LINE_BYTE*8+:8] = (s2_write & s2_wmask_reg[LINE_BYTE]) ?
-            s2_wdata_reg[LINE_BYTE*8+:8] : s2_data[LINE_BYTE*8+:8];
-      end
-
-      hl_secded_enc #(
-          .DATA_W(MACRO_DATA_W)
-      ) u_enc (
-          .data(s2_merged[macro_index*MACRO_DATA_W+:MACRO_DATA_W]),
-          .code(s2_code[macro_index*MACRO_W+:MACRO_W])
-      );
     end
   endgenerate
 
@@ -568,11 +563,50 @@ module hl_data #(
   wire [MACROS-1:0] s2_late_write = s2_scrub ? s2_late_mask_reg & s2_corrected & ~s2_uncorrectable :
       s2_bad_any ? {MACROS{1'b0}} : s2_late_mask_reg;
 
-  assign late_load = {MACROS{s2_valid_reg}} & s2_late_write;
+  // stage 3: merge and encode the late write
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_late_mask_reg  <= {MACROS{1'b0}};
+      s3_late_write_reg <= {MACROS{1'b0}};
+    end else begin
+      s3_late_mask_reg  <= s2_late_mask_reg;
+      s3_late_write_reg <= {MACROS{s2_valid_reg}} & s2_late_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|s2_late_mask_reg) begin
+      s3_set_reg   <= s2_set_reg;
+      s3_way_reg   <= s2_way_reg;
+      s3_data_reg  <= s2_data;
+      s3_wdata_reg <= s2_wdata_reg;
+      s3_merge_reg <= s2_write ? s2_wmask_reg : {`HL_MASK_W{1'b0}};
+    end
+  end
+
+  wire [MACROS*MACRO_DATA_W-1:0] s3_merged;
+
+  generate
+    for (macro_index = 0; macro_index < MACROS; macro_index = macro_index + 1) begin : g_merge
+      genvar byte_index;
+      for (byte_index = 0; byte_index < MACRO_BYTES; byte_index = byte_index + 1) begin : g_byte
+        localparam LINE_BYTE = macro_index * MACRO_BYTES + byte_index;
+        assign s3_merged[LINE_BYTE*8+:8] = s3_merge_reg[LINE_BYTE] ?
+            s3_wdata_reg[LINE_BYTE*8+:8] : s3_data_reg[LINE_BYTE*8+:8];
+      end
+
+      hl_secded_enc #(
+          .DATA_W(MACRO_DATA_W)
+      ) u_enc (
+          .data(s3_merged[macro_index*MACRO_DATA_W+:MACRO_DATA_W]),
+          .code(s3_code[macro_index*MACRO_W+:MACRO_W])
+      );
+    end
+  endgenerate
 
   // responses and victim data
-  // A write is acknowledged in the cycle its late write reaches the macros. Every later operation
-  // is ordered behind it in the queue, so none can see the old data.
+  // A partial write is answered one cycle before its late write reaches the macros. The hazards
+  // hold every later operation on those macros until then, so none can see the old data.
   reg drsp_valid_reg;
   reg drsp_error_reg;
   reg [`HL_PORT_W-1:0] drsp_port_reg;
@@ -672,7 +706,8 @@ module hl_data #(
   assign vic_class = unroll_zero ? `HL_CLASS_64 : unroll_class_reg;
 
   // error events, scrubs report nothing new
-  wire evq_push = s2_valid_reg & ~s2_scrub & (|s2_error);
+  wire evq_store = s2_valid_reg & ~s2_scrub & (|s2_read_mask_reg);
+  wire evq_push = evq_store & (|s2_error);
 
   // a record is returned with the last event of its operation, or here when there is none
   reg done_valid_reg;
@@ -703,6 +738,7 @@ module hl_data #(
   ) u_evq (
       .clk(clk),
       .rst_n(rst_n),
+      .store(evq_store),
       .push(evq_push),
       .push_kind(s2_kind_reg),
       .push_set(s2_set_reg),

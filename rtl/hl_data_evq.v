@@ -10,7 +10,8 @@ module hl_data_evq #(
     input wire clk,
     input wire rst_n,
 
-    // one entry per operation with at least one macro in error
+    // every operation that reads macros is stored at the tail, and kept when a macro is in error
+    input wire store,
     input wire push,
     input wire [`HL_DOP_W-1:0] push_kind,
     input wire [SET_W-1:0] push_set,
@@ -41,36 +42,63 @@ module hl_data_evq #(
   localparam SYN_W = `HL_SYNDROME_W;
   localparam ENTRY_W = `HL_DOP_W + SET_W + WAY_W + `HL_LINE_ADDR_W + 2 * MACROS + MACROS * SYN_W +
       1 + RECORD_W;
+  localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam [PTR_W-1:0] LAST = LAST_INDEX[PTR_W-1:0];
+  localparam [PTR_W-1:0] PTR_ONE = 1;
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
 
-  wire [ENTRY_W-1:0] head;
-  wire empty;
+  // The entry is written before the error check has decided whether it is kept, so that the
+  // check drives only the pointers and not the load of every entry. The issue reserves a place
+  // for every operation that reads macros, so the tail entry is always free when written.
+  reg [PTR_W-1:0] head_ptr_reg;
+  reg [PTR_W-1:0] tail_ptr_reg;
+  reg [COUNT_W-1:0] count_reg;
+  wire [DEPTH*ENTRY_W-1:0] entries;
+  wire [ENTRY_W-1:0] store_data = {
+    push_kind,
+    push_set,
+    push_way,
+    push_line_addr,
+    push_error,
+    push_uncorrectable,
+    push_syndrome,
+    push_recorded,
+    push_record
+  };
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin : g_entry
+      localparam [PTR_W-1:0] SLOT_ID = slot;
+      reg [ENTRY_W-1:0] entry_reg;
+
+      always @(posedge clk) begin
+        if (store && tail_ptr_reg == SLOT_ID) entry_reg <= store_data;
+      end
+
+      assign entries[slot*ENTRY_W+:ENTRY_W] = entry_reg;
+    end
+  endgenerate
+
+  wire [ENTRY_W-1:0] head = entries[head_ptr_reg*ENTRY_W+:ENTRY_W];
+  wire empty = count_reg == {COUNT_W{1'b0}};
   wire pop;
-  wire unused_full;
 
-  hl_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(DEPTH)
-  ) u_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(push),
-      .push_data({
-        push_kind,
-        push_set,
-        push_way,
-        push_line_addr,
-        push_error,
-        push_uncorrectable,
-        push_syndrome,
-        push_recorded,
-        push_record
-      }),
-      .pop(pop),
-      .pop_data(head),
-      .full(unused_full),
-      .empty(empty),
-      .count(count)
-  );
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_ptr_reg <= {PTR_W{1'b0}};
+      tail_ptr_reg <= {PTR_W{1'b0}};
+      count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      if (pop) head_ptr_reg <= (head_ptr_reg == LAST) ? {PTR_W{1'b0}} : head_ptr_reg + PTR_ONE;
+      if (push) tail_ptr_reg <= (tail_ptr_reg == LAST) ? {PTR_W{1'b0}} : tail_ptr_reg + PTR_ONE;
+      if (push && !pop) count_reg <= count_reg + COUNT_ONE;
+      else if (pop && !push) count_reg <= count_reg - COUNT_ONE;
+    end
+  end
+
+  assign count = count_reg;
 
   // head fields
   wire [`HL_DOP_W-1:0] head_kind;

@@ -27,6 +27,7 @@ module hl_data_chk #(
     input wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
     input wire issue,
     input wire bypass,
+    input wire evq_store,
     input wire evq_push,
     input wire [$clog2(EVQ_DEPTH+1)-1:0] evq_count,
     input wire [`HL_MACROS_PER_WAY-1:0] issue_read,
@@ -44,7 +45,10 @@ module hl_data_chk #(
     input wire [`HL_MACROS_PER_WAY-1:0] s2_late_mask_reg,
     input wire [`HL_DOP_W-1:0] s2_kind_reg,
     input wire s2_bad_any,
-    input wire [`HL_MACROS_PER_WAY-1:0] s3_write_reg,
+    input wire [SET_W-1:0] s3_set_reg,
+    input wire [WAY_W-1:0] s3_way_reg,
+    input wire [`HL_MACROS_PER_WAY-1:0] s3_late_mask_reg,
+    input wire [`HL_MACROS_PER_WAY-1:0] s4_write_reg,
     input wire [`HL_MACROS_PER_WAY-1:0] late_load,
     input wire [NUM_WAYS*`HL_MACROS_PER_WAY-1:0] ram_en_reg,
     input wire [NUM_WAYS-1:0] way_sleep
@@ -53,8 +57,8 @@ module hl_data_chk #(
   // dq_ready covers the operations of the next six cycles
   localparam READY_FREE = 6;
 
-  wire pipe_idle = queue_empty && !s1_valid_reg && !s2_valid_reg && s3_write_reg == 0 &&
-      evq_count == 0;
+  wire pipe_idle = queue_empty && !s1_valid_reg && !s2_valid_reg && s3_late_mask_reg == 0 &&
+      s4_write_reg == 0 && evq_count == 0;
 
   // queue never overflows and the ready promise holds
   a_queue_no_overflow :
@@ -76,8 +80,12 @@ module hl_data_chk #(
   else $error("data operation bypassed a waiting one");
 
   a_event_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) evq_push |-> evq_count < EVQ_DEPTH)
-  else $error("event queue push while full");
+  assert property (@(posedge clk) disable iff (!rst_n) evq_store |-> evq_count < EVQ_DEPTH)
+  else $error("event queue store while full");
+
+  a_event_push_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) evq_push |-> evq_store)
+  else $error("event queue push without its store");
 
   // the late write owns its macro buses, both reach the macros in the next cycle
   a_late_write_bus :
@@ -112,10 +120,16 @@ module hl_data_chk #(
       |-> (s2_late_mask_reg & cand_touch) == 0)
   else $error("access overtakes a pending read-modify-write");
 
+  a_rmw_hazard_s3 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && s3_late_mask_reg != 0 && s3_set_reg == cand_set && s3_way_reg == cand_way
+      |-> (s3_late_mask_reg & cand_touch) == 0)
+  else $error("access overtakes a pending read-modify-write");
+
   // an uncorrectable read cancels the writes of a partial write
   a_bad_rmw_no_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_valid_reg && s2_kind_reg == `HL_DOP_WRITE && s2_bad_any |=> s3_write_reg == 0)
+      s2_valid_reg && s2_kind_reg == `HL_DOP_WRITE && s2_bad_any |-> ##2 s4_write_reg == 0)
   else $error("write after an uncorrectable read-modify-write read");
 
   // unloaded read latency
@@ -191,6 +205,7 @@ bind hl_data hl_data_chk #(
     .queue_count(queue_count),
     .issue(issue),
     .bypass(bypass),
+    .evq_store(evq_store),
     .evq_push(evq_push),
     .evq_count(evq_count),
     .issue_read(issue_read),
@@ -208,7 +223,10 @@ bind hl_data hl_data_chk #(
     .s2_late_mask_reg(s2_late_mask_reg),
     .s2_kind_reg(s2_kind_reg),
     .s2_bad_any(s2_bad_any),
-    .s3_write_reg(s3_write_reg),
+    .s3_set_reg(s3_set_reg),
+    .s3_way_reg(s3_way_reg),
+    .s3_late_mask_reg(s3_late_mask_reg),
+    .s4_write_reg(s4_write_reg),
     .late_load(late_load),
     .ram_en_reg(ram_en_reg),
     .way_sleep(way_sleep)

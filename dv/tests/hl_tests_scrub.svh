@@ -17,7 +17,8 @@ always @(posedge clk) begin
           scrub_meetings++;
       end
     end
-    if (u_dut.g_bank[0].u_bank.u_data.s1_hazard && !u_dut.g_bank[0].u_bank.u_data.s3_hazard &&
+    if (u_dut.g_bank[0].u_bank.u_data.s1_hazard && !u_dut.g_bank[0].u_bank.u_data.s2_hazard &&
+        !u_dut.g_bank[0].u_bank.u_data.s3_hazard &&
         u_dut.g_bank[0].u_bank.u_data.s1_kind_reg == `HL_DOP_SCRUB)
       scrub_holds++;
     scrub_reg[0] <= u_dut.g_bank[0].u_bank.u_adm.iq_go &&

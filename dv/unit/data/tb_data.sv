@@ -807,13 +807,13 @@ module tb;
     end
   endtask
 
-  // A scrub of a corrected macro rewrites it two cycles after issue. A full write of the same
-  // macro issued in the next cycle or the one after must not be undone by that late write.
+  // A scrub of a corrected macro loads its rewrite three cycles after issue. A full write of the
+  // same macro issued in any of the next three cycles must not be undone by that late write.
   task automatic test_scrub_write();
     op_t op;
     int  set = set_pool[$];
     rate = 100;
-    for (int gap = 0; gap < 3; gap++) begin
+    for (int gap = 0; gap < 4; gap++) begin
       for (int backlog = 0; backlog < 2; backlog++) begin
         int way = (gap + backlog) % NUM_WAYS;
         inject(one_bit(), make_op(WRITE, set, way), 1'b0);
