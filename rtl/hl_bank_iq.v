@@ -45,7 +45,7 @@ module hl_bank_iq #(
     input wire done_valid,
     input wire [REC_W-1:0] done_record,
 
-    // data written by a decision
+    // lines replaced by a full-line write or a fill
     input wire dw_valid,
     input wire [SET_W-1:0] dw_set,
     input wire [WAY_W-1:0] dw_way,
@@ -98,8 +98,9 @@ module hl_bank_iq #(
   // error records
 
   // A record is taken at the decision of every responding data operation and its index travels
-  // with the operation through the data array. It collects the lines written to its set and way
-  // until the operation has passed its check, so a failing read poisons only older data.
+  // with the operation through the data array. It collects the lines that full-line writes and
+  // fills place in its set and way until the operation has passed its check, so a failing read
+  // never poisons a line replaced after it. Partial writes are not collected.
   // REC_DEPTH must be a power of two, and the pointers carry one wrap bit.
   reg [SET_W-1:0] rec_set_reg[0:REC_DEPTH-1];
   reg [WAY_W-1:0] rec_way_reg[0:REC_DEPTH-1];

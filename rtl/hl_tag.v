@@ -193,7 +193,7 @@ module hl_tag #(
   reg [ROW_W-1:0] wr_row_reg;
   wire [ROW_W-1:0] row5;
 
-  // data-write event cancels poison lines of younger operations, admission included
+  // full-line write or fill cancels poison lines of younger operations, admission included
   wire [SET_W-1:0] stage_set[0:4];
   wire [WAY_W-1:0] stage_way[0:4];
   wire [LINES-1:0] stage_lines[0:4];

@@ -455,7 +455,10 @@ module hl_tag_decide #(
               end
               dec_wr_entry[hit_way*ENTRY_W+:ENTRY_W] = new_entry;
               dec_wr_ways[hit_way] = new_entry != hit_entry;
-              dec_dw = 1'b1;
+
+              // A partial write leaves the line in older error records, so a failing read still
+              // poisons it, also when the write rewrites the failing macro whole.
+              dec_dw = full_write4;
               dec_dw_way = hit_way;
               dec_dw_lines[line4] = 1'b1;
               dec_dop_b_data = dop_entry(

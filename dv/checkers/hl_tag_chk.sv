@@ -234,6 +234,10 @@ module hl_tag_chk #(
   a_full_write_clears_records :
   assert property (@(posedge clk) disable iff (!rst_n) write_hit5 && (&wmask5) |-> dw_valid);
 
+  // a partial write hit leaves them, so a failing read still poisons the line
+  a_partial_write_keeps_records :
+  assert property (@(posedge clk) disable iff (!rst_n) write_hit5 && !(&wmask5) |-> !dw_valid);
+
 endmodule
 
 bind hl_tag hl_tag_chk #(
