@@ -65,15 +65,17 @@ task automatic test_poison_younger();
   final_readback();
 endtask
 
-// a read that finds a planted double-bit error in macro 1, a write that rewrites macro 1 whole
-// and a second read. A write decided after the failing read cancels its poison, so when the
-// second read is OKAY the line must stay unpoisoned.
+// a read that finds a planted double-bit error in macro 1, a partial write that rewrites macro 1
+// whole and a second read. The write does not cancel the poison of the failing read, so the line
+// reads SLVERR once the poison is in place, also when the second read was decided between the
+// write and the poison and answered OKAY. A full-line write clears it.
 task automatic older_fails_case(int bank, addr_t line, int write_delay, int read_gap,
                                 ref int targeted);
   txn first;
   txn heal;
   txn second;
   txn t;
+  bit failed;
   read_line_sync(3, line);
   inject(1, bank, 64'h3);
   t = write_burst(3, 8'h1, line + 40'h10, 0, 4, BURST_INCR, 0, EXPECT_OKAY);
@@ -93,15 +95,18 @@ task automatic older_fails_case(int bank, addr_t line, int write_delay, int read
     fail($sformatf("line %010h: SLVERR on some beats only", line));
   if (second.had_error && !every_beat_slverr(second))
     fail($sformatf("line %010h: SLVERR on some beats only", line));
+  if (!first.had_error && second.had_error)
+    fail($sformatf("line %010h: SLVERR after an OKAY read and a rewrite of macro 1", line));
   if (first.had_error && !second.had_error) targeted++;
+  failed = first.had_error || second.had_error;
   tick(200);
 
-  // an OKAY second read means no poison may be left
-  t = read_line(1, line, second.had_error ? EXPECT_ANY : EXPECT_OKAY);
+  // a failed read leaves the line poisoned through partial writes
+  t = read_line(1, line, failed ? EXPECT_SLVERR : EXPECT_OKAY);
   wait_txn(t);
   t = write_burst(3, 8'h2, line + 40'h20, 0, 4, BURST_INCR, 0, EXPECT_OKAY);
   wait_txn(t);
-  t = read_line(0, line, second.had_error ? EXPECT_ANY : EXPECT_OKAY);
+  t = read_line(0, line, failed ? EXPECT_SLVERR : EXPECT_OKAY);
   wait_txn(t);
   write_line_sync(2, line, 0, EXPECT_OKAY);
   read_line_sync(3, line, EXPECT_OKAY);
