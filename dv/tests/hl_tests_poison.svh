@@ -64,5 +64,84 @@ task automatic test_poison_partial_race();
   final_readback();
 endtask
 
+// The same race on a 2x or 4x way, built with the compressed-storage helpers. Line 0 of the
+// superblock has a double-bit error in its macros. A read of line 0 takes the record and a
+// partial write of line 0 from another port follows, which extracts the line and finds the error
+// again. The read fails, and every data line of the way reads SLVERR until a full-line write.
+task automatic poison_partial_race_way(int bank, int set, int kind, int delay, int mode);
+  addr_t lines[4];
+  line_t written[4];
+  int ways_lines;
+  string what;
+  txn r;
+  txn w;
+
+  // line 0 is filled with the flip, the other lines of the way after it
+  ways_lines = kind == KIND_4X ? 4 : 2;
+  if (kind == KIND_4X) begin
+    poisoned_4x_way(bank, set, 40000, 0, lines, written);
+  end else begin
+    superblock_lines(bank, set, find_superblock(bank, set, '{KIND_2X, KIND_2X, -1, -1}, 40000),
+                     lines);
+    inject(1, bank, 64'h3);
+    read_line_sync(0, lines[0]);
+    wait_injected();
+    hl_tb_log::fault_site(bank, lines[0][39:6], 1, 2);
+    read_line_sync(1, lines[1]);
+    wait_fills();
+  end
+  tick(20);
+
+  // mode 0 writes byte 63, mode 1 writes no byte, mode 2 writes bytes 0 to 15
+  r = read_line(0, lines[0], EXPECT_SLVERR);
+  r.check_data = 0;
+  tick(delay);
+  case (mode)
+    0: w = write_burst(1, 8'h1, lines[0] + 40'd63, 0, 0, BURST_INCR, 0, EXPECT_OKAY);
+    1: w = write_burst(1, 8'h1, lines[0] + 40'd63, 0, 0, BURST_INCR, 2, EXPECT_OKAY);
+    default: w = write_burst(1, 8'h1, lines[0], 0, 4, BURST_INCR, 0, EXPECT_OKAY);
+  endcase
+  wait_txn(r);
+  wait_txn(w);
+  if (r.had_error && !every_beat_slverr(r))
+    fail($sformatf("line %010h: SLVERR on some beats only", lines[0]));
+  expect_error_log(ERR_DATA_UNCORRECTABLE, bank, lines[0], 1);
+  tick(200);
+  clear_errors();
+
+  what = $sformatf("%s line after a partial write raced its failing read (mode %0d, delay %0d)",
+                   kind_name(kind), mode, delay);
+  for (int i = 0; i < ways_lines; i++) expect_slverr((i + 2) % PORTS, lines[i], what);
+
+  // each line keeps its poison through a partial write, and a full-line write clears it
+  w = write_burst(2, 8'h2, lines[ways_lines-1] + 40'h8, 0, 3, BURST_INCR, 0, EXPECT_OKAY);
+  wait_txn(w);
+  expect_slverr(3, lines[ways_lines-1], "line after a further partial write");
+  for (int i = 0; i < ways_lines; i++) begin
+    write_line_data_sync(i % PORTS, lines[i], kind_data($urandom, kind));
+    read_line_sync((i + 1) % PORTS, lines[i], EXPECT_OKAY);
+  end
+  tick(50);
+  clear_errors();
+endtask
+
+task automatic test_poison_partial_race_way(int kind);
+  int cases;
+  poison_allowed = 1;
+  cmp_start();
+  cases = 0;
+  for (int mode = 0; mode < 3; mode++) begin
+    for (int delay = 0; delay < 8; delay++) begin
+      poison_partial_race_way(cases % BANKS, 1 + (cases / BANKS) % (NUM_SETS - 1), kind, delay,
+                              mode);
+      cases++;
+    end
+  end
+  wait_memory_quiet();
+  final_readback();
+endtask
+
 // dispatch
 `HL_TB_TEST("poison-partial-race", test_poison_partial_race())
+`HL_TB_TEST("poison-partial-race-2x", test_poison_partial_race_way(KIND_2X))
+`HL_TB_TEST("poison-partial-race-4x", test_poison_partial_race_way(KIND_4X))
