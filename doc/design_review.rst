@@ -135,8 +135,8 @@ targets (``make test-NAME``).
        admitted one cycle later and rewrites it, and the late poison operation
        then marks the new data poisoned.
      - high
-     - Every data write of a line clears that line in queued and in-flight
-       poison records of its set and way.
+     - Every full-line write and every fill of a line clears that line in
+       queued and in-flight poison records of its set and way.
      - ``top_poison_race``
    * - S4
      - Each allocating read miss takes three cycles of the single-port tag
@@ -228,13 +228,14 @@ targets (``make test-NAME``).
        read's record. The read fails, the line is not poisoned, and once macro
        0 is rewritten whole a read returns OKAY instead of SLVERR.
      - medium
-     - Not applied. Only a full-line write hit, a fill placed in the way, an
-       extraction and an eviction would clear a line in records and poison
-       operations, and S3 would still hold. With that change
-       ``top_poison_older`` fails, because it expects a partial write that
-       rewrites the failing macro whole to cancel the poison, which the
-       interface does not allow (README, known issues).
-     - ``top_poison_partial_race``, which fails
+     - Applied. Only a full-line write hit and a fill placed in the way clear
+       a line in records and poison operations, and a partial write hit clears
+       nothing. An extraction or an eviction takes the line out of the way,
+       which the poison operation checks. S3 still holds. ``top_poison_older``
+       expected a partial write that rewrites the failing macro whole to
+       cancel the poison and was changed to the interface.
+     - ``top_poison_partial_race``, ``top_poison_partial_race_2x``,
+       ``top_poison_partial_race_4x``, ``top_poison_older``
    * - V5
      - A read fails in a 4x way whose record holds lines 0 and 1. A fill
        places line 2 in the free slot before the poison, and the interface

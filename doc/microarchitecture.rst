@@ -1535,19 +1535,22 @@ is still in error. A double-bit error fails the read with SLVERR and queues a
 poison operation carrying the set, the way, the superblock and the lines that
 were in the way. Poison and scrub operations are admitted ahead of fills.
 
-A poison operation must not mark data written after the failing read. Each
-bank keeps 32 error records. Every read hit, write hit and extraction read takes
+A poison operation must not mark a line that a full-line write or a fill
+replaced after the failing read. Each bank keeps 32 error records. Every read hit, write hit and extraction read takes
 the next record at its decision, in decision order, and the bank attaches that
 record's index to the operation as it leaves the tag pipeline, in the same
 order. The index travels with the operation through the data-operation queues
 and ``hl_data`` and comes back with each of its error events.
 
-Every decision that writes data of a line (a write hit, full or partial, or a
-fill placed in the way) clears that line in every record and in every queued
-poison operation for the same set and way. The record of the deciding
-operation itself is not cleared. Note that a partial write hit clears the line
-also when it leaves the failing macro untouched, so an older failing read
-leaves that line unpoisoned, against the interface (README, known issues).
+A full-line write hit and a fill placed in the way clear their line in every
+record and in every queued or in-flight poison operation for the same set and
+way. The record of the deciding operation itself is not cleared. A partial
+write hit clears nothing, because a partial write never ends the poison of a
+line, also when it rewrites the failing macro whole. An extraction or an
+eviction takes the line out of the way, and the poison operation leaves out
+every line that is no longer held there. The refill of an extracted line is a
+fill and clears it. The tag checker asserts both rules
+(``a_full_write_clears_records``, ``a_partial_write_keeps_records``).
 
 The first uncorrectable event of an operation queues exactly one poison
 operation, whose mask is the set of lines still left in that operation's own

@@ -126,9 +126,20 @@ Top-level tests
        macro the line still reads SLVERR, and a full-line write clears it
    * - ``top_poison_older``
      - the same with the error planted first and the write rewriting the
-       failing macro between the reads, so that only the older read fails. When
-       the younger read is OKAY the write has cancelled the poison and later
-       reads must be OKAY
+       failing macro between the reads, so that only the older read fails. The
+       partial write does not cancel the poison, so once a read has failed the
+       line must read SLVERR after a further partial write, also when the
+       younger read was OKAY, and OKAY after a full-line write
+   * - ``top_poison_partial_race``
+     - a read of a 64 B line with a double-bit error in macro 0 and a partial
+       write of the line from another port 0 to 7 cycles later, writing byte
+       63, no byte or macro 0 whole. A failed read must leave the line reading
+       SLVERR after macro 0 is rewritten whole
+   * - ``top_poison_partial_race_2x``, ``top_poison_partial_race_4x``
+     - the same race on line 0 of a 2x or 4x way with the memory mix, where the
+       partial write extracts the line. The read must answer SLVERR, and every
+       data line of the way must read SLVERR, also after a further partial
+       write, until a full-line write
    * - ``top_hit_under_miss``
      - read hits of one bank from three ports while 28 of its 32 MSHRs wait on
        a memory latency of 6000 cycles. The hit rate is taken from ``CNT[0][0]``

@@ -1881,9 +1881,9 @@ cycle, also in the cycles after a tag write. It applies these rules:
 * a poison operation waits until its set has seen no write or fill for seven
   cycles.
 
-The last rule is the testbench's own. A data write decided while a poison
-operation is in flight cancels the poison of its lines, which the model does
-not follow, so that case is left to the top-level tests.
+The last rule is the testbench's own. A full-line write or a fill decided
+while a poison operation is in flight cancels the poison of its line, which
+the model does not follow, so that case is left to the top-level tests.
 
 Tag write queues
 ----------------
