@@ -391,9 +391,13 @@ mismatch. The model then counts the errors that later records find:
   fault found by a write in place blocks the whole write.
 
 An uncorrectable data fault that a read hit, an extraction or a write in
-place finds poisons every data line of its way. A later fill of such a line
-must carry ``poison=1`` until a full-line write, an eviction, a drop or a tag
-error removes the line's poison. Each ``errcnt`` record must equal the
+place finds marks every data line of its way. A marked line is poisoned by the
+next ``poison`` record of that set and way while the way still holds it, and a
+line that leaves the way first is left out, as the interface allows. The line
+that a failing extraction takes out is poisoned at once. A later fill of a
+poisoned line must carry ``poison=1`` until a full-line write, an eviction, a
+drop or a tag error removes the line's poison. A partial write removes
+nothing. Each ``errcnt`` record must equal the
 model's counts since the last reset or counter write. The summary adds
 ``faults``, ``error_count_checks``, ``errors_corrected``,
 ``errors_uncorrectable`` and ``poison_checks``.

@@ -59,6 +59,9 @@ class ErrorReplay:
         self.data_faults = {}
         # lines poisoned by a found fault, whose refills must carry the poison
         self.poisoned = set()
+        # Lines of a failing way wait for a poison record of that set and way, because a line that
+        # leaves the way before it is left out of the poison.
+        self.awaiting = {}
         model.stats.update(faults=0, error_count_checks=0, errors_corrected=0,
                            errors_uncorrectable=0, poison_checks=0)
 
@@ -78,6 +81,7 @@ class ErrorReplay:
         self.data_faults = {key: fault for key, fault in self.data_faults.items()
                             if key[0] != bank_id}
         self.poisoned = {key for key in self.poisoned if key[0] != bank_id}
+        self.awaiting = {key: place for key, place in self.awaiting.items() if key[0] != bank_id}
 
     def register_write(self, record):
         if record["addr"] == REG_ERR_CORRECTED:
@@ -124,6 +128,9 @@ class ErrorReplay:
     def before_op(self, bank, record):
         op = record["op"]
         result = record["result"]
+        if op == "poison":
+            self.poison_record(bank, record)
+            return
         if op == "maint" and record["mnt"] == "clear":
             return
         if op not in FINDERS:
@@ -157,17 +164,36 @@ class ErrorReplay:
             raise self.mismatch("uncorrectable tag fault in way %d of set %d not reported by "
                                 "the first operation on the set" % (fault.way, set_index))
 
-    def poison_way(self, bank, fault):
-        # an uncorrectable error poisons every data line of its way, and no zero line
+    def poison_way(self, bank, fault, extracted=None):
+        # An uncorrectable error poisons every data line of its way, and no zero line. An extracted
+        # line takes the poison of its own failing read at once.
         way = bank.ways[fault.set_index][fault.way]
         for line in range(LINES_PER_SB):
             if way is not None and (way.valid >> line) & 1:
-                self.poisoned.add((bank.bank_id, way.sb_addr * LINES_PER_SB + line))
+                key = (bank.bank_id, way.sb_addr * LINES_PER_SB + line)
+                if key not in self.poisoned:
+                    self.awaiting[key] = (fault.set_index, fault.way)
+        if extracted is not None:
+            self.awaiting.pop((bank.bank_id, extracted), None)
+            self.poisoned.add((bank.bank_id, extracted))
+
+    def poison_record(self, bank, record):
+        # the poison operation marks the waiting lines that its way still holds
+        place = (self.model.split(record)[3], record["way"])
+        for key in [key for key in self.awaiting if key[0] == bank.bank_id]:
+            if self.awaiting[key] == place and bank.resident.get(key[1]) == place[1]:
+                del self.awaiting[key]
+                self.poisoned.add(key)
+
+    def clear_poison(self, key):
+        self.poisoned.discard(key)
+        self.awaiting.pop(key, None)
 
     def poison_flags(self, bank, record, set_index):
         op = record["op"]
         if op == "fill":
             key = (bank.bank_id, record["line"])
+            self.awaiting.pop(key, None)
             if key in self.poisoned:
                 self.model.stats["poison_checks"] += 1
                 if not record["poison"]:
@@ -176,10 +202,13 @@ class ErrorReplay:
             if record["victim"]:
                 for line in range(LINES_PER_SB):
                     if (record["victim_lines"] | record["victim_zero"]) >> line & 1:
-                        self.poisoned.discard(
+                        self.clear_poison(
                             (bank.bank_id, record["victim_sb"] * LINES_PER_SB + line))
         elif op == "write" and record["result"] == "hit" and record["wmask"] == FULL_MASK:
-            self.poisoned.discard((bank.bank_id, record["line"]))
+            self.clear_poison((bank.bank_id, record["line"]))
+        elif op == "write" and record["result"] == "hit" and record["extract"]:
+            # a partial write keeps the poison, but a line that leaves its way waits for none
+            self.awaiting.pop((bank.bank_id, record["line"]), None)
         elif record["result"] == "tag_error" or op == "maint":
             ways = bank.ways[set_index]
             mask = record.get("inval", 0) if record["result"] == "tag_error" else 0
@@ -192,7 +221,7 @@ class ErrorReplay:
                     lines |= record["drop"]
                 for line in range(LINES_PER_SB):
                     if (lines >> line) & 1:
-                        self.poisoned.discard((bank.bank_id, way.sb_addr * LINES_PER_SB + line))
+                        self.clear_poison((bank.bank_id, way.sb_addr * LINES_PER_SB + line))
 
     def data_finder(self, key, record, set_index):
         fault = self.data_faults[key]
@@ -239,7 +268,7 @@ class ErrorReplay:
             if wmask != FULL_MASK:
                 self.count(fault.bits, len(fault.macros))
                 if fault.bits == 2:
-                    self.poison_way(bank, fault)
+                    self.poison_way(bank, fault, key[1])
             del self.data_faults[key]
             return
         fields = [(wmask >> (MACRO_BYTES * macro)) & MACRO_MASK for macro in range(MACROS)]

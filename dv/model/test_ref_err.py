@@ -49,6 +49,11 @@ def read(cycle, line, result, way=0, line_class=0, slot=0, inval=None):
     return text + "\n"
 
 
+def poison(cycle, line, way=0):
+    return ("op cycle=%d bank=0 op=poison line=0x%09x port=0 index=0x00 result=none way=%d\n"
+            % (cycle, line, way))
+
+
 def fault(cycle, line, target, bits):
     return "fault cycle=%d bank=0 line=0x%09x target=%s bits=%d\n" % (cycle, line, target, bits)
 
@@ -107,11 +112,33 @@ class ErrorCase(LogCase):
     def test_extraction_poisons_the_way(self):
         text = (two_small_lines() + fault(50, SB_A, "data", 2) +
                 write(60, SB_A, "hit", small_line(0x33), 0xFF, 0, 2, 0, 1) +
-                fill(70, SB_A, 0, 2, 0, poison=1) +
+                poison(65, SB_A) + fill(70, SB_A, 0, 2, 0, poison=1) +
                 write(80, SB_A + 1, "hit", small_line(0x44), 0xF, 0, 2, 1, 1))
         model = self.replay(text + fill(90, SB_A + 1, 0, 2, 1, poison=1) + errcnt(100, 0, 1))
         self.assertEqual(model.stats["poison_checks"], 2)
         self.mismatch(text + fill(90, SB_A + 1, 0, 2, 1, poison=0), "without its poison")
+        self.mismatch(two_small_lines() + fault(50, SB_A, "data", 2) +
+                      write(60, SB_A, "hit", small_line(0x33), 0xFF, 0, 2, 0, 1) +
+                      fill(70, SB_A, 0, 2, 0, poison=0), "without its poison")
+
+    def test_sibling_extracted_before_the_poison(self):
+        # the sibling leaves the way before the poison record and is left out of the poison
+        text = (two_small_lines() + fault(50, SB_A, "data", 2) + read(60, SB_A, "hit", 0, 2, 0) +
+                write(65, SB_A + 1, "hit", small_line(0x44), 0xF, 0, 2, 1, 1) +
+                poison(70, SB_A) + fill(80, SB_A + 1, 0, 2, 1, poison=0))
+        model = self.replay(text)
+        self.assertIn((0, SB_A), model.errors.poisoned)
+        self.assertNotIn((0, SB_A + 1), model.errors.poisoned)
+        self.assertEqual(model.errors.awaiting, {})
+
+    def test_partial_write_keeps_the_poison(self):
+        # a partial write in place after the failing read, rewriting macro 0 whole
+        text = (one_wide_line() + fault(30, SB_A, "data", 2) + read(40, SB_A, "hit", 0, 0, 0) +
+                write(50, SB_A, "hit", wide_line(3), 0xFFFF, 0, 0, 0, 0) + poison(60, SB_A))
+        model = self.replay(text)
+        self.assertIn((0, SB_A), model.errors.poisoned)
+        model = self.replay(text + write(70, SB_A, "hit", wide_line(4), FULL, 0, 0, 0, 0))
+        self.assertNotIn((0, SB_A), model.errors.poisoned)
 
     def test_full_line_write_clears_poison(self):
         text = (two_small_lines() + fault(50, SB_A, "data", 2) + read(60, SB_A, "hit", 0, 2, 0) +
