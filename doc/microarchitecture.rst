@@ -1536,11 +1536,12 @@ poison operation carrying the set, the way, the superblock and the lines that
 were in the way. Poison and scrub operations are admitted ahead of fills.
 
 A poison operation must not mark a line that a full-line write or a fill
-replaced after the failing read. Each bank keeps 32 error records. Every read hit, write hit and extraction read takes
-the next record at its decision, in decision order, and the bank attaches that
-record's index to the operation as it leaves the tag pipeline, in the same
-order. The index travels with the operation through the data-operation queues
-and ``hl_data`` and comes back with each of its error events.
+replaced after the failing read. Each bank keeps 32 error records. Every read
+hit, write hit and extraction read takes the next record at its decision, in
+decision order, and the bank attaches that record's index to the operation as
+it leaves the tag pipeline, in the same order. The index travels with the
+operation through the data-operation queues and ``hl_data`` and comes back with
+each of its error events.
 
 A full-line write hit and a fill placed in the way clear their line in every
 record and in every queued or in-flight poison operation for the same set and

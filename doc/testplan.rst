@@ -139,7 +139,10 @@ Top-level tests
      - the same race on line 0 of a 2x or 4x way with the memory mix, where the
        partial write extracts the line. The read must answer SLVERR, and every
        data line of the way must read SLVERR, also after a further partial
-       write, until a full-line write
+       write, until a full-line write. A fourth form extracts line 1 instead,
+       0 to 14 cycles after the read. Line 1 may then read OKAY when its
+       extraction comes before the poison, and the test reports how often it
+       did
    * - ``top_hit_under_miss``
      - read hits of one bank from three ports while 28 of its 32 MSHRs wait on
        a memory latency of 6000 cycles. The hit rate is taken from ``CNT[0][0]``

@@ -68,13 +68,17 @@ endtask
 // superblock has a double-bit error in its macros. A read of line 0 takes the record and a
 // partial write of line 0 from another port follows, which extracts the line and finds the error
 // again. The read fails, and every data line of the way reads SLVERR until a full-line write.
-task automatic poison_partial_race_way(int bank, int set, int kind, int delay, int mode);
+// A partial write of line 1 instead extracts a line without the error, which the poison leaves
+// out when the extraction comes first, so line 1 may then read OKAY.
+task automatic poison_partial_race_way(int bank, int set, int kind, int delay, int mode,
+                                       ref int left_out);
   addr_t lines[4];
   line_t written[4];
   int ways_lines;
   string what;
   txn r;
   txn w;
+  txn t;
 
   // line 0 is filled with the flip, the other lines of the way after it
   ways_lines = kind == KIND_4X ? 4 : 2;
@@ -92,14 +96,16 @@ task automatic poison_partial_race_way(int bank, int set, int kind, int delay, i
   end
   tick(20);
 
-  // mode 0 writes byte 63, mode 1 writes no byte, mode 2 writes bytes 0 to 15
+  // Modes 0 to 2 write byte 63, no byte or bytes 0 to 15 of line 0, and mode 3 bytes 8 to 15 of
+  // line 1. Mode 3 spaces its writes twice as far, so that some come after the poison.
   r = read_line(0, lines[0], EXPECT_SLVERR);
   r.check_data = 0;
-  tick(delay);
+  tick(mode == 3 ? 2 * delay : delay);
   case (mode)
     0: w = write_burst(1, 8'h1, lines[0] + 40'd63, 0, 0, BURST_INCR, 0, EXPECT_OKAY);
     1: w = write_burst(1, 8'h1, lines[0] + 40'd63, 0, 0, BURST_INCR, 2, EXPECT_OKAY);
-    default: w = write_burst(1, 8'h1, lines[0], 0, 4, BURST_INCR, 0, EXPECT_OKAY);
+    2: w = write_burst(1, 8'h1, lines[0], 0, 4, BURST_INCR, 0, EXPECT_OKAY);
+    default: w = write_burst(1, 8'h1, lines[1] + 40'h8, 0, 3, BURST_INCR, 0, EXPECT_OKAY);
   endcase
   wait_txn(r);
   wait_txn(w);
@@ -111,12 +117,22 @@ task automatic poison_partial_race_way(int bank, int set, int kind, int delay, i
 
   what = $sformatf("%s line after a partial write raced its failing read (mode %0d, delay %0d)",
                    kind_name(kind), mode, delay);
-  for (int i = 0; i < ways_lines; i++) expect_slverr((i + 2) % PORTS, lines[i], what);
+  for (int i = 0; i < ways_lines; i++) begin
+    if (mode == 3 && i == 1) begin
+      t = read_line((i + 2) % PORTS, lines[i], EXPECT_ANY);
+      wait_txn(t);
+      if (t.had_error && !every_beat_slverr(t))
+        fail($sformatf("line %010h: SLVERR on some beats only", lines[i]));
+      if (!t.had_error) left_out++;
+    end else begin
+      expect_slverr((i + 2) % PORTS, lines[i], what);
+    end
+  end
 
-  // each line keeps its poison through a partial write, and a full-line write clears it
-  w = write_burst(2, 8'h2, lines[ways_lines-1] + 40'h8, 0, 3, BURST_INCR, 0, EXPECT_OKAY);
+  // a poisoned line keeps its poison through a partial write, and a full-line write clears it
+  w = write_burst(2, 8'h2, lines[0] + 40'h20, 0, 3, BURST_INCR, 0, EXPECT_OKAY);
   wait_txn(w);
-  expect_slverr(3, lines[ways_lines-1], "line after a further partial write");
+  expect_slverr(3, lines[0], "line after a further partial write");
   for (int i = 0; i < ways_lines; i++) begin
     write_line_data_sync(i % PORTS, lines[i], kind_data($urandom, kind));
     read_line_sync((i + 1) % PORTS, lines[i], EXPECT_OKAY);
@@ -127,16 +143,19 @@ endtask
 
 task automatic test_poison_partial_race_way(int kind);
   int cases;
+  int left_out;
   poison_allowed = 1;
   cmp_start();
   cases = 0;
-  for (int mode = 0; mode < 3; mode++) begin
+  left_out = 0;
+  for (int mode = 0; mode < 4; mode++) begin
     for (int delay = 0; delay < 8; delay++) begin
       poison_partial_race_way(cases % BANKS, 1 + (cases / BANKS) % (NUM_SETS - 1), kind, delay,
-                              mode);
+                              mode, left_out);
       cases++;
     end
   end
+  $display("MEASURE poison_partial_race_sibling_left_out %0d of 8", left_out);
   wait_memory_quiet();
   final_readback();
 endtask
