@@ -391,9 +391,13 @@ mismatch. The model then counts the errors that later records find:
   fault found by a write in place blocks the whole write.
 
 An uncorrectable data fault that a read hit, an extraction or a write in
-place finds poisons every data line of its way. A later fill of such a line
-must carry ``poison=1`` until a full-line write, an eviction, a drop or a tag
-error removes the line's poison. Each ``errcnt`` record must equal the
+place finds marks every data line of its way. A marked line is poisoned by the
+next ``poison`` record of that set and way while the way still holds it, and a
+line that leaves the way first is left out, as the interface allows. The line
+that a failing extraction takes out is poisoned at once. A later fill of a
+poisoned line must carry ``poison=1`` until a full-line write, an eviction, a
+drop or a tag error removes the line's poison. A partial write removes
+nothing. Each ``errcnt`` record must equal the
 model's counts since the last reset or counter write. The summary adds
 ``faults``, ``error_count_checks``, ``errors_corrected``,
 ``errors_uncorrectable`` and ``poison_checks``.
@@ -1881,9 +1885,9 @@ cycle, also in the cycles after a tag write. It applies these rules:
 * a poison operation waits until its set has seen no write or fill for seven
   cycles.
 
-The last rule is the testbench's own. A data write decided while a poison
-operation is in flight cancels the poison of its lines, which the model does
-not follow, so that case is left to the top-level tests.
+The last rule is the testbench's own. A full-line write or a fill decided
+while a poison operation is in flight cancels the poison of its line, which
+the model does not follow, so that case is left to the top-level tests.
 
 Tag write queues
 ----------------
