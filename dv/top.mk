@@ -29,6 +29,7 @@ TOP_TESTS := top_regs top_reset top_first_access top_bursts top_order top_partia
 	top_miss top_full top_backpressure top_mem_error top_part_mask top_ecc top_ecc_partial \
 	top_polling top_bank_rbp top_random_1 top_random_2 top_random_3 top_random_4 top_stress_1 \
 	top_stress_2 top_reset_traffic top_reset_miss top_hit_latency top_hit_bw top_miss_bw \
+	top_miss_bw_32 top_miss_bw_dirty \
 	top_fill_rate top_smoke top_victim_poison top_poison_race top_poison_fill \
 	top_poison_partial top_noalloc_hazard top_qos top_tag_scrub \
 	top_poison_macro top_poison_macro_aged top_poison_stream top_poison_younger top_poison_older \
@@ -122,6 +123,12 @@ test-top_hit_bw:
 
 test-top_miss_bw:
 	@$(call top_test,top_miss_bw,$(TOP_WIDE),miss-bw,16,4)
+
+test-top_miss_bw_32:
+	@$(call top_test,top_miss_bw_32,$(TOP_WIDE),miss-bw,16,4,+latency=32)
+
+test-top_miss_bw_dirty:
+	@$(call top_test,top_miss_bw_dirty,$(TOP_WIDE),miss-bw-dirty,16,4)
 
 test-top_fill_rate:
 	@$(call top_test,top_fill_rate,$(TOP_WIDE),fill-rate,16,4)

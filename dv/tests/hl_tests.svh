@@ -1033,21 +1033,68 @@ endtask
 
 // miss bandwidth and fill rate
 int memory_beats;
+int writeback_beats;
 longint memory_open_sum;
+int bank_reads_open[BANKS];
+longint bank_open_sum[BANKS];
+int bank_open_peak[BANKS];
+int bank_reads[BANKS];
+int bank_writebacks_open[BANKS];
+longint bank_writeback_open_sum[BANKS];
+int bank_writeback_open_peak[BANKS];
+int ar_stalled_cycles;
+int aw_stalled_cycles;
+int read_capped_cycles;
+longint slave_reads_open_sum;
+txn window_txns[$];
 
+// the bank of a master transaction is its master port and bit 6 of its ID
 always @(posedge clk) begin
+  if (!rst_n) begin
+    bank_reads_open = '{default: 0};
+    bank_writebacks_open = '{default: 0};
+  end else begin
+    for (int m = 0; m < MASTERS; m++) begin
+      if (m_axi_arvalid[m] && m_axi_arready[m]) begin
+        bank_reads_open[2*m+int'(m_axi_arid[m*8+6])]++;
+        if (measuring) bank_reads[2*m+int'(m_axi_arid[m*8+6])]++;
+      end
+      if (m_axi_rvalid[m] && m_axi_rready[m]) bank_reads_open[2*m+int'(m_axi_rid[m*8+6])]--;
+      if (m_axi_awvalid[m] && m_axi_awready[m]) bank_writebacks_open[2*m+int'(m_axi_awid[m*8+6])]++;
+      if (m_axi_bvalid[m] && m_axi_bready[m]) bank_writebacks_open[2*m+int'(m_axi_bid[m*8+6])]--;
+    end
+  end
   if (measuring) begin
     memory_open_sum += mem_reads_open[0] + mem_reads_open[1];
-    for (int m = 0; m < MASTERS; m++) if (m_axi_rvalid[m] && m_axi_rready[m]) memory_beats++;
+    for (int m = 0; m < MASTERS; m++) begin
+      if (m_axi_rvalid[m] && m_axi_rready[m]) memory_beats++;
+      if (m_axi_wvalid[m] && m_axi_wready[m]) writeback_beats++;
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      if (s_axi_arvalid[p] && !s_axi_arready[p]) ar_stalled_cycles++;
+      if (s_axi_awvalid[p] && !s_axi_awready[p]) aw_stalled_cycles++;
+      if (reads_outstanding[p] >= port_cfg[p].max_reads) read_capped_cycles++;
+      slave_reads_open_sum += reads_outstanding[p];
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      bank_open_sum[b] += bank_reads_open[b];
+      if (bank_reads_open[b] > bank_open_peak[b]) bank_open_peak[b] = bank_reads_open[b];
+      bank_writeback_open_sum[b] += bank_writebacks_open[b];
+      if (bank_writebacks_open[b] > bank_writeback_open_peak[b])
+        bank_writeback_open_peak[b] = bank_writebacks_open[b];
+    end
   end
 end
 
 bit stream_stop;
 
-task automatic stream_misses(int port, bit sequential);
+// With dirty set, one line of every second pair is written right after its read, so that a
+// quarter of the lines the reads bring in are dirty when a later fill evicts them.
+task automatic stream_misses(int port, bit sequential, bit dirty);
   txn t;
+  addr_t address;
   for (int i = 0; !stream_stop; i++) begin
-    if (sequential)
+    if (sequential) begin
       t = read_burst(
           port,
           8'(i % 4),
@@ -1056,15 +1103,16 @@ task automatic stream_misses(int port, bit sequential);
           5,
           BURST_INCR
       );
-    else
-      t = read_burst(
-          port,
-          8'(i % 4),
-          40'h09_0000_0000 + 40'(port) * 40'h100_0000 + 40'($urandom % 65536) * 128,
-          3,
-          5,
-          BURST_INCR
-      );
+      if (measuring) window_txns.push_back(t);
+    end else begin
+      address = 40'h09_0000_0000 + 40'(port) * 40'h100_0000 + 40'($urandom % 65536) * 128;
+      t = read_burst(port, 8'(i % 4), address, 3, 5, BURST_INCR);
+      if (measuring) window_txns.push_back(t);
+      if (dirty && i % 2 == 1) begin
+        t = write_burst(port, 8'(4 + i % 4), address + 40'($urandom % 2) * 64, 1, 5, BURST_INCR);
+        if (measuring) window_txns.push_back(t);
+      end
+    end
     wait_queue(port, 4);
   end
 endtask
@@ -1072,50 +1120,156 @@ endtask
 // the window leaves out the ramp at the start and the drain at the end
 localparam int MISS_WARMUP = 400;
 localparam int MISS_WINDOW = 4000;
+localparam int MISS_COUNTERS = CNT_WRITEBACK + 1;
 
-task automatic miss_run(bit sequential);
-  bit [31:0] fills_before[BANKS];
-  bit [31:0] fills_after[BANKS];
-  longint window_start;
-  longint cycles;
+// each bank's counters are read together, and its rates use the cycles between its two reads
+task automatic read_miss_counters(output bit [31:0] values[BANKS][MISS_COUNTERS],
+                                  output longint taken[BANKS]);
+  for (int b = 0; b < BANKS; b++) begin
+    taken[b] = cycle;
+    for (int k = 0; k < MISS_COUNTERS; k++) read_counter(b, k, values[b][k]);
+  end
+endtask
+
+task automatic miss_run(bit sequential, bit dirty = 0);
+  bit [31:0] start_counts[BANKS][MISS_COUNTERS];
+  bit [31:0] end_counts[BANKS][MISS_COUNTERS];
+  longint start_cycles[BANKS];
+  longint end_cycles[BANKS];
+  real cycles;
+  real slots;
+  int fills;
+  int writebacks;
+  int write_hits;
+  int write_misses;
+  int reads;
+  longint read_latency_sum;
+  longint write_latency_sum;
+  int window_reads;
+  int window_writes;
   start();
   for (int p = 0; p < PORTS; p++) port_cfg[p].max_reads = 64;
   stream_stop = 0;
   fork
-    stream_misses(0, sequential);
-    stream_misses(1, sequential);
-    stream_misses(2, sequential);
-    stream_misses(3, sequential);
+    stream_misses(0, sequential, dirty);
+    stream_misses(1, sequential, dirty);
+    stream_misses(2, sequential, dirty);
+    stream_misses(3, sequential, dirty);
     begin
       tick(MISS_WARMUP);
-      for (int b = 0; b < BANKS; b++) read_counter(b, CNT_FILL, fills_before[b]);
-      window_start = cycle;
+      read_miss_counters(start_counts, start_cycles);
       measuring = 1;
       tick(MISS_WINDOW);
       measuring = 0;
-      for (int b = 0; b < BANKS; b++) read_counter(b, CNT_FILL, fills_after[b]);
-      cycles = cycle - window_start;
+      read_miss_counters(end_counts, end_cycles);
       stream_stop = 1;
     end
   join
   wait_idle();
+
+  // master ports
   if (!sequential)
     $display(
         "MEASURE miss_bytes_per_cycle %0.1f of 128 (memory latency %0d)",
         real'(memory_beats) * 64.0 / real'(MISS_WINDOW),
         mem_cfg[0].latency
     );
-  $display("MEASURE memory_reads_in_flight %0.1f", real'(memory_open_sum) / real'(MISS_WINDOW));
-  for (int b = 0; b < BANKS; b++)
+  if (dirty)
     $display(
-        "MEASURE fills_per_cycle bank %0d %0.3f",
-        b,
-        real'(fills_after[b] - fills_before[b]) / real'(cycles)
+        "MEASURE writeback_bytes_per_cycle %0.1f, master ports together %0.1f of 128",
+        real'(writeback_beats) * 64.0 / real'(MISS_WINDOW),
+        real'(memory_beats + writeback_beats) * 64.0 / real'(MISS_WINDOW)
     );
+  $display("MEASURE memory_reads_in_flight %0.1f", real'(memory_open_sum) / real'(MISS_WINDOW));
+
+  // slave ports, latency of the bursts pushed in the window
+  read_latency_sum = 0;
+  write_latency_sum = 0;
+  window_reads = 0;
+  window_writes = 0;
+  foreach (window_txns[i]) begin
+    if (window_txns[i].is_write) begin
+      write_latency_sum += window_txns[i].b_time - window_txns[i].issue_time;
+      window_writes++;
+    end else begin
+      read_latency_sum += window_txns[i].done_time - window_txns[i].issue_time;
+      window_reads++;
+    end
+  end
+  $display("MEASURE slave_reads_open %0.1f bursts per port, capped at %0d in %0.3f of cycles",
+           real'(slave_reads_open_sum) / real'(PORTS * MISS_WINDOW), port_cfg[0].max_reads,
+           real'(read_capped_cycles) / real'(PORTS * MISS_WINDOW));
+  $display("MEASURE slave_stalled_fraction ar %0.3f aw %0.3f",
+           real'(ar_stalled_cycles) / real'(PORTS * MISS_WINDOW),
+           real'(aw_stalled_cycles) / real'(PORTS * MISS_WINDOW));
+  if (window_reads > 0)
+    $display(
+        "MEASURE read_burst_latency %0.1f cycles, AR to last R, %0d bursts",
+        real'(read_latency_sum) / real'(window_reads),
+        window_reads
+    );
+  if (window_writes > 0)
+    $display(
+        "MEASURE write_burst_latency %0.1f cycles, AW to B, %0d bursts",
+        real'(write_latency_sum) / real'(window_writes),
+        window_writes
+    );
+
+  // per bank
+  reads = bank_reads.sum();
+  fills = 0;
+  writebacks = 0;
+  write_hits = 0;
+  write_misses = 0;
+  for (int b = 0; b < BANKS; b++) begin
+    cycles = real'(end_cycles[b] - start_cycles[b]);
+    slots  = 0.0;
+    for (int k = CNT_READ_HIT; k <= CNT_FILL; k++)
+    slots += real'(end_counts[b][k] - start_counts[b][k]);
+    fills += int'(end_counts[b][CNT_FILL] - start_counts[b][CNT_FILL]);
+    writebacks += int'(end_counts[b][CNT_WRITEBACK] - start_counts[b][CNT_WRITEBACK]);
+    write_hits += int'(end_counts[b][CNT_WRITE_HIT] - start_counts[b][CNT_WRITE_HIT]);
+    write_misses += int'(end_counts[b][CNT_WRITE_MISS] - start_counts[b][CNT_WRITE_MISS]);
+    $display("MEASURE fills_per_cycle bank %0d %0.3f", b,
+             real'(end_counts[b][CNT_FILL] - start_counts[b][CNT_FILL]) / cycles);
+    $display("MEASURE memory_reads_open bank %0d %0.1f of %0d MSHRs, peak %0d", b,
+             real'(bank_open_sum[b]) / real'(MISS_WINDOW), num_mshrs, bank_open_peak[b]);
+    if (dirty)
+      $display(
+          "MEASURE memory_writebacks_open bank %0d %0.1f of %0d victim-buffer entries, peak %0d",
+          b,
+          real'(bank_writeback_open_sum[b]) / real'(MISS_WINDOW),
+          vb_entries,
+          bank_writeback_open_peak[b]
+      );
+    $display("MEASURE admission_slots_per_cycle bank %0d %0.3f", b, slots / cycles);
+    $display("MEASURE memory_read_share bank %0d %0.3f", b,
+             real'(bank_reads[b]) / real'(reads > 0 ? reads : 1));
+  end
+  if (dirty) begin
+    $display("MEASURE dirty_writes hits %0d misses %0d", write_hits, write_misses);
+    $display("MEASURE dirty_writebacks_per_fill %0.3f (%0d of %0d)",
+             real'(writebacks) / real'(fills > 0 ? fills : 1), writebacks, fills);
+  end
+
+  // traffic checks
+  if (!sequential) begin
+    if (reads == 0) fail("no memory read in the measurement window");
+    for (int b = 0; b < BANKS; b++)
+    if (bank_reads[b] * 10 < reads * 2 || bank_reads[b] * 10 > reads * 3)
+      fail($sformatf(
+           "bank %0d took %0d of %0d memory reads, outside 20%% to 30%%", b, bank_reads[b], reads));
+  end
+  if (dirty && (writebacks * 20 < fills * 4 || writebacks * 20 > fills * 6))
+    fail($sformatf("%0d dirty write-backs for %0d fills, outside 20%% to 30%%", writebacks, fills));
 endtask
 
 task automatic test_miss_bw();
   miss_run(0);
+endtask
+
+task automatic test_miss_bw_dirty();
+  miss_run(0, 1);
 endtask
 
 task automatic test_fill_rate();
@@ -1830,6 +1984,7 @@ endtask
 `HL_TB_TEST("hit-latency", test_hit_latency())
 `HL_TB_TEST("hit-bw", test_hit_bw())
 `HL_TB_TEST("miss-bw", test_miss_bw())
+`HL_TB_TEST("miss-bw-dirty", test_miss_bw_dirty())
 `HL_TB_TEST("fill-rate", test_fill_rate())
 `HL_TB_TEST("smoke", test_smoke())
 `HL_TB_TEST("victim-poison", test_victim_poison())
