@@ -1088,10 +1088,13 @@ end
 
 bit stream_stop;
 
-// With dirty set, one line of every second pair is written right after its read, so that a
-// quarter of the lines the reads bring in are dirty when a later fill evicts them.
+// With dirty set, one line of every second pair is written once its read has returned, so that
+// a quarter of the lines the reads bring in are dirty when a later fill evicts them. A write
+// pushed together with its read reaches the bank first, because the port holds AR but not AW,
+// and then the read hits the written line.
 task automatic stream_misses(int port, bit sequential, bit dirty);
   txn t;
+  txn waiting[$];
   addr_t address;
   for (int i = 0; !stream_stop; i++) begin
     if (sequential) begin
@@ -1108,10 +1111,12 @@ task automatic stream_misses(int port, bit sequential, bit dirty);
       address = 40'h09_0000_0000 + 40'(port) * 40'h100_0000 + 40'($urandom % 65536) * 128;
       t = read_burst(port, 8'(i % 4), address, 3, 5, BURST_INCR);
       if (measuring) window_txns.push_back(t);
-      if (dirty && i % 2 == 1) begin
-        t = write_burst(port, 8'(4 + i % 4), address + 40'($urandom % 2) * 64, 1, 5, BURST_INCR);
-        if (measuring) window_txns.push_back(t);
-      end
+      if (dirty && i % 2 == 1) waiting.push_back(t);
+    end
+    while (waiting.size() > 0 && waiting[0].done) begin
+      t = waiting.pop_front();
+      t = write_burst(port, 8'(4 + i % 4), t.addr + 40'($urandom % 2) * 64, 1, 5, BURST_INCR);
+      if (measuring) window_txns.push_back(t);
     end
     wait_queue(port, 4);
   end
@@ -1140,6 +1145,8 @@ task automatic miss_run(bit sequential, bit dirty = 0);
   real slots;
   int fills;
   int writebacks;
+  int read_hits;
+  int read_misses;
   int write_hits;
   int write_misses;
   int reads;
@@ -1219,6 +1226,8 @@ task automatic miss_run(bit sequential, bit dirty = 0);
   reads = bank_reads.sum();
   fills = 0;
   writebacks = 0;
+  read_hits = 0;
+  read_misses = 0;
   write_hits = 0;
   write_misses = 0;
   for (int b = 0; b < BANKS; b++) begin
@@ -1228,6 +1237,8 @@ task automatic miss_run(bit sequential, bit dirty = 0);
     slots += real'(end_counts[b][k] - start_counts[b][k]);
     fills += int'(end_counts[b][CNT_FILL] - start_counts[b][CNT_FILL]);
     writebacks += int'(end_counts[b][CNT_WRITEBACK] - start_counts[b][CNT_WRITEBACK]);
+    read_hits += int'(end_counts[b][CNT_READ_HIT] - start_counts[b][CNT_READ_HIT]);
+    read_misses += int'(end_counts[b][CNT_READ_MISS] - start_counts[b][CNT_READ_MISS]);
     write_hits += int'(end_counts[b][CNT_WRITE_HIT] - start_counts[b][CNT_WRITE_HIT]);
     write_misses += int'(end_counts[b][CNT_WRITE_MISS] - start_counts[b][CNT_WRITE_MISS]);
     $display("MEASURE fills_per_cycle bank %0d %0.3f", b,
@@ -1246,6 +1257,7 @@ task automatic miss_run(bit sequential, bit dirty = 0);
     $display("MEASURE memory_read_share bank %0d %0.3f", b,
              real'(bank_reads[b]) / real'(reads > 0 ? reads : 1));
   end
+  $display("MEASURE read_lines hits %0d misses %0d", read_hits, read_misses);
   if (dirty) begin
     $display("MEASURE dirty_writes hits %0d misses %0d", write_hits, write_misses);
     $display("MEASURE dirty_writebacks_per_fill %0.3f (%0d of %0d)",
