@@ -144,9 +144,16 @@ Top-level tests
    * - ``top_hit_latency``, ``top_hit_bw``
      - the unloaded read-hit latency limit of 14 cycles and the 90% R-beat
        limit, both failing when missed
-   * - ``top_miss_bw``, ``top_fill_rate``
-     - miss bandwidth with a 64-cycle memory and fills per cycle per bank,
-       reported against the 128 B per cycle target
+   * - ``top_miss_bw``, ``top_miss_bw_32``, ``top_fill_rate``
+     - read misses from all four ports, to random 128 B blocks (two lines of
+       one superblock) with a 64-cycle and a 32-cycle memory, and to
+       sequential superblocks, reported against the 128 B per cycle target
+       (see Miss bandwidth)
+   * - ``top_miss_bw_dirty``
+     - the random read misses of ``top_miss_bw`` with one line of every
+       second block written once its read has returned, so that about a
+       quarter of the lines that later fills evict are written back while the
+       reads go on
    * - ``top_smoke``
      - the full-size configuration
    * - ``top_cmp_grow``
@@ -268,6 +275,74 @@ Top-level tests
 Every top-level test of this plan, the workload short forms included, also runs as
 ``NAME_verilator`` in a Verilator build of the testbench, with assertions on,
 the same plusargs and seed, and the same model checks of its log.
+
+Miss bandwidth
+--------------
+
+The miss-bandwidth tests run at 16 sets, 4 ways and 32 MSHRs per bank. Every
+port keeps up to 64 read bursts open, and the memory adds up to 8 cycles of
+random delay to its latency. The figures are taken over 4,000 cycles after a
+ramp of 400 cycles. Read data counts the R beats of the master ports, and the
+admission slots used are the hits, misses and fills of the bank counters per
+cycle. The tests do not check the 128 B per cycle target. They fail on a data
+or model error, when a bank takes less than 20% or more than 30% of the memory
+reads, or, in ``top_miss_bw_dirty``, when the dirty write-backs are less than
+20% or more than 30% of the fills.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Memory latency (cycles)
+     - Read data (B per cycle)
+     - Write-backs (B per cycle)
+     - Memory reads open per bank, mean (peak)
+     - Write-backs open per bank, mean (peak)
+     - Admission slots used per bank and cycle
+   * - ``make test-top_miss_bw``
+     - 64
+     - 89.8
+     - none
+     - 24.6 (32)
+     - none
+     - 0.70
+   * - ``make test-top_miss_bw_32``
+     - 32
+     - 113.7
+     - none
+     - 17.2 (26)
+     - none
+     - 0.89
+   * - ``make test-top_miss_bw_dirty``
+     - 64
+     - 75.0
+     - 18.4
+     - 20.5 (32)
+     - 5.0 (10)
+     - 0.68
+
+With a 64-cycle memory the measurements point to the MSHRs. Memory reads alone
+hold 24.6 of a bank's 32 MSHRs on average and all 32 at times, and an MSHR is
+also held from its miss decision to its AR and from its R to the move into the
+fill buffer (Harstad-LLC microarchitecture, Miss path). Meanwhile the banks
+leave 30% of their admission slots unused and the slave ports hold AR in 82% of
+cycles.
+
+With a 32-cycle memory no bank ever has more than 26 reads open at the memory,
+so the MSHRs are not the limit and the figure shows what the banks sustain. A
+read miss takes one admission slot for its lookup and one for its fill
+(Harstad-LLC microarchitecture, Admission), so four banks reach 128 B per cycle
+only when every slot is used. They use 0.89 of their slots, and the
+measurements do not show whether the others are lost to admission rules or to
+port queues that run empty.
+
+With a quarter of the evicted lines dirty the reads fall to 75.0 B per cycle,
+and the master ports carry 93.4 B per cycle in both directions together. Memory
+reads hold fewer MSHRs than in ``top_miss_bw``, and the admission slots are not
+saturated. A fill is admitted only with four victim-buffer entries free, and a
+dirty victim keeps its entry until its B (Harstad-LLC microarchitecture,
+Victims), but the testbench sees an entry only from its AW to its B, so the
+measurements do not show whether the victim buffer is the limit.
 
 Maintenance and way power
 =========================
