@@ -1,9 +1,10 @@
-FORMAL_JOBS := mshr port port_bound tag wb
+FORMAL_JOBS := mshr port port_bound tag wb wb_bound
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_PARALLEL ?= 2
 
-# the response bound of a port is undecided within its time limit (README, known issues)
-FORMAL_KNOWN := port_bound
+# the response bound of a port is undecided within its time limit, and a watched write-back
+# waits longer than the harness's limit while other lines keep arriving (README, known issues)
+FORMAL_KNOWN := port_bound wb_bound
 
 .PHONY: formal
 

@@ -50,7 +50,19 @@ module hl_wb_chk #(
     input logic [ENTRY_W-1:0] select_entry,
     input logic b_valid,
     input logic b_bank,
-    input logic [ENTRY_W-1:0] b_entry
+    input logic [ENTRY_W-1:0] b_entry,
+    input logic read_valid,
+    input logic read_comp,
+    input logic read_bank,
+    input logic [ENTRY_W-1:0] read_entry,
+    input logic hold_valid,
+    input logic hold_bank,
+    input logic [ENTRY_W-1:0] hold_entry,
+    input logic dcmp_out_valid,
+    input logic [ENTRY_W:0] dcmp_out_slot,
+    input logic dcmp_done,
+    input logic dcmp_bank,
+    input logic [ENTRY_W-1:0] dcmp_entry
 );
 
   localparam ENTRIES = 2 * VB_ENTRIES;
@@ -124,6 +136,7 @@ module hl_wb_chk #(
 
   // every line taken in as a victim or a queued line leaves by one write on the master port
   int waiting[logic [`HL_LINE_ADDR_W-1:0]];
+  int waiting_total;
   logic [`HL_LINE_ADDR_W-1:0] aw_line;
   logic writeback_spare;
 
@@ -137,6 +150,7 @@ module hl_wb_chk #(
   always @(posedge clk) begin
     if (!rst_n) begin
       waiting.delete();
+      waiting_total <= 0;
     end else begin
       if (m_axi_awvalid && m_axi_awready && !writeback_spare) waiting[aw_line]--;
       for (int b = 0; b < 2; b++) begin
@@ -147,6 +161,10 @@ module hl_wb_chk #(
             waiting[vic_alloc_line_addr[(b*`HL_LINES_PER_SB+l)*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W]]++;
         end
       end
+      waiting_total <= waiting_total - int'(m_axi_awvalid && m_axi_awready && !writeback_spare) +
+          int'(wbq_valid[0] && wbq_ready[0]) + int'(wbq_valid[1] && wbq_ready[1]) +
+          (vic_alloc_valid[0] ? int'(vic_alloc_count[0+:3]) : 0) +
+          (vic_alloc_valid[1] ? int'(vic_alloc_count[3+:3]) : 0);
     end
   end
 
@@ -154,6 +172,116 @@ module hl_wb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !writeback_spare)
   else $error("write-back of a line that no victim or queued line is waiting for");
 
+
+  // invariants that close the induction of a_writeback_once in dv/formal
+
+  // entries whose AW has left, until they are freed
+  logic [ENTRIES-1:0] sent;
+  always_ff @(posedge clk) begin
+    if (!rst_n) sent <= '0;
+    else
+      for (int e = 0; e < ENTRIES; e++)
+      sent[e] <= valid[e] && (sent[e] || m_axi_awvalid && m_axi_awready && int'(aw_slot) == e);
+  end
+
+  // the one compressed line between the read stage and the decompressor output
+  logic in_dcmp;
+  logic [ENTRY_W:0] in_dcmp_slot;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_dcmp <= 1'b0;
+    end else begin
+      if (dcmp_out_valid) in_dcmp <= 1'b0;
+      if (read_valid && read_comp) begin
+        in_dcmp <= 1'b1;
+        in_dcmp_slot <= {read_bank, read_entry};
+      end
+    end
+  end
+
+  a_dcmp_single :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid && read_comp |-> !in_dcmp)
+  else $error("second compressed victim entered the decompressor");
+
+  a_dcmp_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dcmp_out_valid |-> in_dcmp && dcmp_out_slot == in_dcmp_slot)
+  else $error("decompressor returned an entry it was not given");
+
+  localparam STAGES = 5;
+  logic [STAGES-1:0] stage_on;
+  logic [ENTRY_W:0] stage_slot[STAGES];
+  logic stages_fresh;
+  logic stages_apart;
+  logic sent_issued;
+  logic open_sent;
+  logic waiting_match;
+  int unsent_total;
+
+  always_comb begin
+    stage_on = {m_axi_awvalid, dcmp_done, in_dcmp, hold_valid, read_valid};
+    stage_slot[0] = {read_bank, read_entry};
+    stage_slot[1] = {hold_bank, hold_entry};
+    stage_slot[2] = in_dcmp_slot;
+    stage_slot[3] = {dcmp_bank, dcmp_entry};
+    stage_slot[4] = aw_slot;
+    stages_fresh = 1'b1;
+    stages_apart = 1'b1;
+    for (int t = 0; t < STAGES; t++) begin
+      if (stage_on[t] && !(valid[stage_slot[t]] && issued[stage_slot[t]] && !sent[stage_slot[t]]))
+        stages_fresh = 1'b0;
+      for (int v = t + 1; v < STAGES; v++)
+      if (stage_on[t] && stage_on[v] && stage_slot[t] == stage_slot[v]) stages_apart = 1'b0;
+    end
+
+    sent_issued = 1'b1;
+    open_sent = 1'b1;
+    waiting_match = 1'b1;
+    unsent_total = 0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (valid[e] && sent[e] && !issued[e]) sent_issued = 1'b0;
+      if (write_open[e] && !(valid[e] && sent[e])) open_sent = 1'b0;
+      if (valid[e] && !sent[e]) begin
+        int same;
+        same = 0;
+        for (int f = 0; f < ENTRIES; f++) if (valid[f] && !sent[f] && line[f] == line[e]) same++;
+        if (!waiting.exists(line[e]) || waiting[line[e]] != same) waiting_match = 1'b0;
+        unsent_total++;
+      end
+    end
+    if (waiting_total != unsent_total) waiting_match = 1'b0;
+  end
+
+  a_waiting_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting_match)
+  else $error("write-backs owed per line differ from the entries without an AW");
+
+  a_stages_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) stages_fresh)
+  else $error("entry on its way to the AW is free, not issued or already sent");
+
+  a_stages_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) stages_apart)
+  else $error("one entry in two stages on its way to the AW");
+
+  a_out_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awaddr[`HL_ADDR_W-1:`HL_OFFSET_W] == line[aw_slot])
+  else $error("AW address differs from its entry's line");
+
+  a_sent_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) sent_issued)
+  else $error("entry with its AW sent is not marked issued");
+
+  a_open_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) open_sent)
+  else $error("write awaiting B belongs to no sent entry");
+
+  a_b_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid |-> valid[{b_bank, b_entry}] && sent[{b_bank, b_entry}] &&
+      !write_open[{b_bank, b_entry}])
+  else $error("B stage names an entry not awaiting its release");
 
   int allocated[2];
   int released [2];
@@ -170,6 +298,14 @@ module hl_wb_chk #(
       end
     end
   end
+
+  a_credit_count :
+  assert property (@(posedge clk) disable iff (!rst_n) allocated[0] - released[0] == $countones(
+      valid[0+:VB_ENTRIES]
+  ) + int'(vb_release[0]) && allocated[1] - released[1] == $countones(
+      valid[VB_ENTRIES+:VB_ENTRIES]
+  ) + int'(vb_release[1]))
+  else $error("victim-buffer credit differs from the entries held");
 
   a_release_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -301,5 +437,17 @@ bind hl_wb hl_wb_chk #(
     .select_entry(select_entry),
     .b_valid(b_valid_reg),
     .b_bank(b_bank_reg),
-    .b_entry(b_entry_reg)
+    .b_entry(b_entry_reg),
+    .read_valid(read_valid_reg),
+    .read_comp(read_comp_reg),
+    .read_bank(read_bank_reg),
+    .read_entry(read_entry_reg),
+    .hold_valid(hold_valid_reg),
+    .hold_bank(hold_bank_reg),
+    .hold_entry(hold_entry_reg),
+    .dcmp_out_valid(dcmp_out_valid),
+    .dcmp_out_slot(dcmp_out_tag[DCMP_TAG_W-1:1]),
+    .dcmp_done(dcmp_done_reg),
+    .dcmp_bank(dcmp_bank_reg),
+    .dcmp_entry(dcmp_entry_reg)
 );

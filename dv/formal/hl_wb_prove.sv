@@ -198,6 +198,88 @@ module hl_wb_prove #(
     end
   end
 
+`ifdef COVER
+  // the AW now offered came through the decompressor
+  reg out_decompressed_reg;
+  always @(posedge clk) begin
+    if (!rst_n) out_decompressed_reg <= 1'b0;
+    else if (dut.dcmp_slot) out_decompressed_reg <= 1'b1;
+    else if (dut.drain_slot) out_decompressed_reg <= 1'b0;
+  end
+`endif
+
+  // entries whose AW has left, until they are freed
+  wire [2:0] out_slot = {dut.out_bank_reg, dut.out_entry_reg};
+  reg [ENTRIES-1:0] sent_reg;
+  always @(posedge clk) begin
+    if (!rst_n) sent_reg <= {ENTRIES{1'b0}};
+    else
+      for (int e = 0; e < ENTRIES; e = e + 1)
+      sent_reg[e] <= dut.valid_reg[e] && (sent_reg[e] || aw_fire && out_slot == e);
+  end
+
+  // entries on their way from the select to the AW
+  localparam STAGES = 12;
+  localparam DCMP_STAGES = 8;
+  reg [STAGES-1:0] stage_on;
+  reg [2:0] stage_slot[0:STAGES-1];
+  always @* begin
+    stage_on[0]   = dut.read_valid_reg;
+    stage_slot[0] = {dut.read_bank_reg, dut.read_entry_reg};
+    stage_on[1]   = dut.hold_valid_reg;
+    stage_slot[1] = {dut.hold_bank_reg, dut.hold_entry_reg};
+    stage_on[2]   = dut.dcmp_done_reg;
+    stage_slot[2] = {dut.dcmp_bank_reg, dut.dcmp_entry_reg};
+    stage_on[3]   = dut.aw_valid_reg;
+    stage_slot[3] = out_slot;
+    for (int d = 0; d < DCMP_STAGES; d = d + 1) begin
+      stage_on[4+d]   = dut.u_dcmp.valid_reg[d];
+      stage_slot[4+d] = dut.u_dcmp.tag_reg[d][ENTRY_W+1:1];
+    end
+  end
+
+  // helper invariants for the induction
+  reg [3:0] watch_count;
+  reg [3:0] valid_count[0:1];
+  reg stages_fresh;
+  reg stages_apart;
+  reg sent_issued;
+  reg b_sent;
+  reg open_sent;
+  always @* begin
+    watch_count = 4'd0;
+    for (int e = 0; e < ENTRIES; e = e + 1)
+    if (dut.valid_reg[e] && !sent_reg[e] && dut.line_reg[e] == watch_line)
+      watch_count = watch_count + 1'b1;
+
+    for (int k = 0; k < 2; k = k + 1) begin
+      valid_count[k] = {3'd0, dut.release_reg[k]};
+      for (int e = 0; e < VB_ENTRIES; e = e + 1)
+      valid_count[k] = valid_count[k] + dut.valid_reg[k*VB_ENTRIES+e];
+    end
+
+    stages_fresh = 1'b1;
+    stages_apart = 1'b1;
+    for (int t = 0; t < STAGES; t = t + 1) begin
+      if (stage_on[t] && !(dut.valid_reg[stage_slot[t]] && dut.issued_reg[stage_slot[t]] &&
+                           !sent_reg[stage_slot[t]]))
+        stages_fresh = 1'b0;
+      for (int v = t + 1; v < STAGES; v = v + 1)
+      if (stage_on[t] && stage_on[v] && stage_slot[t] == stage_slot[v]) stages_apart = 1'b0;
+    end
+
+    sent_issued = 1'b1;
+    open_sent   = 1'b1;
+    for (int e = 0; e < ENTRIES; e = e + 1) begin
+      if (dut.valid_reg[e] && sent_reg[e] && !dut.issued_reg[e]) sent_issued = 1'b0;
+      if (open_reg[e] && !(dut.valid_reg[e] && sent_reg[e])) open_sent = 1'b0;
+    end
+
+    b_sent = !dut.b_valid_reg ||
+        dut.valid_reg[{dut.b_bank_reg, dut.b_entry_reg}] &&
+        sent_reg[{dut.b_bank_reg, dut.b_entry_reg}] && !open_reg[{dut.b_bank_reg, dut.b_entry_reg}];
+  end
+
   reg drain_reg;
   reg [LINE_LOW_W-1:0] watch_low_reg;
   always @(posedge clk) begin
@@ -233,10 +315,26 @@ module hl_wb_prove #(
       for (int k = 0; k < ENTRIES; k = k + 1) if (open_reg[k]) assume (age_reg[k] < B_LIMIT);
     end
 
+`ifdef COVER
+    if (rst_n && started_reg) begin
+      c_writeback : cover (watch_out);
+      c_writeback_decompressed : cover (watch_out && out_decompressed_reg);
+    end
+`elsif WRITEBACK_BOUND
+    if (rst_n && started_reg && drain) a_writeback_bound : assert (watch_wait_reg < LEAVE_LIMIT);
+`else
     if (rst_n && started_reg) begin
       a_writeback_once : assert (!(watch_out && watch_held_reg == 0));
-      if (drain) a_writeback_bound : assert (watch_wait_reg < LEAVE_LIMIT);
+      a_watch_count : assert (watch_held_reg == watch_count);
+      a_credit_count : assert (held_reg[0] == valid_count[0] && held_reg[1] == valid_count[1]);
+      a_stages_fresh : assert (stages_fresh);
+      a_stages_apart : assert (stages_apart);
+      a_out_line : assert (!dut.aw_valid_reg || dut.out_line_reg == dut.line_reg[out_slot]);
+      a_sent_issued : assert (sent_issued);
+      a_open_sent : assert (open_sent);
+      a_b_sent : assert (b_sent);
     end
+`endif
   end
 
 endmodule

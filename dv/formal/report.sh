@@ -40,7 +40,7 @@ line() {
 
 line 1 "each line is resident at most once" tag
 line 2 "a way holds one superblock and one class within 64 B" tag
-line 3 "a dirty line leaves through exactly one write-back" wb
+line 3 "a dirty line leaves through exactly one write-back" "wb wb_bound"
 line 4 "no two MSHRs own one line" mshr
 line 5 "every request answered once, in order per ID, in bound" "port port_bound"
 exit $status

@@ -1,10 +1,10 @@
 [options]
-mode bmc
+mode prove
 timeout 300
-depth 7
+depth 3
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang --top hl_wb_prove -I rtl rtl/hl_wb.v dv/formal/hl_dcmp_cut.sv rtl/hl_bank_mpq.v rtl/hl_ram_1r1w.v rtl/hl_arb_rr.v rtl/hl_fifo.v dv/formal/hl_wb_prove.sv
