@@ -1,4 +1,5 @@
-FORMAL_JOBS := mshr port port_bound tag wb wb_bound
+# the longest jobs first, so that two cores finish together
+FORMAL_JOBS := tag_cover tag port_bound port port_cover wb wb_bound wb_cover mshr mshr_cover
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_PARALLEL ?= 2
 

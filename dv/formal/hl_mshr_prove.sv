@@ -128,6 +128,11 @@ module hl_mshr_prove (
   wire fb_late = fb_state0 > 3'd1 && fb_line0 == mq_line_addr ||
       fb_state1 > 3'd1 && fb_line1 == mq_line_addr;
 
+`ifdef COVER
+  wire same_superblock = line0[`HL_LINE_ADDR_W-1:`HL_LINE_IDX_W] ==
+      line1[`HL_LINE_ADDR_W-1:`HL_LINE_IDX_W];
+`endif
+
   reg started_reg = 1'b0;
   always @(posedge clk) started_reg <= 1'b1;
 
@@ -152,9 +157,16 @@ module hl_mshr_prove (
     if (fill_take) assume (fill_valid);
     if (fill_done_valid) assume ((fill_done_id ? fb_state1 : fb_state0) == 3'd3);
 
+`ifdef COVER
+    if (rst_n && started_reg) begin
+      c_superblock_pair : cover (valid == 2'b11 && same_superblock);
+      c_superblock_pair_data : cover (valid == 2'b11 && same_superblock && arrived == 2'b11);
+    end
+`else
     if (rst_n && started_reg) begin
       a_mshr_unique : assert (!(valid[0] && valid[1] && line0 == line1));
     end
+`endif
   end
 
 endmodule

@@ -212,6 +212,15 @@ module hl_port_prove #(
     end
   end
 
+`ifdef COVER
+  // the watched burst was accepted behind another of its ID
+  reg behind_reg;
+  always @(posedge clk) begin
+    if (!rst_n) behind_reg <= 1'b0;
+    else if (watch_accept && watch_pick && !watching_reg) behind_reg <= pending_reg != watch_end;
+  end
+`endif
+
   wire own_r = watching_reg && ahead_reg == 0 && watch_r;
   wire own_b = watching_reg && ahead_reg == 0 && watch_b;
 
@@ -245,7 +254,10 @@ module hl_port_prove #(
     end
 
     if (rst_n && started_reg) begin
-`ifdef RESPONSE_BOUND
+`ifdef COVER
+      c_reads_in_order : cover (own_r && s_axi_rlast && behind_reg);
+      c_writes_in_order : cover (own_b && behind_reg);
+`elsif RESPONSE_BOUND
       if (drain && watching_reg) a_response_bound : assert (timer_reg < RESPONSE_LIMIT);
 `else
       a_request_once : assert (!twice);

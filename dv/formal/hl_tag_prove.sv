@@ -50,6 +50,7 @@ module hl_tag_prove #(
   wire [`HL_LINE_ADDR_W-1:0] mq_line_addr;
   wire mq_no_alloc;
   wire mq_extract;
+  wire vic_alloc_valid;
   wire [1:0] wq_hold;
 
   hl_tag #(
@@ -118,7 +119,7 @@ module hl_tag_prove #(
       .fill_done_valid(),
       .fill_done_id(),
       .fill_done_placed(),
-      .vic_alloc_valid(),
+      .vic_alloc_valid(vic_alloc_valid),
       .vic_alloc_count(),
       .vic_alloc_line_addr(),
       .res_release(),
@@ -275,6 +276,37 @@ module hl_tag_prove #(
     end
   end
 
+`ifdef COVER
+  // settings as first given
+  reg [`HL_NUM_PORTS*`HL_WAY_MASK_W-1:0] part_mask_reg;
+  reg zero_en_reg;
+  reg [`HL_RRPV_W-1:0] lk_insert_reg;
+  reg [`HL_RRPV_W-1:0] lk_promote_reg;
+  reg duel_compress_reg;
+  always @(posedge clk) begin
+    part_mask_reg <= part_mask;
+    zero_en_reg <= zero_en;
+    lk_insert_reg <= lk_insert_rrpv;
+    lk_promote_reg <= lk_promote_rrpv;
+    duel_compress_reg <= duel_compress;
+  end
+
+  // most data lines held by one 16 B way
+  reg [2:0] most_siblings;
+  reg [2:0] siblings;
+  always @* begin
+    most_siblings = 3'd0;
+    for (int a = 0; a < NUM_WAYS; a = a + 1) begin
+      siblings = 3'd0;
+      for (int l = 0; l < LINES; l = l + 1)
+      siblings = siblings + state_after[a*ENTRY_W+LS_LO+l*`HL_LSTATE_W+`HL_LSTATE_VALID];
+      if (!unc4[a] && state_after[a*ENTRY_W+TAG_W+:`HL_CLASS_W] == `HL_CLASS_16 &&
+          siblings > most_siblings)
+        most_siblings = siblings;
+    end
+  end
+`endif
+
   always @* begin
     if (!started_reg) assume (!rst_n);
 
@@ -296,10 +328,26 @@ module hl_tag_prove #(
     // the MSHRs have room for every miss they take
     if (miss_new) assume (miss_room);
 
+`ifdef COVER
+    if (rst_n && started_reg) begin
+      c_fill_placed : cover (valid4 && flight_fill_reg[DEPTH-2]);
+      c_dirty_eviction : cover (vic_alloc_valid && flight_fill_reg[DEPTH-1]);
+      c_three_siblings : cover (valid4 && most_siblings >= 3'd3);
+    end
+
+    // reads and fills alone, with the settings held, find the traces sooner, and each of them
+    // is also a trace of the proof's own inputs
+    if (adm_valid) assume (adm_kind != `HL_OP_WRITE);
+    if (started_reg)
+      assume (part_mask == part_mask_reg && zero_en == zero_en_reg &&
+              lk_insert_rrpv == lk_insert_reg && lk_promote_rrpv == lk_promote_reg &&
+              duel_compress == duel_compress_reg);
+`else
     if (rst_n && started_reg && valid4) begin
       a_resident_once : assert (resident_once);
       a_ways_fit : assert (fit);
     end
+`endif
   end
 
 endmodule

@@ -1,16 +1,21 @@
 #!/usr/bin/env bash
-# one line per property from the sby work folders, non-zero unless every one passed as stated
+# one line per property and per cover statement from the sby work folders, non-zero unless
+# every property passed as stated and every cover was reached within its job's depth
 # jobs named in FORMAL_KNOWN are listed known issues: their verdict is printed and does not fail
 set -u
 out=$1
 known=" ${FORMAL_KNOWN:-} "
 status=0
 
+option() {
+  sed -n "s/^$2 *//p" "dv/formal/$1.sby" | head -1
+}
+
 result() {
   local job=$2 log="$out/$2/logfile.txt" mode depth
   if [ ! -f "$log" ]; then echo "missing"; return; fi
-  mode=$(sed -n 's/^mode *//p' "dv/formal/$job.sby" | head -1)
-  depth=$(sed -n 's/^depth *//p' "dv/formal/$job.sby" | head -1)
+  mode=$(option "$job" mode)
+  depth=$(option "$job" depth)
   if grep -q 'DONE (PASS' "$log"; then
     if [ "$mode" = bmc ]; then echo "bounded to depth $depth"; else echo "proved"; fi
   elif grep -q 'DONE (FAIL' "$log"; then
@@ -20,22 +25,44 @@ result() {
   fi
 }
 
+# marks a verdict of a known job, and fails the target for any other
+failed() {
+  case $known in
+    *" $1 "*) verdict="$verdict, known issue" ;;
+    *) status=1 ;;
+  esac
+}
+
 line() {
   local number=$1 text=$2 jobs=$3 job verdict all=""
   for job in $jobs; do
     verdict=$(result "$out" "$job")
     case $verdict in
       proved | bounded*) ;;
-      *)
-        case $known in
-          *" $job "*) verdict="$verdict, known issue" ;;
-          *) status=1 ;;
-        esac
-        ;;
+      *) failed "$job" ;;
     esac
     all="$all${all:+; }$job $verdict"
   done
   printf '%s  %-58s %s\n' "$number" "$text" "$all"
+}
+
+# the cover names come from the harness, so that a cover the front end dropped counts as unreached
+covers() {
+  local job=$1 log="$out/$1/logfile.txt" harness name step verdict
+  harness=$(grep -o 'dv/formal/hl_[a-z]*_prove\.sv' "dv/formal/$job.sby" | head -1)
+  for name in $(sed -n 's/^ *\(c_[a-z0-9_]*\) *: *cover.*/\1/p' "$harness"); do
+    step=""
+    if [ -f "$log" ]; then
+      step=$(sed -n "s/.*Reached cover statement in step \([0-9]*\) at [a-z_]*: $name$/\1/p" "$log" | head -1)
+    fi
+    if [ -n "$step" ]; then
+      verdict="reached in step $step"
+    else
+      verdict="unreached within depth $(option "$job" depth)"
+      failed "$job"
+    fi
+    printf 'c  %-58s %s %s\n' "$name" "$job" "$verdict"
+  done
 }
 
 line 1 "each line is resident at most once" tag
@@ -43,4 +70,8 @@ line 2 "a way holds one superblock and one class within 64 B" tag
 line 3 "a dirty line leaves through exactly one write-back" "wb wb_bound"
 line 4 "no two MSHRs own one line" mshr
 line 5 "every request answered once, in order per ID, in bound" "port port_bound"
+covers tag_cover
+covers wb_cover
+covers mshr_cover
+covers port_cover
 exit $status
