@@ -16,8 +16,6 @@ delete t:* @cone %d
 opt_clean
 memory_map
 opt -full
-techmap
-opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
 opt_clean

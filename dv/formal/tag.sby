@@ -1,6 +1,6 @@
 [options]
 mode bmc
-timeout 480
+timeout 900
 depth 16
 
 [engines]

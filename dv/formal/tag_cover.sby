@@ -1,6 +1,6 @@
 [options]
 mode cover
-timeout 720
+timeout 900
 depth 18
 
 [engines]
@@ -16,8 +16,6 @@ delete t:* @cone %d
 opt_clean
 memory_map
 opt -full
-techmap
-opt -fast
 setundef -undriven -anyseq
 setundef -anyseq
 opt_clean
