@@ -1440,19 +1440,26 @@ in 2.5 min at a load average of 46.
 Formal proofs
 =============
 
-``make formal`` runs five SymbiYosys jobs from ``dv/formal``, two at a time,
-and prints one line per property with its result (``proved``, ``bounded to
-depth N``, ``failed`` or ``undecided``). It exits non-zero unless every
-property is proved or bounded at the depth its job file states. A job that
-times out, cannot be read or ends without a verdict counts as undecided.
-A job named in ``FORMAL_KNOWN`` (``dv/formal.mk``) is a listed known issue: its
-verdict is printed with that mark and does not fail the target. The only such
-job is ``port_bound``, the response bound of property 5, which is undecided
-within its 180 s. Every job runs at 2 sets, 4 ways and 2 MSHRs per bank, on a
-wrapper (``hl_*_prove.sv``) that drives the unit from free inputs, holds the
-assumptions and states the property as immediate assertions. CI runs the
-target, which took about 3 minutes with ``FORMAL_PARALLEL=3`` on a loaded
-machine.
+``make formal`` runs the SymbiYosys jobs of ``dv/formal``, two at a time. It
+prints one line per property with its result (``proved``, ``bounded to depth
+N``, ``failed`` or ``undecided``) and one line per cover statement with the
+step in which it was reached. It exits non-zero unless every property is
+proved or bounded at the depth its job file states and every cover is reached
+within the depth of its job. A job that times out, cannot be read or ends
+without a verdict counts as undecided. The cover names are read from the
+wrapper, so a cover that the log does not report as reached counts as
+unreached. A job named in ``FORMAL_KNOWN`` (``dv/formal.mk``) is a listed
+known issue: its verdict is printed with that mark and does not fail the
+target. Two jobs are listed. ``port_bound``, the response bound of property 5,
+is undecided within its 180 s, and ``wb_bound``, the wait limit of a
+write-back, fails (see Properties).
+
+Every job runs at 2 sets, 4 ways and 2 MSHRs per bank, on a wrapper
+(``hl_*_prove.sv``) that drives the unit from free inputs, holds the
+assumptions and states the property as immediate assertions. Compiled with
+``COVER`` defined, the same wrapper holds cover statements in place of the
+assertions, and the four ``*_cover`` jobs run it in cover mode with smtbmc.
+CI runs the target.
 
 .. list-table::
    :header-rows: 1
@@ -1473,10 +1480,11 @@ machine.
      - abc bmc3
      - bounded to depth 16
    * - 3, a dirty line leaves through exactly one write-back
-     - ``wb``
+     - ``wb``, ``wb_bound``
      - ``hl_wb``, 4 victim-buffer entries per bank
-     - abc bmc3
-     - bounded to depth 7
+     - smtbmc yices, k-induction, and abc bmc3 for ``wb_bound``
+     - proved, induction depth 3, and the wait limit failed in step 26
+       (known issue)
    * - 4, no two MSHRs own one line
      - ``mshr``
      - ``hl_mshr``, 2 fill-buffer entries, 4 read targets
@@ -1488,10 +1496,79 @@ machine.
      - abc bmc3
      - bounded to depth 7, and undecided for the response bound
 
-One run of ``make formal`` took 3 min 56 s of wall time on two cores. The
-jobs took 11 s (``mshr``), 172 s (``tag``), 26 s (``wb``), 62 s (``port``) and
-183 s (``port_bound``, stopped by its 180 s limit). ``make formal`` exits
-non-zero because the response bound is undecided.
+One run of ``taskset -c 0,1 make formal`` took 7 min 47 s of wall time, at a
+load average of about 50 on the 8-core machine, and passed with the two
+listed jobs marked. The jobs took 226 s (``tag_cover``), 292 s (``tag``),
+182 s (``port_bound``, stopped by its 180 s limit), 64 s (``port``), 25 s
+(``port_cover``), 69 s (``wb``), 34 s (``wb_bound``), 15 s (``wb_cover``),
+13 s (``mshr``) and 8 s (``mshr_cover``). The time limits of ``tag`` and
+``tag_cover`` are 900 s, because at a load average of about 70 ``tag`` did
+not finish within 480 s.
+
+Covers
+------
+
+A cover shows that its job reaches the event a property is about, from reset
+and under the job's assumptions. Steps count cycles, with reset in step 0, so
+a bounded job of depth N checks steps 0 to N-1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Job, depth
+     - Event
+     - Reached in step
+   * - ``c_fill_placed``
+     - ``tag_cover``, 18
+     - a fill is decided in cycle 4 of the tag pipeline
+     - 13
+   * - ``c_dirty_eviction``
+     - ``tag_cover``, 18
+     - a fill sends dirty victims to the write-back unit
+       (``vic_alloc_valid``)
+     - 16
+   * - ``c_three_siblings``
+     - ``tag_cover``, 18
+     - a 16 B way holds three data lines of its superblock after a decision
+     - 17
+   * - ``c_writeback``
+     - ``wb_cover``, 16
+     - the AW of the watched line leaves the master port
+     - 4
+   * - ``c_writeback_decompressed``
+     - ``wb_cover``, 16
+     - the same for a compressed victim through the decompressor
+     - 14
+   * - ``c_superblock_pair``
+     - ``mshr_cover``, 8
+     - both MSHRs hold lines of one superblock
+     - 3
+   * - ``c_superblock_pair_data``
+     - ``mshr_cover``, 8
+     - the same with the memory data of both lines arrived
+     - 4
+   * - ``c_reads_in_order``
+     - ``port_cover``, 10
+     - the last R beat of a watched read burst that was accepted while
+       another read burst of its ID was outstanding
+     - 7
+   * - ``c_writes_in_order``
+     - ``port_cover``, 10
+     - the B of a watched write burst accepted behind another write of its
+       ID
+     - 8
+
+The ``wb`` and ``mshr`` jobs are proved by induction, so their covers show
+that the assumptions leave the events reachable. The bounded jobs reach less
+than their covers, as Depths gives.
+
+The ``tag_cover`` job admits reads and fills only, and holds the partition
+masks, ``zero_en``, the predictor's RRPV values and the dueling choice at
+their first values. Every trace under these assumptions is also a trace of
+the ``tag`` job's inputs, and the narrower inputs let the solver reach step 17
+in the time the target allows. A 16 B way with four lines needs a fourth fill
+and is not covered.
 
 Properties
 ----------
@@ -1508,11 +1585,48 @@ every set state the RAM can hold in the bounded runs.
 The write-back job follows one line chosen by the solver. It counts the
 entries of that line taken in as victims (``vic_alloc_*``) or as queued lines
 (``wbq_*``) and the AW handshakes with its address, and asserts that no AW
-leaves for the line while no entry of it waits. With the master port ready,
-B answered at most 4 cycles after its AW and victim data sent in the cycles
-after the allocation, it also asserts that a waiting line has an AW within 24
-cycles. This drain assertion cannot fail before cycle 25, so depth 7 does not
-check it.
+leaves for the line while no entry of it waits (``a_writeback_once``). The
+``wb`` job proves this by k-induction at depth 3 together with eight helper
+invariants, which the wrapper asserts as well. The wrapper marks an entry as
+sent from its AW handshake until the entry is freed. The stages on the way to
+the AW are the read stage, the hold register, the eight stages of the
+decompressor stand-in, the decompressor output register and the AW register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Statement
+   * - ``a_watch_count``
+     - the write-backs owed for the watched line equal its valid entries that
+       are not sent
+   * - ``a_credit_count``
+     - the victim-buffer credit a bank holds equals its valid entries plus a
+       release in flight
+   * - ``a_stages_fresh``
+     - an entry in a stage is valid, issued and not sent
+   * - ``a_stages_apart``
+     - no entry is in two stages
+   * - ``a_out_line``
+     - the AW address is the line of its entry
+   * - ``a_sent_issued``
+     - a valid sent entry is issued
+   * - ``a_open_sent``
+     - a write awaiting its B belongs to a valid sent entry
+   * - ``a_b_sent``
+     - the B stage names a valid sent entry with no write open
+
+Without ``a_stages_apart`` the induction fails on ``a_stages_fresh``.
+
+With the master port ready, B answered at most 4 cycles after its AW and
+victim data sent in the cycles after the allocation, the ``wb_bound`` job
+asserts that a waiting line has its AW within ``LEAVE_LIMIT`` (24) cycles
+(``a_writeback_bound``). The limit is the wrapper's own, because the
+specification states no time for a write-back. The job fails in step 26. In
+its trace the watched line enters in step 1 and still waits in step 26, while
+victims and queued lines keep arriving in both banks, the master port sends
+other write-backs, one line among them several times, and the decompressor
+is busy from step 6 on. The job is listed in ``FORMAL_KNOWN``.
 
 The MSHR job asserts that the two MSHRs never hold one line while both are
 valid. The property holds by induction, because a miss allocates only when no
@@ -1535,19 +1649,21 @@ Depths
 ------
 
 A bounded job covers every input sequence from reset up to its depth, and
-nothing after it. The depths are what each job reaches in about three minutes.
+nothing after it.
 
 * ``tag``, 16 cycles: the tags are cleared in the first two cycles after
   reset, a read that misses in cycle 3 reaches the miss stage in cycle 8, its
   fill can be admitted in cycle 9 and is decided in cycle 13. The depth
-  covers the first two or three fills after reset together with the reads and
-  writes around them, enough for a fill that meets a resident sibling of its
-  superblock, but not an eviction from a full set.
-* ``wb``, 7 cycles: a victim allocated in cycle 1 can have its data in cycle
-  2 and its AW in cycle 5, so only the first write-backs of each bank are
-  covered.
+  covers the first three fills after reset together with the reads around
+  them. It reaches the decision of a fill that evicts a dirty line (cycle 15,
+  ``c_dirty_eviction`` sees its victims in step 16), but not a third line
+  placed in one way (``c_three_siblings``, step 17).
 * ``port``, 7 cycles: a burst accepted in cycle 1 can return its first R beat
-  in cycle 6, so only the first bursts after reset are covered.
+  in cycle 6, so only the first bursts after reset are covered. Two reads of
+  one ID end in step 7 at the earliest (``c_reads_in_order``), one step past
+  the depth. A run at depth 9 did not finish within 300 s.
+* ``wb_bound``, 27 cycles: the first cycle in which the wait limit can fail is
+  step 25.
 * ``port_bound``, 28 cycles: a burst accepted in cycle 1 and answered late
   would fail in cycle 26. The solver finishes cycle 25 in seconds and does
   not finish cycle 26 within the 180 s limit, so the job reports undecided
@@ -1557,6 +1673,13 @@ nothing after it. The depths are what each job reaches in about three minutes.
 
 These depths do not cover the full or racing cases that simulation exercises,
 and the bounded properties remain open beyond them.
+
+Properties 1 and 2 are not proved by induction. Plain k-induction of the
+``tag`` wrapper at depth 4 fails its induction step on ``a_ways_fit``, from a
+free start state. Helper invariants would have to hold for the tag RAM words
+of both sets, which are SECDED codewords, for the entries in the tag write
+queues and the forwarding registers, and for every line an outstanding miss
+names, which must be absent from all of them. They have not been written.
 
 Cuts and assumptions
 --------------------
@@ -1595,6 +1718,12 @@ Cuts and assumptions
        (``a_response_expected``, ``a_fill_take_offered``,
        ``a_fill_done_taken``)
    * - ``tag``
+     - the reset sweep of ``hl_tag_read`` starts without the RAM wake-up wait
+       (``WAKE_CYCLES`` 0, set by a ``defparam`` in the wrapper)
+     - the RAMs of the proof never sleep. With the wait of 16 cycles
+       ``init_done`` rises only after step 16, so no operation is admitted
+       within depth 16
+   * - ``tag``
      - only reads, writes and fills, no maintenance, scrub or poison
        operation, no tag error injection, every way on and awake
      - those paths remain checked in simulation only
@@ -1620,6 +1749,11 @@ Cuts and assumptions
        its interface (tag back exactly 8 cycles later, no backpressure) and
        leaves the line free
      - the decompressor changes only the data
+   * - ``wb``
+     - the helper invariants name each stage of the decompressor stand-in
+     - the stand-in is part of the proof only, so ``hl_wb_chk`` instead
+       follows the one compressed line between the read stage and the
+       decompressor output (``a_dcmp_single``, ``a_dcmp_tag``)
    * - ``wb``
      - no memory reads, lines from the low 4 address bits, at most 4 victims
        of distinct lines per fill, victims only into room, victim data later
@@ -1651,8 +1785,18 @@ must be followed in ``dv/formal``.
        ``extract_reg``, ``line_reg``, ``u_fill.state_reg``,
        ``u_fill.line_reg``
    * - ``tag``
-     - ``hl_tag``: ``valid_reg``, ``unc4``, ``n_wr_entry``
-   * - ``wb``, ``port``
+     - ``hl_tag``: ``valid_reg``, ``unc4``, ``n_wr_entry``, and the
+       parameter ``u_read.WAKE_CYCLES``
+   * - ``wb``
+     - ``hl_wb``: ``valid_reg``, ``issued_reg``, ``line_reg``,
+       ``read_valid_reg``, ``read_bank_reg``, ``read_entry_reg``,
+       ``hold_valid_reg``, ``hold_bank_reg``, ``hold_entry_reg``,
+       ``dcmp_done_reg``, ``dcmp_bank_reg``, ``dcmp_entry_reg``,
+       ``aw_valid_reg``, ``out_bank_reg``, ``out_entry_reg``,
+       ``out_line_reg``, ``b_valid_reg``, ``b_bank_reg``, ``b_entry_reg``,
+       ``release_reg``, ``dcmp_slot``, ``drain_slot``,
+       ``u_dcmp.valid_reg``, ``u_dcmp.tag_reg``
+   * - ``port``
      - none, port signals only
 
 All jobs also depend on the unit's file list in their ``[script]`` section.
@@ -1660,10 +1804,13 @@ Two functions with static local variables, ``advance`` in ``hl_bank_mpq`` and
 ``state_bits`` in ``hl_tag_mnt``, are called from more than one process, and
 the proof front end drives their locals from each process. The jobs delete
 the flip-flops and latches it builds for those locals, which leaves the
-variables free where they are read. The jobs also map the design to
-gates for the bit-level engine and turn every undefined constant into a free
-input. Both steps can only add behaviour, so a passing result still holds,
-but a failure must be checked in simulation.
+variables free where they are read. The jobs also turn every undefined
+constant into a free input, and the jobs of the bit-level engine map the
+design to gates first. The cover jobs leave it at word level for smtbmc.
+Deleting the locals and freeing the constants can only add behaviour, so a
+passing result still holds, but a failure must be checked in simulation. A
+reached cover can rest on that added behaviour in the same way, and the cover
+traces have not been replayed in simulation.
 
 Simulation
 ----------
@@ -1680,7 +1827,11 @@ binds into every top-level test.
      - ``hl_tag_chk``: ``a_resident_once``, ``a_ways_fit``
    * - 3
      - ``hl_wb_chk``: ``a_writeback_once``, with ``a_one_write_per_line`` and
-       ``a_release_bounded``
+       ``a_release_bounded``, and the helper invariants ``a_waiting_entries``
+       (``a_watch_count`` for every line), ``a_credit_count``,
+       ``a_stages_fresh``, ``a_stages_apart``, ``a_out_line``,
+       ``a_sent_issued``, ``a_open_sent``, ``a_b_sent``, ``a_dcmp_single``
+       and ``a_dcmp_tag``
    * - 4
      - ``hl_mshr_chk``: ``a_mshr_unique``, with ``a_mshr_fill_unique`` and
        ``a_fill_unique``
@@ -1695,7 +1846,13 @@ condition in ``top_smoke`` (checked with a limit of 3 cycles, which did not
 fail), so the assertion is present but not exercised there. The other port
 assertions fail ``top_smoke`` when the beat count they expect is changed.
 With these checkers ``top_smoke``, ``top_random_1``, ``top_cmp_random_1``,
-``top_mnt_use_case_1``, ``miss_unit`` and ``top_verilator`` pass.
+``top_mnt_use_case_1``, ``miss_unit`` and ``top_verilator`` pass. The helper
+invariants of ``hl_wb_chk`` were run in the simulator with ``top_smoke``,
+``top_random_1``, ``top_cmp_random_1``, ``top_mnt_use_case_1`` and the four
+runs of ``miss_unit``, which all pass, and not in Verilator. A copy of the
+checker in which ``a_waiting_entries`` fails whenever more than one entry
+waits and ``a_stages_apart`` whenever two stages are busy failed
+``miss_unit`` on both, so the assertions are evaluated.
 
 Protocol models
 ===============
