@@ -48,9 +48,15 @@ line() {
 
 # the cover names come from the harness, so that a cover the front end dropped counts as unreached
 covers() {
-  local job=$1 log="$out/$1/logfile.txt" harness name step verdict
+  local job=$1 log="$out/$1/logfile.txt" harness names name step verdict
   harness=$(grep -o 'dv/formal/hl_[a-z]*_prove\.sv' "dv/formal/$job.sby" | head -1)
-  for name in $(sed -n 's/^ *\(c_[a-z0-9_]*\) *: *cover.*/\1/p' "$harness"); do
+  names=$(sed -n 's/^ *\(c_[a-z0-9_]*\) *: *cover.*/\1/p' "${harness:-/dev/null}")
+  if [ -z "$names" ]; then
+    verdict="no cover statement found"
+    failed "$job"
+    printf 'c  %-58s %s %s\n' "-" "$job" "$verdict"
+  fi
+  for name in $names; do
     step=""
     if [ -f "$log" ]; then
       step=$(sed -n "s/.*Reached cover statement in step \([0-9]*\) at [a-z_]*: $name$/\1/p" "$log" | head -1)
