@@ -1623,10 +1623,12 @@ victim data sent in the cycles after the allocation, the ``wb_bound`` job
 asserts that a waiting line has its AW within ``LEAVE_LIMIT`` (24) cycles
 (``a_writeback_bound``). The limit is the wrapper's own, because the
 specification states no time for a write-back. The job fails in step 26. In
-its trace the watched line enters in step 1 and still waits in step 26, while
-victims and queued lines keep arriving in both banks, the master port sends
-other write-backs, one line among them several times, and the decompressor
-is busy from step 6 on. The job is listed in ``FORMAL_KNOWN``.
+its trace the watched line is a compressed victim allocated in step 1. Another
+compressed victim holds the one decompressor from step 6 to step 16, so the
+watched line is selected in step 16 and its AW cannot leave before step 27.
+Two compressed victims in a row, which leave one at a time through the
+decompressor, take longer than the limit. The job is listed in
+``FORMAL_KNOWN``.
 
 The MSHR job asserts that the two MSHRs never hold one line while both are
 valid. The property holds by induction, because a miss allocates only when no

@@ -3,8 +3,8 @@ FORMAL_JOBS := tag_cover tag port_bound port port_cover wb wb_bound wb_cover msh
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_PARALLEL ?= 2
 
-# the response bound of a port is undecided within its time limit, and a watched write-back
-# waits longer than the harness's limit while other lines keep arriving (README, known issues)
+# the response bound of a port is undecided within its time limit, and a compressed victim
+# behind another one waits longer than the write-back wrapper's limit (README, known issues)
 FORMAL_KNOWN := port_bound wb_bound
 
 .PHONY: formal

@@ -217,6 +217,7 @@ module hl_wb_chk #(
   logic open_sent;
   logic waiting_match;
   int unsent_total;
+  int same_line;
 
   always_comb begin
     stage_on = {m_axi_awvalid, dcmp_done, in_dcmp, hold_valid, read_valid};
@@ -238,14 +239,15 @@ module hl_wb_chk #(
     open_sent = 1'b1;
     waiting_match = 1'b1;
     unsent_total = 0;
+    same_line = 0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (valid[e] && sent[e] && !issued[e]) sent_issued = 1'b0;
       if (write_open[e] && !(valid[e] && sent[e])) open_sent = 1'b0;
       if (valid[e] && !sent[e]) begin
-        int same;
-        same = 0;
-        for (int f = 0; f < ENTRIES; f++) if (valid[f] && !sent[f] && line[f] == line[e]) same++;
-        if (!waiting.exists(line[e]) || waiting[line[e]] != same) waiting_match = 1'b0;
+        same_line = 0;
+        for (int f = 0; f < ENTRIES; f++)
+        if (valid[f] && !sent[f] && line[f] == line[e]) same_line++;
+        if (!waiting.exists(line[e]) || waiting[line[e]] != same_line) waiting_match = 1'b0;
         unsent_total++;
       end
     end
