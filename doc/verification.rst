@@ -1851,10 +1851,11 @@ With these checkers ``top_smoke``, ``top_random_1``, ``top_cmp_random_1``,
 ``top_mnt_use_case_1``, ``miss_unit`` and ``top_verilator`` pass. The helper
 invariants of ``hl_wb_chk`` were run in the simulator with ``top_smoke``,
 ``top_random_1``, ``top_cmp_random_1``, ``top_mnt_use_case_1`` and the four
-runs of ``miss_unit``, which all pass, and not in Verilator. A copy of the
-checker in which ``a_waiting_entries`` fails whenever more than one entry
-waits and ``a_stages_apart`` whenever two stages are busy failed
-``miss_unit`` on both, so the assertions are evaluated.
+runs of ``miss_unit``, and in Verilator with ``miss_unit_verilator``, which
+all pass. The Verilator forms of the top-level tests were not run. A copy of
+the checker in which ``a_waiting_entries`` fails whenever more than one entry
+waits and ``a_stages_apart`` whenever two stages are busy failed ``miss_unit``
+on both, so the assertions are evaluated.
 
 Protocol models
 ===============
