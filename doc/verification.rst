@@ -1496,14 +1496,15 @@ CI runs the target.
      - abc bmc3
      - bounded to depth 7, and undecided for the response bound
 
-One run of ``taskset -c 0,1 make formal`` took 7 min 47 s of wall time, at a
-load average of about 50 on the 8-core machine, and passed with the two
-listed jobs marked. The jobs took 226 s (``tag_cover``), 292 s (``tag``),
-182 s (``port_bound``, stopped by its 180 s limit), 64 s (``port``), 25 s
-(``port_cover``), 69 s (``wb``), 34 s (``wb_bound``), 15 s (``wb_cover``),
-13 s (``mshr``) and 8 s (``mshr_cover``). The time limits of ``tag`` and
-``tag_cover`` are 900 s, because at a load average of about 70 ``tag`` did
-not finish within 480 s.
+One run of ``taskset -c 0,1 make formal`` took 5 min 55 s of wall time and
+6 min 50 s of processor time, at a load average of 30 to 48 on the 8-core
+machine, and passed with the two listed jobs marked. The jobs took 165 s
+(``tag_cover``), 201 s (``tag``), 182 s (``port_bound``, stopped by its 180 s
+limit), 39 s (``port``), 19 s (``port_cover``), 46 s (``wb``), 28 s
+(``wb_bound``), 12 s (``wb_cover``), 7 s (``mshr``) and 6 s (``mshr_cover``).
+An earlier run at a load average of 45 to 58 took 7 min 47 s. The time limits
+of ``tag`` and ``tag_cover`` are 900 s, because at a load average of about 70
+``tag`` did not finish within 480 s.
 
 Covers
 ------
