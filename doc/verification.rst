@@ -1494,17 +1494,18 @@ CI runs the target.
      - ``port``, ``port_bound``
      - ``hl_port`` with a bank stub, 4 read lines, 2 write lines
      - abc bmc3
-     - bounded to depth 7, and undecided for the response bound
+     - bounded to depth 8, and undecided for the response bound
 
-One run of ``taskset -c 0,1 make formal`` took 5 min 55 s of wall time and
-6 min 50 s of processor time, at a load average of 30 to 48 on the 8-core
-machine, and passed with the two listed jobs marked. The jobs took 165 s
-(``tag_cover``), 201 s (``tag``), 182 s (``port_bound``, stopped by its 180 s
-limit), 39 s (``port``), 19 s (``port_cover``), 46 s (``wb``), 28 s
-(``wb_bound``), 12 s (``wb_cover``), 7 s (``mshr``) and 6 s (``mshr_cover``).
-An earlier run at a load average of 45 to 58 took 7 min 47 s. The time limits
-of ``tag`` and ``tag_cover`` are 900 s, because at a load average of about 70
-``tag`` did not finish within 480 s.
+One run of ``taskset -c 0,1 make formal`` took 4 min 24 s of wall time and
+7 min 54 s of processor time, at a load average of 11 to 22 on the 8-core
+machine, and passed with the two listed jobs marked. The jobs took 80 s
+(``tag_cover``), 105 s (``tag``), 182 s (``port_bound``, stopped by its 180 s
+limit), 57 s (``port``), 11 s (``port_cover``), 31 s (``wb``), 18 s
+(``wb_bound``), 8 s (``wb_cover``), 8 s (``mshr``) and 3 s (``mshr_cover``).
+With ``port`` at depth 7, runs at load averages of 30 to 48 and of 45 to 58
+took 5 min 55 s and 7 min 47 s. The time limits of ``tag``, ``tag_cover`` and
+``port`` are raised to 900, 900 and 600 s, because at a load average of about
+70 ``tag`` did not finish within 480 s and ``port`` took 186 s at depth 7.
 
 Covers
 ------
@@ -1661,12 +1662,13 @@ nothing after it.
   them. It reaches the decision of a fill that evicts a dirty line (cycle 15,
   ``c_dirty_eviction`` sees its victims in step 16), but not a third line
   placed in one way (``c_three_siblings``, step 17).
-* ``port``, 7 cycles: a burst accepted in cycle 1 can return its first R beat
+* ``port``, 8 cycles: a burst accepted in cycle 1 can return its first R beat
   in cycle 6, so only the first bursts after reset are covered. Two reads of
-  one ID end in step 7 at the earliest (``c_reads_in_order``), one step past
-  the depth. A run at depth 9 did not finish within 300 s.
-* ``wb_bound``, 27 cycles: the first cycle in which the wait limit can fail is
-  step 25.
+  one ID end in step 7 at the earliest (``c_reads_in_order``), the last step
+  of the depth, and two writes of one ID in step 8 (``c_writes_in_order``),
+  one step past it. A run at depth 9 did not finish within 300 s.
+* ``wb_bound``, 27 cycles: the wait limit can fail in step 26 at the
+  earliest.
 * ``port_bound``, 28 cycles: a burst accepted in cycle 1 and answered late
   would fail in cycle 26. The solver finishes cycle 25 in seconds and does
   not finish cycle 26 within the 180 s limit, so the job reports undecided

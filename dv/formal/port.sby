@@ -1,7 +1,7 @@
 [options]
 mode bmc
-timeout 300
-depth 7
+timeout 600
+depth 8
 
 [engines]
 abc bmc3
