@@ -163,7 +163,7 @@ module hl_tag_prove #(
       .plain_hit4()
   );
 
-  // The RAMs of the proof never sleep, so the reset sweep starts without the wake-up wait.
+  // the RAMs of the proof never sleep, so the reset sweep starts without the wake-up wait
   defparam dut.u_read.WAKE_CYCLES = 0;
 
   reg started_reg = 1'b0;
