@@ -1,9 +1,11 @@
-FORMAL_JOBS := mshr port port_bound tag wb
+# the longest jobs first, so that two cores finish together
+FORMAL_JOBS := tag_cover tag port_bound port port_cover wb wb_bound wb_cover mshr mshr_cover
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_PARALLEL ?= 2
 
-# the response bound of a port is undecided within its time limit (README, known issues)
-FORMAL_KNOWN := port_bound
+# the response bound of a port is undecided within its time limit, and a compressed victim
+# behind another one waits longer than the write-back wrapper's limit (README, known issues)
+FORMAL_KNOWN := port_bound wb_bound
 
 .PHONY: formal
 
