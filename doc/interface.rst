@@ -1074,8 +1074,9 @@ A way is powered down in three steps:
 3. When these operations have completed by the rule for a command, write-backs
    included, lookups ignore the way. Its RAMs are put to sleep, and
    ``PWR_STATUS`` shows it, once every read and tag write decided before that
-   point has reached the RAMs. A read that passed before the way's
-   clean-and-invalidate operation therefore returns the cached data.
+   point has reached the RAMs. Operations decided after that point are not
+   waited for. A read that passed before the way's clean-and-invalidate
+   operation therefore returns the cached data.
 
 A way is powered up in three steps:
 
@@ -1093,6 +1094,19 @@ in use again. Completion is shown by ``START`` and ``PWR_DONE`` only.
 
 A change that powers down some ways and powers up others performs the
 power-down first, and ``PWR_DONE`` is set once at the end.
+
+The sleep of step 3 follows the completion of step 2 within a bound. Let cycle
+``C`` be the cycle in which the operations of step 2 are found complete by the
+rule for a command (``sweep_done``, Harstad-LLC microarchitecture, Way power
+sequencer). ``PWR_STATUS`` shows the ways asleep by ``C + 64``, and a change
+that powers no way up sets ``IRQ_STATUS.PWR_DONE`` and clears ``START`` by
+``C + 64``. The bound holds under any traffic on the slave ports and any
+backpressure on the master ports. It assumes that the data operations decided
+before ``C`` find no data error, and each macro in error that they find can add
+one cycle. Step 2 itself has no bound, because its completion waits for the B
+responses of its write-backs. While step 3 waits, a bank admits no operation on
+the even or the odd sets (``set[0]``) for as long as a tag write of that parity
+decided before ``C`` is still queued, which is at most seven cycles.
 
 Requests keep flowing during a change. A line in a way being powered down is hit
 until its operation passes, and misses are placed in the other ways of their

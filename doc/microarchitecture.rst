@@ -170,8 +170,12 @@ the module ports.
      - levels, ``pwr_done`` and ``sweep_start`` pulses
    * - ``hl_pwr``
      - ``hl_bank``
-     - ``way_off``, ``way_sleep``
+     - ``way_off``, ``way_sleep``, ``drain``
      - levels, the same in every bank
+   * - ``hl_bank``
+     - ``hl_pwr``
+     - ``drained``
+     - level, no operation from before ``drain`` rose is left
    * - ``hl_bank``, ``hl_wb``
      - ``hl_csr``
      - ``ev_*`` counter pulses, ``err_*`` error reports
@@ -395,7 +399,8 @@ No write is ever dropped from a tag write queue. For each half, admission
 counts the queued writes, the cycle-5 write to that half and the operations in
 cycles 1 to 4 that may write it. When that count reaches six, no operation on
 that half is admitted, reads included, so the half gets cycles without a lookup
-and its queue drains.
+and its queue drains. The half is also held while a power-down drain waits for
+its older writes (Way power sequencer).
 A fill is never admitted in the cycle after any operation on its set, because
 that operation's RRPV write would change costs the fill has already used. A
 request whose line is in the fill buffer is held, and so is any later request
@@ -1326,6 +1331,14 @@ their width is ``NUM_WAYS``.
      - in
      - 1
      - the generator completed the sweep
+   * - ``drain``
+     - out
+     - 1
+     - the sequencer waits for the operations decided before ``way_off`` rose
+   * - ``bank_drained``
+     - in
+     - ``NUM_BANKS``
+     - ``drained`` of each bank
    * - ``way_off``, ``way_sleep``
      - out
      - ``NUM_WAYS``
@@ -1708,13 +1721,13 @@ tag pipeline in the next cycle. The read mux returns the register itself.
        bank
      - down sweep
    * - down sweep
-     - at completion of the sweep sets ``way_off``
+     - at completion of the sweep sets ``way_off`` and ``drain``
      - down drain
    * - down drain
-     - waits until every bank has been drained once
+     - waits until every bank reports ``drained``
      - down sleep
    * - down sleep
-     - sets ``way_sleep``
+     - sets ``way_sleep`` and clears ``drain``
      - up wake or finish
    * - up wake
      - clears ``way_sleep`` of the ways up, then waits ``WAKE_CYCLES``
@@ -1734,24 +1747,85 @@ tag pipeline in the next cycle. The read mux returns the register itself.
 The ways going down leave the masks before their sweep starts, because a fill
 admitted behind the sweep operation of its set must not place a line in them.
 A sweep waits for its write-backs like a command, so the data of the last
-victim has been read out of the way by then. Reads and tag writes decided
-before ``way_off`` can still be on their way to the RAMs, because a read hit
-waits in the data path and a tag write in the tag write queue. Completion of
-the sweep does not wait for either. A bank is drained in a cycle in which its
-tag write queues, the data operations owed by its tag pipeline, the operation
-queue between the tag and data units, and the data queue and stages s1 to s3
-are all empty. The down drain state samples this flag of every bank in a
-register, taking no sample from before ``way_off`` was set, and ``way_sleep``
-is set once every bank has been seen drained. Every operation decided after
-``way_off`` is set leaves the way alone, because the way is out of every
-allocation mask and reads as empty, so an older operation is then the only one
-that could reach it. ``way_sleep`` therefore rises at least three cycles after
-``way_off``.
+victim has been read out of the way by then. Once the sweep operation of a set
+has been decided, no later operation of that set hits the way, places a line
+in it or writes its tag entry. The way is empty and out of every allocation
+mask, and the forwarding of cycles 2 to 4 shows the empty entry to the
+operations right behind the sweep operation. When the sweep completes, only
+operations decided before its completion can still reach the RAMs of the way:
+a data operation anywhere from the tag pipeline's backlog to the late write of
+s3, or a tag write waiting in a tag write queue. Completion of the sweep waits
+for neither.
 
-Note that the drain needs a cycle with no data operation in each bank. A bank
-whose data path is busy in every cycle, or whose tag write queue half is read
-in every cycle, postpones ``way_sleep`` and ``PWR_DONE`` for as long as that
-lasts.
+Drain
+~~~~~
+
+The sequencer sets ``way_off`` and ``drain`` at the same edge, and the first
+cycle with both set is called cycle ``D`` below. Each bank counts the
+operations it holds from before ``D`` and raises ``drained`` once none is
+left. Operations decided in ``D`` or later are not waited for, so traffic
+cannot postpone the sleep.
+
+Every data operation of a bank follows one path in decision order: the tag
+pipeline's backlog, the data-operation queue, the data arrays' queue and the
+stages s1 to s3. The bank forms the number of data operations on this path
+from registers alone (the backlog queue count, the data-operation queue count,
+the data arrays' queue count and the valid bits of s1, s2 and s3). The s3
+valid bit is a register that follows s2 and is kept for this count. In ``D``
+the bank loads its older data count with that number less the operation that
+leaves s3 in ``D``. In every later cycle in which an operation leaves s3 the
+count goes down by one, and it stops at zero. The path keeps its order, so the
+operations that leave s3 first are the older ones, and the count is zero from
+the cycle after the last of them has left. An operation without a late write
+is finished with the macros after s1, and counting it out in s3 costs at most
+two cycles.
+
+Each half of a tag write queue also writes in decision order. In ``D`` each
+half loads its older write count with its queued writes less the write it
+makes in ``D``, and the count goes down by one for each later write of the
+half until it is zero. A cycle-5 write that goes straight to the RAM is
+finished in its own cycle and is not counted. While the older write count of a
+half is not zero, the half asserts its admission hold (``wq_hold``), so cycle
+1 stops reading the half one cycle later and the half writes one entry in
+every cycle. Without this hold, lookups of one half in every cycle would keep
+an older write queued for as long as they last.
+
+``drained`` is high while ``drain`` has been set for at least one cycle and
+the older data count and both older write counts are zero. It is low in
+``D``, because the counts are loaded in that cycle. The sequencer registers
+the four reports and leaves the down drain state in the cycle after it sees
+all four high.
+
+The wait is bounded:
+
+* At most 14 data operations are older. Admission keeps the backlog and the
+  data-operation queue at eight operations together. The data arrays' queue
+  takes an operation only in a cycle that begins with at most two in it, so it
+  holds at most three, and s1, s2 and s3 hold one each.
+* At most eleven of them have not issued in ``D``. Whenever the data arrays'
+  queue is empty, ``dq_ready`` is high and the oldest operation upstream is
+  offered to the issue, so an older operation never waits for a place. The
+  first of them issues by ``D + 3``, and each later one issues at most four
+  cycles after the one before it. A victim read waits for three cycles after
+  the victim read before it issues (s1, s2 and the cycle in which its fourth
+  victim leaves), and a late write holds its macro columns for two cycles.
+* The last older data operation therefore issues by ``D + 43`` and leaves s3
+  in ``D + 46``, and every older data count is zero in ``D + 47``.
+* A half holds at most five older writes. Cycle 1 does not read it from
+  ``D + 2``, so they are written by ``D + 6``.
+* The sequencer sees every report in ``D + 48``, is in the down sleep state
+  in ``D + 49`` and has ``way_sleep`` set and ``pwr_done`` high in
+  ``D + 50``.
+
+``D`` is the cycle after the one in which ``sweep_done`` is high, so
+``way_sleep`` rises at most 51 cycles after ``sweep_done``, and a change that
+powers no way up raises ``pwr_done`` in the same cycle. The interface states
+64 cycles. The data arrays stop issuing while their error event queue and the
+reads in s1 and s2 hold four places, and the queue sends one event per cycle,
+so each macro error found by an older operation can add one cycle. No step
+waits for a memory channel, because every victim read had its victim-buffer
+entries reserved at admission. ``way_sleep`` still rises at least three cycles
+after ``way_off``.
 
 The up wake state lasts ``WAKE_CYCLES + 1`` cycles, so the clear sweep is
 requested ``WAKE_CYCLES`` cycles after the first cycle with the sleep pins
