@@ -6,7 +6,8 @@ The architecture was reviewed before design work by reviewers who had no part
 in it, working concrete cases through it. A second review of the plan followed,
 and a third review of the changed internal operation queues, admission payload,
 tag write queues, data macro registers, RAM sleep and error rules gave the rows
-from V1.
+from V1. The bounded power-down drain was reviewed in the same way and gave the
+rows from V12, of which V12 is the fault that the change removes.
 Each finding that held is below, with the case that fails, its severity, the fix
 or the reason for none, and the test or run that covers it. Test names are make
 targets (``make test-NAME``).
@@ -293,3 +294,74 @@ targets (``make test-NAME``).
        Internal operation queues.
      - Document review. ``a_iq_tag_claim`` counts the admissions of cycles 1
        to 5 (``HL_TAG_WRITE_STAGE``)
+   * - V12
+     - Four ports keep one bank busy with read hits and writes, so its data
+       path holds an operation in every cycle. A power-down sweep completes,
+       and the drain waits for a cycle in which that bank's data path and tag
+       write queues are empty. ``way_sleep`` and ``PWR_DONE`` wait for as
+       long as the traffic lasts.
+     - high
+     - The drain waits only for the data operations and tag writes decided
+       before ``way_off`` rises, which each bank counts out of its data path
+       and each tag write queue half, and a half with older writes holds
+       admission until they are written (microarchitecture, Way power
+       sequencer). The interface bounds the sleep at 64 cycles after the sweep
+       completes.
+     - ``top_pwr_traffic``, which measures from ``sweep_done`` to
+       ``PWR_DONE``, and ``a_drain_bound`` in ``hl_pwr_ways_chk``. Before the
+       change the test failed with ``PWR_DONE`` 88 cycles after the sweep,
+       with bank 0 busy in 118 of the 147 drain cycles
+   * - V13
+     - A read hit of the way in the last swept set finds a single-bit error.
+       Its data scrub is decided in ``D`` or later, so the drain does not wait
+       for it, and its read and rewrite reach the macro after ``way_sleep``
+       rises, or during the wake-up time of a later power-up.
+     - high
+     - A data scrub decides no data operation when its way is set in
+       ``way_off`` (Internal operation queues). Every data scrub decided
+       before ``D`` is counted by the drain.
+     - ``hl_data_chk`` (``a_no_sleeping_access``) and ``hl_ram_chk`` in every
+       simulation. No test injects an error into a way that is being powered
+       down at this timing
+   * - V14
+     - The Victims section held a victim read until the victims of the one
+       before it had left, which is 3 + k cycles for k victims. Eight victim
+       reads of four victims each then break the bound of the drain.
+     - medium
+     - The Victims section now states the rule of the RTL, which already held
+       a victim read only while the one before it is in s1 or s2 or holds its
+       fourth victim, so victim reads issue at most four cycles apart.
+     - Document review against ``hl_data`` (``unroll_busy``), and
+       ``a_drain_bound`` in every simulation
+   * - V15
+     - The bound of 14 older data operations needs the data arrays' queue to
+       hold at most three, which only the drain text said. The Data arrays
+       section gave an eight-entry queue, which allows 19.
+     - low
+     - Data arrays states the ``dq_ready`` rule and the limit of three.
+     - ``a_queue_three`` in ``hl_data_chk``, in every simulation
+   * - V16
+     - The operation in cycle 5 in ``D`` was decided before ``D``, but the
+       counts were loaded from the queues and stages behind it, so it was not
+       waited for.
+     - low
+     - The older data count includes the cycle-5 data operations through the
+       backlog, and the older write count of a half includes the cycle-5
+       write it takes in ``D``.
+     - ``hl_pwr_ways_chk`` and the sleep checks of ``hl_data_chk`` and
+       ``hl_ram_chk`` in every simulation
+   * - V17
+     - The interface waited for every read and tag write decided before the
+       sweep completed, but a data write decided then (a fill placed just
+       before the mask change, or a scrub's rewrite) can also still be on its
+       way to the macros.
+     - low
+     - The interface waits for every data operation and tag write.
+     - Document review
+   * - V18
+     - The interface bound counts from the sweep's completion, which no port
+       or register shows, so a port-level testbench cannot check it.
+     - low
+     - The interface says so, and the bound is asserted in the power checker
+       from ``sweep_done``, which the testbench also reads.
+     - ``a_drain_bound`` in ``hl_pwr_ways_chk`` and ``top_pwr_traffic``

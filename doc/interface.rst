@@ -1073,9 +1073,9 @@ A way is powered down in three steps:
    dirty lines reach memory and the way is emptied.
 3. When these operations have completed by the rule for a command, write-backs
    included, lookups ignore the way. Its RAMs are put to sleep, and
-   ``PWR_STATUS`` shows it, once every read and tag write decided before that
-   point has reached the RAMs. Operations decided after that point are not
-   waited for. A read that passed before the way's clean-and-invalidate
+   ``PWR_STATUS`` shows it, once every data operation and tag write decided
+   before that point has reached the RAMs. Operations decided after that point
+   are not waited for. A read that passed before the way's clean-and-invalidate
    operation therefore returns the cached data.
 
 A way is powered up in three steps:
@@ -1107,6 +1107,11 @@ one cycle. Step 2 itself has no bound, because its completion waits for the B
 responses of its write-backs. While step 3 waits, a bank admits no operation on
 the even or the odd sets (``set[0]``) for as long as a tag write of that parity
 decided before ``C`` is still queued, which is at most seven cycles.
+
+Cycle ``C`` is not visible at the ports or registers, because it also depends
+on write-backs of other traffic still waiting for their B responses. The
+testbench takes it from the power unit, and the power checker asserts the bound
+in every simulation.
 
 Requests keep flowing during a change. A line in a way being powered down is hit
 until its operation passes, and misses are placed in the other ways of their

@@ -715,7 +715,11 @@ Each bank's data array (``hl_data``) holds ``NUM_WAYS`` ways of four 16 B
 macros, one macro column per slot, each macro ``NUM_SETS`` deep and protected
 by SECDED. Operations arrive from the tag pipeline in decision order and are
 performed in that order. An operation issues from the head of an eight-entry
-queue, or straight from the tag pipeline when the queue is empty.
+queue, or straight from the tag pipeline when the queue is empty. The bank
+passes an operation to the data array only while ``dq_ready`` is high, which
+is registered from the queue holding at most two operations at the end of the
+cycle before. The queue therefore never holds more than three, which the data
+checker asserts, and the other places are spare.
 
 .. list-table::
    :header-rows: 1
@@ -1399,10 +1403,13 @@ Victims
 A fill that evicts dirty lines issues one victim operation. It reads the way
 once with the macros of its dirty data lines enabled, and carries the list of
 victims: the data lines in slot order, then the dirty zero lines. ``hl_data``
-sends them to the write-back unit one per cycle in list order, each in its
-stored form with its class, and a zero line as 64 zero bytes of class 64 B. A
-victim operation waits at the head of the data queue while the victims of the
-one before it are still leaving. A double-bit error in any macro that a victim
+sends them to the write-back unit one per cycle in list order from s3, each in
+its stored form with its class, and a zero line as 64 zero bytes of class 64 B.
+A victim operation waits at the head of the data queue while the victim
+operation before it is in s1 or s2, and while that one still holds its fourth
+victim in the cycle after s2. It therefore issues three or four cycles after
+the one before it, and its first victim leaves in the cycle after the last
+victim of the one before. A double-bit error in any macro that a victim
 operation reads poisons every victim of that operation, because the lines of a
 compressed way can share a failing macro.
 
@@ -1585,7 +1592,9 @@ its last operation. Only operations with an error record (read hits, write
 hits and extraction reads) open entries. The poison operation of an extraction
 read marks the lines left in the way. A victim read queues nothing, because its
 lines have left the way at its decision. Tag scrubs are admitted ahead of the
-data error queue.
+data error queue. A data scrub decides no data operation when its way is set
+in ``way_off``, because the way can be asleep or waking by the time the scrub
+reaches the macros.
 
 No operation is admitted unless every place it may fill is held for it, so
 neither queue can overflow. The places are held as follows.
@@ -1745,32 +1754,36 @@ tag pipeline in the next cycle. The read mux returns the register itself.
      - idle
 
 The ways going down leave the masks before their sweep starts, because a fill
-admitted behind the sweep operation of its set must not place a line in them.
-A sweep waits for its write-backs like a command, so the data of the last
-victim has been read out of the way by then. Once the sweep operation of a set
-has been decided, no later operation of that set hits the way, places a line
-in it or writes its tag entry. The way is empty and out of every allocation
-mask, and the forwarding of cycles 2 to 4 shows the empty entry to the
-operations right behind the sweep operation. When the sweep completes, only
-operations decided before its completion can still reach the RAMs of the way:
-a data operation anywhere from the tag pipeline's backlog to the late write of
-s3, or a tag write waiting in a tag write queue. Completion of the sweep waits
-for neither.
+admitted behind the sweep operation of its set must not place a line in them. A
+sweep waits for its write-backs like a command, so the data of the last victim
+has been read out of the way by then. Once the sweep operation of a set has
+been decided, no later operation of that set hits the way, places a line in it
+or writes its tag entry. The way is empty and out of every allocation mask, and
+the forwarding of cycles 2 to 4 shows the empty entry to the operations right
+behind the sweep operation. A data scrub of the way, which does not look at the
+entry, decides no data operation once ``way_off`` is set (Internal operation
+queues). When the sweep completes, only operations decided before its
+completion can still reach the RAMs of the way: a data operation anywhere from
+the tag pipeline's backlog to the late write of s3, or a tag write waiting in a
+tag write queue. Completion of the sweep waits for neither.
 
 Drain
 ~~~~~
 
 The sequencer sets ``way_off`` and ``drain`` at the same edge, and the first
-cycle with both set is called cycle ``D`` below. Each bank counts the
-operations it holds from before ``D`` and raises ``drained`` once none is
-left. Operations decided in ``D`` or later are not waited for, so traffic
-cannot postpone the sleep.
+cycle with both set is called cycle ``D`` below. ``D`` is the cycle after the
+one in which ``sweep_done`` is high. Each bank counts the operations decided
+before ``D``, which are the operation in cycle 5 in ``D`` and every operation
+ahead of it, and raises ``drained`` once none of them is left. Operations
+decided in ``D`` or later are not waited for, so traffic cannot postpone the
+sleep.
 
 Every data operation of a bank follows one path in decision order: the tag
 pipeline's backlog, the data-operation queue, the data arrays' queue and the
 stages s1 to s3. The bank forms the number of data operations on this path
-from registers alone (the backlog queue count, the data-operation queue count,
-the data arrays' queue count and the valid bits of s1, s2 and s3). The s3
+from registers alone (the backlog, which counts the data operations of cycle 5
+and those queued behind the tag pipeline, the data-operation queue count, the
+data arrays' queue count and the valid bits of s1, s2 and s3). The s3
 valid bit is a register that follows s2 and is kept for this count. In ``D``
 the bank loads its older data count with that number less the operation that
 leaves s3 in ``D``. In every later cycle in which an operation leaves s3 the
@@ -1781,8 +1794,9 @@ is finished with the macros after s1, and counting it out in s3 costs at most
 two cycles.
 
 Each half of a tag write queue also writes in decision order. In ``D`` each
-half loads its older write count with its queued writes less the write it
-makes in ``D``, and the count goes down by one for each later write of the
+half loads its older write count with the number of writes it holds at the end
+of ``D``, which are its queued writes and the cycle-5 write it takes, less the
+write it makes in ``D``. The count goes down by one for each later write of the
 half until it is zero. A cycle-5 write that goes straight to the RAM is
 finished in its own cycle and is not counted. While the older write count of a
 half is not zero, the half asserts its admission hold (``wq_hold``), so cycle
@@ -1800,32 +1814,31 @@ The wait is bounded:
 
 * At most 14 data operations are older. Admission keeps the backlog and the
   data-operation queue at eight operations together. The data arrays' queue
-  takes an operation only in a cycle that begins with at most two in it, so it
-  holds at most three, and s1, s2 and s3 hold one each.
+  holds at most three (Data arrays), and s1, s2 and s3 hold one each.
 * At most eleven of them have not issued in ``D``. Whenever the data arrays'
   queue is empty, ``dq_ready`` is high and the oldest operation upstream is
   offered to the issue, so an older operation never waits for a place. The
   first of them issues by ``D + 3``, and each later one issues at most four
-  cycles after the one before it. A victim read waits for three cycles after
-  the victim read before it issues (s1, s2 and the cycle in which its fourth
-  victim leaves), and a late write holds its macro columns for two cycles.
+  cycles after the one before it, because a victim read issues at most four
+  cycles after the victim read before it (Victims) and a late write holds its
+  macro columns for two cycles.
 * The last older data operation therefore issues by ``D + 43`` and leaves s3
   in ``D + 46``, and every older data count is zero in ``D + 47``.
-* A half holds at most five older writes. Cycle 1 does not read it from
-  ``D + 2``, so they are written by ``D + 6``.
+* A half holds at most five older writes, because its queue never holds more
+  than five at the end of a cycle. Cycle 1 does not read it from ``D + 2``, so
+  they are written by ``D + 6``.
 * The sequencer sees every report in ``D + 48``, is in the down sleep state
   in ``D + 49`` and has ``way_sleep`` set and ``pwr_done`` high in
   ``D + 50``.
 
-``D`` is the cycle after the one in which ``sweep_done`` is high, so
-``way_sleep`` rises at most 51 cycles after ``sweep_done``, and a change that
-powers no way up raises ``pwr_done`` in the same cycle. The interface states
-64 cycles. The data arrays stop issuing while their error event queue and the
-reads in s1 and s2 hold four places, and the queue sends one event per cycle,
-so each macro error found by an older operation can add one cycle. No step
-waits for a memory channel, because every victim read had its victim-buffer
-entries reserved at admission. ``way_sleep`` still rises at least three cycles
-after ``way_off``.
+``way_sleep`` therefore rises at most 51 cycles after ``sweep_done``, and a
+change that powers no way up raises ``pwr_done`` in the same cycle. The
+interface states 64 cycles. The data arrays stop issuing while their error
+event queue and the reads in s1 and s2 hold four places, and the queue sends
+one event per cycle, so each macro error found by an older operation can add
+one cycle. No step waits for a memory channel, because every victim read had
+its victim-buffer entries reserved at admission. ``way_sleep`` still rises at
+least three cycles after ``way_off``.
 
 The up wake state lasts ``WAKE_CYCLES + 1`` cycles, so the clear sweep is
 requested ``WAKE_CYCLES`` cycles after the first cycle with the sleep pins
