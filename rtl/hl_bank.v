@@ -79,6 +79,7 @@ module hl_bank #(
     // way power
     input wire [NUM_WAYS-1:0] way_off,
     input wire [NUM_WAYS-1:0] way_sleep,
+    input wire drain,
     output wire drained,
 
     // register block
@@ -119,6 +120,8 @@ module hl_bank #(
   localparam PRIO_W = `HL_QOS_W + 1;
   localparam DOPQ_DEPTH = 8;
   localparam DOPQ_CNT_W = $clog2(DOPQ_DEPTH + 1);
+  localparam FLIGHT_W = 4;
+  localparam OLDER_W = 6;
   localparam REC_DEPTH = 32;
   localparam REC_W = $clog2(REC_DEPTH);
   localparam DOP_W = `HL_CLASS_W + `HL_VICS_W + `HL_DOP_W + SET_W + WAY_W + `HL_MACROS_PER_WAY + `HL_LINE_W +
@@ -178,8 +181,10 @@ module hl_bank #(
   wire [REC_W-1:0] tag_dop_record;
   wire dq_ready;
   wire [3:0] dop_backlog;
-  wire tag_drained;
-  wire data_drained;
+  wire drain_load;
+  wire older_writes_done;
+  wire [FLIGHT_W-1:0] data_flight;
+  wire data_leave;
 
   wire drsp_valid;
   wire [`HL_PORT_W-1:0] drsp_port;
@@ -481,7 +486,8 @@ module hl_bank #(
       .adm_mnt_clear(maint_clear),
       .way_off(way_off),
       .way_sleep(way_sleep),
-      .drained(tag_drained),
+      .drain_load(drain_load),
+      .older_writes_done(older_writes_done),
       .part_mask(part_mask),
       .zero_en(zero_en),
       .dop_valid(tag_dop_valid),
@@ -653,8 +659,32 @@ module hl_bank #(
 
   assign dop_valid = dq_ready && (!dopq_empty || tag_dop_valid);
 
-  // nothing left between the tag pipeline and the data macros
-  assign drained = tag_drained && dopq_empty && data_drained;
+  // way power drain
+  // The first drain cycle counts every data operation from the tag pipeline's cycle 5 to s3 of
+  // the data array. They leave s3 in order, so the count reaches zero when the last of them has.
+  reg drain_started_reg;
+  reg [OLDER_W-1:0] older_dops_reg;
+  wire [OLDER_W-1:0] dop_flight = {{(OLDER_W - 4) {1'b0}}, dop_backlog} +
+      {{(OLDER_W - DOPQ_CNT_W) {1'b0}}, dopq_count} +
+      {{(OLDER_W - FLIGHT_W) {1'b0}}, data_flight};
+
+  assign drain_load = drain && !drain_started_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_started_reg <= 1'b0;
+      older_dops_reg <= {OLDER_W{1'b0}};
+    end else begin
+      drain_started_reg <= drain;
+      if (drain_load) begin
+        older_dops_reg <= dop_flight - {{(OLDER_W - 1) {1'b0}}, data_leave};
+      end else if (data_leave && older_dops_reg != {OLDER_W{1'b0}}) begin
+        older_dops_reg <= older_dops_reg - 1'b1;
+      end
+    end
+  end
+
+  assign drained = drain_started_reg && older_dops_reg == {OLDER_W{1'b0}} && older_writes_done;
   assign {
     dop_class,
     dop_victims,
@@ -677,6 +707,7 @@ module hl_bank #(
   hl_data #(
       .NUM_SETS(NUM_SETS),
       .NUM_WAYS(NUM_WAYS),
+      .FLIGHT_W(FLIGHT_W),
       .RECORD_W(REC_W)
   ) u_data (
       .clk(clk),
@@ -725,7 +756,8 @@ module hl_bank #(
       .inj_mask(inj_mask),
       .inj_done(data_inj_done),
       .way_sleep(way_sleep),
-      .drained(data_drained)
+      .flight(data_flight),
+      .leave(data_leave)
   );
 
   // misses and fill buffer

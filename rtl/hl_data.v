@@ -5,6 +5,7 @@ module hl_data #(
     parameter NUM_WAYS = 16,
     parameter RECORD_W = 5,
     parameter GROUP_WAYS = 4,
+    parameter FLIGHT_W = 4,
     parameter SET_W = $clog2(NUM_SETS),
     parameter WAY_W = $clog2(NUM_WAYS)
 ) (
@@ -68,7 +69,8 @@ module hl_data #(
 
     // power
     input wire [NUM_WAYS-1:0] way_sleep,
-    output wire drained
+    output wire [FLIGHT_W-1:0] flight,
+    output wire leave
 );
 
   localparam MACROS = `HL_MACROS_PER_WAY;
@@ -215,6 +217,7 @@ module hl_data #(
   reg [RECORD_W-1:0] s1_record_reg;
 
   reg s2_valid_reg;
+  reg s3_valid_reg;
   reg [`HL_DOP_W-1:0] s2_kind_reg;
   reg [SET_W-1:0] s2_set_reg;
   reg [WAY_W-1:0] s2_way_reg;
@@ -275,7 +278,6 @@ module hl_data #(
     end
   end
   assign dq_ready = dq_ready_reg;
-  assign drained  = queue_empty && !s1_valid_reg && !s2_valid_reg && s3_write_reg == {MACROS{1'b0}};
 
   // late write of s2, loaded into the macro registers with the issue of this cycle
   // The columns, addresses and data of the late write are chosen by its mask before the error
@@ -445,11 +447,19 @@ module hl_data #(
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
+      s3_valid_reg <= 1'b0;
     end else begin
       s1_valid_reg <= issue;
       s2_valid_reg <= s1_valid_reg;
+      s3_valid_reg <= s2_valid_reg;
     end
   end
+
+  // operations in the array for the way power drain, each leaving after s3
+  assign flight = {{(FLIGHT_W - QUEUE_COUNT_W) {1'b0}}, queue_count} +
+      {{(FLIGHT_W - 1) {1'b0}}, s1_valid_reg} + {{(FLIGHT_W - 1) {1'b0}}, s2_valid_reg} +
+      {{(FLIGHT_W - 1) {1'b0}}, s3_valid_reg};
+  assign leave = s3_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -42,6 +42,7 @@ module hl_pwr #(
     output wire sweep_clear,
     output wire [NUM_WAYS-1:0] sweep_ways,
     input wire sweep_done,
+    output wire drain,
     input wire [`HL_NUM_BANKS-1:0] bank_drained,
 
     // way state, the same in every bank
@@ -99,6 +100,7 @@ module hl_pwr #(
       .sweep_clear(sweep_clear),
       .sweep_ways(sweep_ways),
       .sweep_done(sweep_done),
+      .drain(drain),
       .bank_drained(bank_drained),
       .way_off(way_off),
       .way_sleep(way_sleep),

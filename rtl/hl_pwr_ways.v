@@ -20,7 +20,8 @@ module hl_pwr_ways #(
     output wire [NUM_WAYS-1:0] sweep_ways,
     input wire sweep_done,
 
-    // banks with no data operation or queued tag write in this cycle
+    // drain of the operations decided before way_off rose
+    output wire drain,
     input wire [NUM_BANKS-1:0] bank_drained,
 
     // way state toward the banks and the allocation masks
@@ -50,22 +51,18 @@ module hl_pwr_ways #(
   reg [NUM_WAYS-1:0] sleep_reg;
   reg [NUM_WAYS-1:0] masked_reg;
   reg [WAKE_W-1:0] wake_reg;
+  reg drain_reg;
   reg [NUM_BANKS-1:0] drained_reg;
-  reg [NUM_BANKS-1:0] seen_reg;
 
   wire [NUM_WAYS-1:0] start_down = pwr_ways_off & ~off_reg;
   wire [NUM_WAYS-1:0] start_up = off_reg & ~pwr_ways_off;
   wire up_any = up_reg != {NUM_WAYS{1'b0}};
-  wire [NUM_BANKS-1:0] seen_next = seen_reg | drained_reg;
 
-  // samples taken before way_off was set do not count
   always @(posedge clk) begin
     if (!rst_n) begin
       drained_reg <= {NUM_BANKS{1'b0}};
-    end else if (state_reg == STATE_DOWN_DRAIN) begin
-      drained_reg <= bank_drained;
     end else begin
-      drained_reg <= {NUM_BANKS{1'b0}};
+      drained_reg <= bank_drained & {NUM_BANKS{drain_reg}};
     end
   end
 
@@ -81,7 +78,7 @@ module hl_pwr_ways #(
       sleep_reg  <= {NUM_WAYS{1'b0}};
       masked_reg <= {NUM_WAYS{1'b0}};
       wake_reg   <= {WAKE_W{1'b0}};
-      seen_reg   <= {NUM_BANKS{1'b0}};
+      drain_reg  <= 1'b0;
     end else begin
       case (state_reg)
         STATE_IDLE: begin
@@ -100,18 +97,18 @@ module hl_pwr_ways #(
         STATE_DOWN_SWEEP: begin
           if (sweep_done) begin
             off_reg   <= off_reg | down_reg;
-            seen_reg  <= {NUM_BANKS{1'b0}};
+            drain_reg <= 1'b1;
             state_reg <= STATE_DOWN_DRAIN;
           end
         end
-        // A read or a queued tag write decided before way_off can still be on its way to the
-        // RAMs of the ways going down. Each bank must show an empty data path and tag write
-        // queue once after way_off is set, and nothing new can target those ways by then.
+        // Data operations and tag writes decided before way_off can still be on their way to the
+        // RAMs of the ways going down, and each bank reports when its own have arrived. The
+        // reports are low in the first drain cycle, while the banks load their counts.
         STATE_DOWN_DRAIN: begin
-          seen_reg <= seen_next;
-          if (seen_next == {NUM_BANKS{1'b1}}) state_reg <= STATE_DOWN_SLEEP;
+          if (drained_reg == {NUM_BANKS{1'b1}}) state_reg <= STATE_DOWN_SLEEP;
         end
         STATE_DOWN_SLEEP: begin
+          drain_reg <= 1'b0;
           sleep_reg <= sleep_reg | down_reg;
           wake_reg  <= WAKE_LAST;
           state_reg <= up_any ? STATE_UP_WAKE : STATE_FINISH;
@@ -142,6 +139,7 @@ module hl_pwr_ways #(
   assign sweep_start = state_reg == STATE_DOWN_REQUEST || state_reg == STATE_UP_REQUEST;
   assign sweep_clear = state_reg == STATE_UP_REQUEST;
   assign sweep_ways = sweep_clear ? up_reg : down_reg;
+  assign drain = drain_reg;
   assign way_off = off_reg;
   assign way_sleep = sleep_reg;
   assign ways_masked = masked_reg;

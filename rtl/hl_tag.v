@@ -44,7 +44,8 @@ module hl_tag #(
     // way power
     input wire [NUM_WAYS-1:0] way_off,
     input wire [NUM_WAYS-1:0] way_sleep,
-    output wire drained,
+    input wire drain_load,
+    output wire older_writes_done,
 
     // data operations
     output wire dop_valid,
@@ -288,8 +289,6 @@ module hl_tag #(
     end
   endgenerate
 
-  wire wq_empty;
-
   hl_tag_wq #(
       .NUM_SETS(NUM_SETS),
       .NUM_WAYS(NUM_WAYS),
@@ -314,10 +313,9 @@ module hl_tag #(
       .merge_ways(queue_fwd),
       .merge_entry(queue_entry),
       .hold(wq_hold),
-      .empty(wq_empty)
+      .drain_load(drain_load),
+      .older_done(older_writes_done)
   );
-
-  assign drained = wq_empty && dop_backlog == 4'd0;
 
   // tag arrays, check and forwarding in cycles 1 to 4
 
@@ -521,6 +519,7 @@ module hl_tag #(
       .way(way_reg[4]),
       .macro(macro_reg[4]),
       .lines(lines4),
+      .way_is_off(way_off[way_reg[4]]),
       .mnt_op(mnt_reg[4][1:0]),
       .mnt_range(mnt_reg[4][MNT_RANGE]),
       .mnt_clear(mnt_reg[4][MNT_CLEAR]),

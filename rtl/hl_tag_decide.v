@@ -30,6 +30,7 @@ module hl_tag_decide #(
     input wire [WAY_W-1:0] way,
     input wire [1:0] macro,
     input wire [`HL_LINES_PER_SB-1:0] lines,
+    input wire way_is_off,
     input wire [1:0] mnt_op,
     input wire mnt_range,
     input wire mnt_clear,
@@ -626,9 +627,10 @@ module hl_tag_decide #(
           dec_wr_ways = unc | corr;
         end
 
+        // the way of a scrub can be asleep or waking once it is off
         `HL_OP_SCRUB_DATA: begin
           dec_way = way;
-          dec_dop_b = 1'b1;
+          dec_dop_b = !way_is_off;
           dec_dop_b_data = dop_entry(
             `HL_CLASS_64,
             {`HL_VICS_W{1'b0}},

@@ -39,14 +39,16 @@ module hl_tag_wq #(
     // admission hold per half, bit 0 even
     output reg [1:0] hold,
 
-    // both halves empty, for the way power drain
-    output wire empty
+    // way power drain, loaded in its first cycle
+    input  wire drain_load,
+    output wire older_done
 );
 
   localparam SLOTS = 2 * DEPTH;
   localparam CNT_W = $clog2(DEPTH + 1);
 
   reg [CNT_W-1:0] count_reg[0:1];
+  reg [CNT_W-1:0] older_reg[0:1];
   reg [SET_W-1:0] set_reg[0:SLOTS-1];
   reg [NUM_WAYS-1:0] ways_reg[0:SLOTS-1];
   reg [EN_W-1:0] entry_reg[0:SLOTS-1];
@@ -120,7 +122,7 @@ module hl_tag_wq #(
       for (u = 0; u < 4; u = u + 1) begin
         pressure[h] = pressure[h] + {3'd0, stage_writer[u] && stage_odd[u] == h[0]};
       end
-      hold[h] = pressure[h] > DEPTH;
+      hold[h] = pressure[h] > DEPTH || older_reg[h] != {CNT_W{1'b0}};
     end
   end
 
@@ -139,6 +141,21 @@ module hl_tag_wq #(
     end
   end
 
-  assign empty = count_reg[0] == {CNT_W{1'b0}} && count_reg[1] == {CNT_W{1'b0}};
+  // writes held when a power-down drain starts, counted out as the half writes them
+  // The half is held at admission until they are written, because lookups of the half in every
+  // cycle would otherwise keep them queued.
+  always @(posedge clk) begin
+    for (h = 0; h < 2; h = h + 1) begin
+      if (!rst_n) begin
+        older_reg[h] <= {CNT_W{1'b0}};
+      end else if (drain_load) begin
+        older_reg[h] <= push_index[h] + {{(CNT_W - 1) {1'b0}}, half_push[h]};
+      end else if (half_pop[h] && older_reg[h] != {CNT_W{1'b0}}) begin
+        older_reg[h] <= older_reg[h] - 1'b1;
+      end
+    end
+  end
+
+  assign older_done = older_reg[0] == {CNT_W{1'b0}} && older_reg[1] == {CNT_W{1'b0}};
 
 endmodule

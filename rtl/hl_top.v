@@ -352,6 +352,7 @@ module hl_top #(
   wire sweep_clear;
   wire [NUM_WAYS-1:0] sweep_ways;
   wire sweep_done;
+  wire pwr_drain;
   wire [NUM_BANKS-1:0] bank_drained;
   wire [NUM_WAYS-1:0] pwr_way_off;
   wire [NUM_WAYS-1:0] pwr_way_sleep;
@@ -392,6 +393,7 @@ module hl_top #(
       .sweep_clear(sweep_clear),
       .sweep_ways(sweep_ways),
       .sweep_done(sweep_done),
+      .drain(pwr_drain),
       .bank_drained(bank_drained),
       .way_off(pwr_way_off),
       .way_sleep(pwr_way_sleep),
@@ -480,6 +482,7 @@ module hl_top #(
           .mnt_error(mnt_error[b]),
           .way_off(way_off[b*NUM_WAYS+:NUM_WAYS]),
           .way_sleep(way_sleep[b*NUM_WAYS+:NUM_WAYS]),
+          .drain(pwr_drain),
           .drained(bank_drained[b]),
           .part_mask(part_mask),
           .zero_en(zero_en),

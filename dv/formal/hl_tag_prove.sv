@@ -85,6 +85,8 @@ module hl_tag_prove #(
       .zero_en(zero_en),
       .way_off(4'd0),
       .way_sleep(4'd0),
+      .drain_load(1'b0),
+      .older_writes_done(),
       .dop_valid(),
       .dop_kind(),
       .dop_set(),

@@ -155,6 +155,8 @@ module tb;
       .zero_en(1'b0),
       .way_off(way_off),
       .way_sleep(way_sleep),
+      .drain_load(1'b0),
+      .older_writes_done(),
       .dop_valid(dop_valid),
       .dop_kind(dop_kind),
       .dop_set(dop_set),
