@@ -6,6 +6,7 @@ module hl_bank_chk #(
     parameter IQ_TAG_DEPTH = 8,
     parameter IQ_DATA_DEPTH = 16,
     parameter DOPQ_DEPTH = 8,
+    parameter DATA_QUEUE_DEPTH = 8,
     parameter RSP_CNT_W = $clog2(RSPQ_DEPTH + 1),
     parameter VB_CNT_W = $clog2(VB_ENTRIES + 1),
     parameter IQ_TAG_CNT_W = $clog2(IQ_TAG_DEPTH + 1),
@@ -53,7 +54,10 @@ module hl_bank_chk #(
     input logic [`HL_LINE_ADDR_W-1:0] maint_probe_line_addr,
     input logic [`HL_LINE_ADDR_W-1:0] maint_probe_mask,
     input logic [`HL_LINE_ADDR_W-1:0] adm_line_addr,
-    input logic [VB_CNT_W:0] vb_credit_before
+    input logic [VB_CNT_W:0] vb_credit_before,
+    input logic [$clog2(DATA_QUEUE_DEPTH+1)-1:0] data_queue_count,
+    input logic [5:0] dop_flight,
+    input logic [5:0] older_dops
 );
 
   // the granted port has the highest priority among eligible ports, promotion included
@@ -161,6 +165,18 @@ module hl_bank_chk #(
   a_iq :
   assert property (@(posedge clk) disable iff (!rst_n) !iq_overflow);
 
+  // dq_ready leaves the data array's queue at three operations
+  localparam int DATA_QUEUE_USED = 3;
+
+  a_queue_three :
+  assert property (@(posedge clk) disable iff (!rst_n) data_queue_count <= DATA_QUEUE_USED)
+  else $error("data queue holds %0d operations", data_queue_count);
+
+  // the power-down drain counts only operations that are still on the data path
+  a_older_dops :
+  assert property (@(posedge clk) disable iff (!rst_n) older_dops <= dop_flight)
+  else $error("%0d older data operations counted with %0d on the path", older_dops, dop_flight);
+
   // internal queue places held by queued and admitted operations stay inside the queues
   a_iq_tag_claim :
   assert property (@(posedge clk) disable iff (!rst_n) iq_tag_claim <= IQ_TAG_DEPTH);
@@ -228,5 +244,8 @@ bind hl_bank hl_bank_chk #(
     .maint_probe_line_addr(maint_probe_line_addr),
     .maint_probe_mask(maint_probe_mask),
     .adm_line_addr(adm_line_addr),
-    .vb_credit_before(vb_credit)
+    .vb_credit_before(vb_credit),
+    .data_queue_count(u_data.queue_count),
+    .dop_flight(dop_flight),
+    .older_dops(older_dops_reg)
 );

@@ -7,6 +7,8 @@ module hl_pwr_ways_chk #(
     input wire pwr_busy,
     input wire pwr_done,
     input wire sweep_start,
+    input wire sweep_done,
+    input wire drain,
     input wire [NUM_WAYS-1:0] way_off,
     input wire [NUM_WAYS-1:0] way_sleep,
     input wire [NUM_WAYS-1:0] ways_masked
@@ -51,6 +53,26 @@ module hl_pwr_ways_chk #(
   ))
   else $error("way state changed outside a power change");
 
+  // A power-down puts its ways to sleep, and raises pwr_done when nothing goes up, at most
+  // SLEEP_LIMIT - 1 cycles after the cycle of sweep_done, so PWR_DONE is set SLEEP_LIMIT cycles
+  // after it. The drain starts in the cycle after sweep_done.
+  localparam int SLEEP_LIMIT = 64;
+
+  a_drain_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(drain) |-> ##[1:SLEEP_LIMIT-2] (way_sleep & ~sleep_reg) != '0)
+  else $error("ways not asleep %0d cycles after the sweep completed", SLEEP_LIMIT - 1);
+
+  a_drain_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(drain) |-> live_reg && $past(
+      sweep_done
+  ) && (way_off & ~off_reg) != '0)
+  else $error("drain started without a completed power-down sweep");
+
+  a_drain_in_change :
+  assert property (@(posedge clk) disable iff (!rst_n) drain |-> pwr_busy && way_off != '0)
+  else $error("drain outside a power-down");
+
   a_sweep_in_change :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> pwr_busy && !pwr_done)
   else $error("sweep requested outside a power change");
@@ -66,6 +88,8 @@ bind hl_pwr_ways hl_pwr_ways_chk #(
     .pwr_busy(pwr_busy),
     .pwr_done(pwr_done),
     .sweep_start(sweep_start),
+    .sweep_done(sweep_done),
+    .drain(drain),
     .way_off(way_off),
     .way_sleep(way_sleep),
     .ways_masked(ways_masked)

@@ -25,6 +25,8 @@ module hl_tag_chk #(
     input logic [NUM_WAYS*ENTRY_W-1:0] state_after,
     input logic dop_a_reg,
     input logic dop_b_reg,
+    input logic [$clog2(NUM_WAYS)-1:0] dop_a_way,
+    input logic [$clog2(NUM_WAYS)-1:0] dop_b_way,
     input logic queue_overflow,
     input logic fill_done_valid,
     input logic [`HL_LINES_PER_SB-1:0] log_victim_dirty,
@@ -205,6 +207,16 @@ module hl_tag_chk #(
   a_off_way_not_written :
   assert property (@(posedge clk) disable iff (!rst_n) !clear5 |-> (wr_ways5 & off_steady) == '0);
 
+  // Once way_off is set, a decision touches neither the tag nor the data of an off way, so the
+  // power-down drain need not wait for it. off_history[1] is way_off in the cycle of the decision.
+  a_off_way_no_new_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !clear5 |-> (wr_ways5 & off_history[1]) == '0);
+
+  a_off_way_no_data_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(dop_a_reg && off_history[1][dop_a_way]) && !(dop_b_reg && off_history[1][dop_b_way]));
+
   a_off_way_no_hit :
   assert property (@(posedge clk) disable iff (!rst_n)
       log_valid && log_result == `HL_RESULT_HIT |-> !off_steady[log_way]);
@@ -257,6 +269,8 @@ bind hl_tag hl_tag_chk #(
     .state_after(n_wr_entry),
     .dop_a_reg(dop_a_reg),
     .dop_b_reg(dop_b_reg),
+    .dop_a_way(dop_a_data_reg[`HL_DOP_W+SET_W+:WAY_W]),
+    .dop_b_way(dop_b_data_reg[`HL_DOP_W+SET_W+:WAY_W]),
     .queue_overflow(queue_overflow),
     .fill_done_valid(fill_done_valid),
     .log_victim_dirty(u_log.log_victim_dirty),
