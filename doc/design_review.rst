@@ -320,9 +320,10 @@ targets (``make test-NAME``).
      - A data scrub decides no data operation when its way is set in
        ``way_off`` (Internal operation queues). Every data scrub decided
        before ``D`` is counted by the drain.
-     - ``hl_data_chk`` (``a_no_sleeping_access``) and ``hl_ram_chk`` in every
-       simulation. No test injects an error into a way that is being powered
-       down at this timing
+     - ``a_off_way_no_data_op`` in ``hl_tag_chk`` (no data operation names a
+       way that was off at its decision), ``a_no_sleeping_access`` in
+       ``hl_data_chk`` and ``hl_ram_chk`` in every simulation. No test injects
+       an error into a way that is being powered down at this timing
    * - V14
      - The Victims section held a victim read until the victims of the one
        before it had left, which is 3 + k cycles for k victims. Eight victim
@@ -339,7 +340,7 @@ targets (``make test-NAME``).
        section gave an eight-entry queue, which allows 19.
      - low
      - Data arrays states the ``dq_ready`` rule and the limit of three.
-     - ``a_queue_three`` in ``hl_data_chk``, in every simulation
+     - ``a_queue_three`` in ``hl_bank_chk``, in every simulation
    * - V16
      - The operation in cycle 5 in ``D`` was decided before ``D``, but the
        counts were loaded from the queues and stages behind it, so it was not
@@ -348,8 +349,9 @@ targets (``make test-NAME``).
      - The older data count includes the cycle-5 data operations through the
        backlog, and the older write count of a half includes the cycle-5
        write it takes in ``D``.
-     - ``hl_pwr_ways_chk`` and the sleep checks of ``hl_data_chk`` and
-       ``hl_ram_chk`` in every simulation
+     - ``a_older_dops`` in ``hl_bank_chk``, ``a_off_way_no_data_op`` and
+       ``a_off_way_no_new_write`` in ``hl_tag_chk``, and the sleep checks of
+       ``hl_data_chk`` and ``hl_ram_chk``, in every simulation
    * - V17
      - The interface waited for every read and tag write decided before the
        sweep completed, but a data write decided then (a fill placed just

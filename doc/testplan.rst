@@ -425,6 +425,13 @@ scope while it arms an injection or settles a result.
        shadow, and ``hl_data_chk`` fails any macro access to a way in
        ``way_sleep``. In this run the data queue of bank 0 held at most three
        operations, so a read still queued when its way sleeps was not reached
+   * - ``top_pwr_traffic``
+     - with compression off, ports 0 to 2 read and write lines held in ways 2
+       and 3, three in four of them in bank 0, and port 3 also writes lines of
+       its own into ways 0 and 1, which power down and up eight times. Bank 0
+       admits a request in nearly every cycle of each drain. ``PWR_DONE`` must
+       follow ``sweep_done`` within 64 cycles, and reads are checked against
+       the shadow throughout
    * - ``top_cmp_ecc_4x_extract``
      - a double-bit error in a 4x way found by the read of an extraction, which
        must poison the extracted line and the three other lines of the way, a
