@@ -170,8 +170,12 @@ the module ports.
      - levels, ``pwr_done`` and ``sweep_start`` pulses
    * - ``hl_pwr``
      - ``hl_bank``
-     - ``way_off``, ``way_sleep``
+     - ``way_off``, ``way_sleep``, ``drain``
      - levels, the same in every bank
+   * - ``hl_bank``
+     - ``hl_pwr``
+     - ``drained``
+     - level, no operation from before ``drain`` rose is left
    * - ``hl_bank``, ``hl_wb``
      - ``hl_csr``
      - ``ev_*`` counter pulses, ``err_*`` error reports
@@ -395,7 +399,8 @@ No write is ever dropped from a tag write queue. For each half, admission
 counts the queued writes, the cycle-5 write to that half and the operations in
 cycles 1 to 4 that may write it. When that count reaches six, no operation on
 that half is admitted, reads included, so the half gets cycles without a lookup
-and its queue drains.
+and its queue drains. The half is also held while a power-down drain waits for
+its older writes (Way power sequencer).
 A fill is never admitted in the cycle after any operation on its set, because
 that operation's RRPV write would change costs the fill has already used. A
 request whose line is in the fill buffer is held, and so is any later request
@@ -710,7 +715,11 @@ Each bank's data array (``hl_data``) holds ``NUM_WAYS`` ways of four 16 B
 macros, one macro column per slot, each macro ``NUM_SETS`` deep and protected
 by SECDED. Operations arrive from the tag pipeline in decision order and are
 performed in that order. An operation issues from the head of an eight-entry
-queue, or straight from the tag pipeline when the queue is empty.
+queue, or straight from the tag pipeline when the queue is empty. The bank
+passes an operation to the data array only while ``dq_ready`` is high, which
+is registered from the queue holding at most two operations at the end of the
+cycle before. The queue therefore never holds more than three, which the data
+checker asserts, and the other places are spare.
 
 .. list-table::
    :header-rows: 1
@@ -1365,6 +1374,14 @@ their width is ``NUM_WAYS``.
      - in
      - 1
      - the generator completed the sweep
+   * - ``drain``
+     - out
+     - 1
+     - the sequencer waits for the operations decided before ``way_off`` rose
+   * - ``bank_drained``
+     - in
+     - ``NUM_BANKS``
+     - ``drained`` of each bank
    * - ``way_off``, ``way_sleep``
      - out
      - ``NUM_WAYS``
@@ -1425,10 +1442,13 @@ Victims
 A fill that evicts dirty lines issues one victim operation. It reads the way
 once with the macros of its dirty data lines enabled, and carries the list of
 victims: the data lines in slot order, then the dirty zero lines. ``hl_data``
-sends them to the write-back unit one per cycle in list order, each in its
-stored form with its class, and a zero line as 64 zero bytes of class 64 B. A
-victim operation waits at the head of the data queue while the victims of the
-one before it are still leaving. A double-bit error in any macro that a victim
+sends them to the write-back unit one per cycle in list order from s3, each in
+its stored form with its class, and a zero line as 64 zero bytes of class 64 B.
+A victim operation waits at the head of the data queue while the victim
+operation before it is in s1 or s2, and while that one still holds its fourth
+victim in the cycle after s2. It therefore issues three or four cycles after
+the one before it, and its first victim leaves in the cycle after the last
+victim of the one before. A double-bit error in any macro that a victim
 operation reads poisons every victim of that operation, because the lines of a
 compressed way can share a failing macro.
 
@@ -1615,7 +1635,9 @@ its last operation. Only operations with an error record (read hits, write
 hits and extraction reads) open entries. The poison operation of an extraction
 read marks the lines left in the way. A victim read queues nothing, because its
 lines have left the way at its decision. Tag scrubs are admitted ahead of the
-data error queue.
+data error queue. A data scrub decides no data operation when its way is set
+in ``way_off``, because the way can be asleep or waking by the time the scrub
+reaches the macros.
 
 No operation is admitted unless every place it may fill is held for it, so
 neither queue can overflow. The places are held as follows.
@@ -1751,13 +1773,13 @@ tag pipeline in the next cycle. The read mux returns the register itself.
        bank
      - down sweep
    * - down sweep
-     - at completion of the sweep sets ``way_off``
+     - at completion of the sweep sets ``way_off`` and ``drain``
      - down drain
    * - down drain
-     - waits until every bank has been drained once
+     - waits until every bank reports ``drained``
      - down sleep
    * - down sleep
-     - sets ``way_sleep``
+     - sets ``way_sleep`` and clears ``drain``
      - up wake or finish
    * - up wake
      - clears ``way_sleep`` of the ways up, then waits ``WAKE_CYCLES``
@@ -1775,26 +1797,91 @@ tag pipeline in the next cycle. The read mux returns the register itself.
      - idle
 
 The ways going down leave the masks before their sweep starts, because a fill
-admitted behind the sweep operation of its set must not place a line in them.
-A sweep waits for its write-backs like a command, so the data of the last
-victim has been read out of the way by then. Reads and tag writes decided
-before ``way_off`` can still be on their way to the RAMs, because a read hit
-waits in the data path and a tag write in the tag write queue. Completion of
-the sweep does not wait for either. A bank is drained in a cycle in which its
-tag write queues, the data operations owed by its tag pipeline, the operation
-queue between the tag and data units, and the data queue and stages s1 to s4
-are all empty. The down drain state samples this flag of every bank in a
-register, taking no sample from before ``way_off`` was set, and ``way_sleep``
-is set once every bank has been seen drained. Every operation decided after
-``way_off`` is set leaves the way alone, because the way is out of every
-allocation mask and reads as empty, so an older operation is then the only one
-that could reach it. ``way_sleep`` therefore rises at least three cycles after
-``way_off``.
+admitted behind the sweep operation of its set must not place a line in them. A
+sweep waits for its write-backs like a command, so the data of the last victim
+has been read out of the way by then. Once the sweep operation of a set has
+been decided, no later operation of that set hits the way, places a line in it
+or writes its tag entry. The way is empty and out of every allocation mask, and
+the forwarding of cycles 2 to 4 shows the empty entry to the operations right
+behind the sweep operation. A data scrub of the way, which does not look at the
+entry, decides no data operation once ``way_off`` is set (Internal operation
+queues). When the sweep completes, only operations decided before its
+completion can still reach the RAMs of the way: a data operation anywhere from
+the tag pipeline's backlog to the late write of s4, or a tag write waiting in a
+tag write queue. Completion of the sweep waits for neither.
 
-Note that the drain needs a cycle with no data operation in each bank. A bank
-whose data path is busy in every cycle, or whose tag write queue half is read
-in every cycle, postpones ``way_sleep`` and ``PWR_DONE`` for as long as that
-lasts.
+Drain
+~~~~~
+
+The sequencer sets ``way_off`` and ``drain`` at the same edge, and the first
+cycle with both set is called cycle ``D`` below. ``D`` is the cycle after the
+one in which ``sweep_done`` is high. Each bank counts the operations decided
+before ``D``, which are the operation in cycle 5 in ``D`` and every operation
+ahead of it, and raises ``drained`` once none of them is left. Operations
+decided in ``D`` or later are not waited for, so traffic cannot postpone the
+sleep.
+
+Every data operation of a bank follows one path in decision order: the tag
+pipeline's backlog, the data-operation queue, the data arrays' queue and the
+stages s1 to s4. The bank forms the number of data operations on this path
+from registers alone (the backlog, which counts the data operations of cycle 5
+and those queued behind the tag pipeline, the data-operation queue count, the
+data arrays' queue count and the valid bits of s1 to s4). The s3 and s4
+valid bits are registers that follow s2 and are kept for this count. In ``D``
+the bank loads its older data count with that number less the operation that
+leaves s4 in ``D``. In every later cycle in which an operation leaves s4 the
+count goes down by one, and it stops at zero. The path keeps its order, so the
+operations that leave s4 first are the older ones, and the count is zero from
+the cycle after the last of them has left. An operation without a late write
+is finished with the macros after s1, and counting it out in s4 costs at most
+three cycles.
+
+Each half of a tag write queue also writes in decision order. In ``D`` each
+half loads its older write count with the number of writes it holds at the end
+of ``D``, which are its queued writes and the cycle-5 write it takes, less the
+write it makes in ``D``. The count goes down by one for each later write of the
+half until it is zero. A cycle-5 write that goes straight to the RAM is
+finished in its own cycle and is not counted. While the older write count of a
+half is not zero, the half asserts its admission hold (``wq_hold``), so cycle
+1 stops reading the half one cycle later and the half writes one entry in
+every cycle. Without this hold, lookups of one half in every cycle would keep
+an older write queued for as long as they last.
+
+``drained`` is high while ``drain`` has been set for at least one cycle and
+the older data count and both older write counts are zero. It is low in
+``D``, because the counts are loaded in that cycle. The sequencer registers
+the four reports and leaves the down drain state in the cycle after it sees
+all four high.
+
+The wait is bounded:
+
+* At most 15 data operations are older. Admission keeps the backlog and the
+  data-operation queue at eight operations together. The data arrays' queue
+  holds at most three (Data arrays), and s1 to s4 hold one each.
+* At most eleven of them have not issued in ``D``. Whenever the data arrays'
+  queue is empty, ``dq_ready`` is high and the oldest operation upstream is
+  offered to the issue, so an older operation never waits for a place. The
+  first of them issues by ``D + 3``, and each later one issues at most four
+  cycles after the one before it, because a victim read issues at most four
+  cycles after the victim read before it (Victims) and a late write holds its
+  macro columns for two cycles.
+* The last older data operation therefore issues by ``D + 43`` and leaves s4
+  in ``D + 47``, and every older data count is zero in ``D + 48``.
+* A half holds at most five older writes, because its queue never holds more
+  than five at the end of a cycle. Cycle 1 does not read it from ``D + 2``, so
+  they are written by ``D + 6``.
+* The sequencer sees every report in ``D + 49``, is in the down sleep state
+  in ``D + 50`` and has ``way_sleep`` set and ``pwr_done`` high in
+  ``D + 51``.
+
+``way_sleep`` therefore rises at most 52 cycles after ``sweep_done``, and a
+change that powers no way up raises ``pwr_done`` in the same cycle. The
+interface states 64 cycles. The data arrays stop issuing while their error
+event queue and the reads in s1 and s2 hold four places, and the queue sends
+one event per cycle, so each macro error found by an older operation can add
+one cycle. No step waits for a memory channel, because every victim read had
+its victim-buffer entries reserved at admission. ``way_sleep`` still rises at
+least three cycles after ``way_off``.
 
 The up wake state lasts ``WAKE_CYCLES + 1`` cycles, so the clear sweep is
 requested ``WAKE_CYCLES`` cycles after the first cycle with the sleep pins
