@@ -28,7 +28,7 @@ test-top_mnt_merge_race:
 
 # the admission share is measured from the log over the command windows the test reports
 test-top_mnt_load:
-	@$(call top_test,top_mnt_load,$(TOP_SMALL),mnt-load,16,4) && \
+	@$(call top_test,top_mnt_load,$(TOP_SMALL),mnt-load,16,4,+record=$(WORK)/top_mnt_load/sequence.txt) && \
 		{ python3 $(MNT_MODEL) --log $(WORK)/top_mnt_load/oplog.txt \
 			--windows $(WORK)/top_mnt_load/measure.txt --sets 16 > $(WORK)/top_mnt_load/share.log; \
 		status=$$?; cat $(WORK)/top_mnt_load/share.log; exit $$status; }

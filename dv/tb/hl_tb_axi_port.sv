@@ -97,10 +97,11 @@ module hl_tb_axi_port #(
         ar_current = null;
       end
       if (ar_current == null && ar_queue[PORT].size() > 0 &&
-          reads_outstanding[PORT] < port_cfg[PORT].max_reads && chance(
+          (seq_replay || reads_outstanding[PORT] < port_cfg[PORT].max_reads) && chance(
               port_cfg[PORT].valid_pct
           )) begin
         ar_current = ar_queue[PORT].pop_front();
+        seq_write_request(ar_current);
         arid <= ar_current.id;
         araddr <= ar_current.addr;
         arlen <= 8'(ar_current.len);
@@ -132,11 +133,12 @@ module hl_tb_axi_port #(
         aw_current = null;
       end
       if (aw_current == null && aw_queue[PORT].size() > 0 &&
-          writes_outstanding[PORT] < port_cfg[PORT].max_writes &&
+          (seq_replay || writes_outstanding[PORT] < port_cfg[PORT].max_writes) &&
           chance(
               port_cfg[PORT].valid_pct
           )) begin
         aw_current = aw_queue[PORT].pop_front();
+        seq_write_request(aw_current);
         awid <= aw_current.id;
         awaddr <= aw_current.addr;
         awlen <= 8'(aw_current.len);
@@ -160,6 +162,7 @@ module hl_tb_axi_port #(
       w_beat = 0;
       wvalid <= 1'b0;
     end else begin
+      w_edge[PORT] = cycle;
       if (w_current != null && wvalid && wready) begin
         w_current.beats_done++;
         w_beat++;

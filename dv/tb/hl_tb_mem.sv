@@ -67,8 +67,9 @@ module hl_tb_mem #(
     return ($urandom % 100) < percent;
   endfunction
 
-  function automatic longint due_time();
-    return cycle + mem_cfg[MASTER].latency + ($urandom % (mem_cfg[MASTER].jitter + 1));
+  function automatic longint due_time(int channel);
+    return cycle + mem_cfg[MASTER].latency +
+        mem_draw(MASTER, channel, mem_cfg[MASTER].jitter + 1, 1);
   endfunction
 
   function automatic void check_address(string channel, bit [7:0] id, bit [39:0] address,
@@ -97,10 +98,13 @@ module hl_tb_mem #(
   endfunction
 
   // pick any response that is due, so responses leave out of order
-  function automatic int pick_due(ref request_t queue[$]);
+  function automatic int pick_due(ref request_t queue[$], input int channel);
     int start;
+    bit due;
     if (queue.size() == 0) return -1;
-    start = $urandom % queue.size();
+    due = 0;
+    foreach (queue[i]) if (queue[i].due <= cycle) due = 1;
+    start = int'(mem_draw(MASTER, channel, queue.size(), due));
     for (int i = 0; i < queue.size(); i++) begin
       int index;
       index = (start + i) % queue.size();
@@ -129,7 +133,7 @@ module hl_tb_mem #(
         read_id_open[arid] = 1;
         request.id = arid;
         request.line = araddr[39:6];
-        request.due = due_time();
+        request.due = due_time(MEM_READ);
         read_pending.push_back(request);
         mem_reads[MASTER]++;
         mem_reads_open[MASTER]++;
@@ -143,7 +147,7 @@ module hl_tb_mem #(
       end
       if (!r_busy && !mem_cfg[MASTER].hold_r) begin
         int index;
-        index = pick_due(read_pending);
+        index = pick_due(read_pending, MEM_READ);
         if (index >= 0) begin
           r_current = read_pending[index];
           read_pending.delete(index);
@@ -228,7 +232,7 @@ module hl_tb_mem #(
         if (beat.poison) poisoned_lines[request.line] = 1;
         else if (poisoned_lines.exists(request.line)) poisoned_lines.delete(request.line);
         mem_writes[MASTER]++;
-        request.due = due_time();
+        request.due = due_time(MEM_WRITE);
         b_pending.push_back(request);
       end
 
@@ -240,7 +244,7 @@ module hl_tb_mem #(
       end
       if (!b_busy && !mem_cfg[MASTER].hold_b) begin
         int index;
-        index = pick_due(b_pending);
+        index = pick_due(b_pending, MEM_WRITE);
         if (index >= 0) begin
           b_current = b_pending[index];
           b_pending.delete(index);

@@ -718,10 +718,228 @@ package hl_tb_pkg;
     end else begin
       ar_queue[t.port].push_back(t);
     end
+    if (seq_out != 0) seq_note_push(t);
   endfunction
 
   function automatic bit idle();
     return pending_total == 0;
+  endfunction
+
+  // Sequence files. A recording run writes every request with the edge at which its port model
+  // takes it for AR or AW and the edge at which the W channel first sees it, every random draw of
+  // the memory models that can change their timing and the test's commands. A replaying run
+  // pushes each request just before those edges, lets the port models take it without their own
+  // limits and takes the memory draws from the file, so both simulators run the same cycles.
+  // The edges are recorded rather than the push times because the port models race the test
+  // thread and their own response blocks at every edge, and the simulators order them differently.
+  localparam int CH_AR = 0;
+  localparam int CH_AW = 1;
+  localparam int CH_W = 2;
+  localparam int MEM_READ = 0;
+  localparam int MEM_WRITE = 1;
+
+  typedef struct {
+    longint at;
+    txn t;
+  } seq_push_t;
+
+  typedef struct {
+    longint at;
+    string kind;
+    int op;
+    bit [63:0] first;
+    bit [63:0] last;
+    bit [31:0] ways;
+    bit [31:0] banks;
+  } seq_command_t;
+
+  int seq_out;
+  bit seq_replay;
+  longint w_edge[PORTS];
+  longint seq_w_seen[int];
+  seq_push_t seq_pushes[PORTS][3][$];
+  seq_command_t seq_commands[$];
+  int unsigned seq_draws[MASTERS][2][$];
+  bit seq_counted[int];
+  int seq_draws_short;
+
+  // a write pushed after its W block ran at this edge is first seen at the next one
+  function automatic void seq_note_push(txn t);
+    if (t.is_write) seq_w_seen[t.uid] = w_edge[t.port] == cycle ? cycle + 1 : cycle;
+  endfunction
+
+  // called by a port model as it takes a request at this edge
+  function automatic void seq_write_request(txn t);
+    string text;
+    if (seq_out == 0) return;
+    if (!t.is_write) begin
+      $fdisplay(seq_out, "read %0d %0d %02h %010h %0d %0d %0d", cycle, t.port, t.id, t.addr, t.len,
+                t.size, t.burst);
+      return;
+    end
+    text = $sformatf(
+        "write %0d %0d %0d %02h %010h %0d %0d %0d",
+        cycle,
+        seq_w_seen[t.uid],
+        t.port,
+        t.id,
+        t.addr,
+        t.len,
+        t.size,
+        t.burst
+    );
+    seq_w_seen.delete(t.uid);
+    for (int beat = 0; beat <= t.len; beat++)
+    text = {text, $sformatf(" %08h %064h", t.wstrb[beat], t.wdata[beat])};
+    $fdisplay(seq_out, "%s", text);
+  endfunction
+
+  function automatic void seq_write_command(seq_command_t command);
+    if (seq_out == 0) return;
+    $fdisplay(seq_out, "%s %0d %0d %0h %0h %0h %0h", command.kind, command.at, command.op,
+              command.first, command.last, command.ways, command.banks);
+  endfunction
+
+  // A draw the outcome does not depend on (keep clear) is neither written nor replayed.
+  function automatic int unsigned mem_draw(int master, int channel, int unsigned range, bit keep);
+    int unsigned value;
+    if (seq_replay && !keep) return 0;
+    if (seq_replay && seq_draws[master][channel].size() > 0)
+      return seq_draws[master][channel].pop_front() % range;
+    if (seq_replay) seq_draws_short++;
+    value = $urandom % range;
+    if (seq_out != 0 && keep) $fdisplay(seq_out, "draw %0d %0d %0d", master, channel, value);
+    return value;
+  endfunction
+
+  function automatic void seq_words(string line, ref string words[$]);
+    int first;
+    words.delete();
+    first = -1;
+    for (int i = 0; i <= line.len(); i++) begin
+      bit blank;
+      blank = i == line.len() || line[i] == " " || line[i] == "\t" || line[i] == "\n";
+      if (!blank && first < 0) first = i;
+      if (blank && first >= 0) begin
+        words.push_back(line.substr(first, i - 1));
+        first = -1;
+      end
+    end
+  endfunction
+
+  function automatic longint seq_number(string word);
+    longint value;
+    if ($sscanf(word, "%d", value) != 1) fail($sformatf("sequence: %s is not a number", word));
+    return value;
+  endfunction
+
+  function automatic bit [255:0] seq_hex(string word);
+    bit [255:0] value;
+    if ($sscanf(word, "%h", value) != 1) fail($sformatf("sequence: %s is not hexadecimal", word));
+    return value;
+  endfunction
+
+  function automatic void seq_load(string path);
+    int file;
+    int count;
+    string line;
+    string words[$];
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open sequence %s", path));
+      return;
+    end
+    seq_replay = 1;
+    count = 0;
+    while ($fgets(
+        line, file
+    ) > 0) begin
+      seq_words(line, words);
+      if (words.size() == 0 || words[0][0] == "#") continue;
+      count++;
+      if (words[0] == "read" || words[0] == "write") begin
+        txn t;
+        seq_push_t entry;
+        longint at;
+        longint w_at;
+        int port;
+        bit [7:0] id;
+        addr_t address;
+        int len;
+        int size;
+        int burst;
+        int expected;
+        if (words[0] == "read") begin
+          w_at = 0;
+          expected = $sscanf(line, "read %d %d %h %h %d %d %d", at, port, id, address, len, size,
+                             burst) == 7 ? 8 : -1;
+        end else begin
+          expected = $sscanf(line, "write %d %d %d %h %h %d %d %d", at, w_at, port, id, address,
+                             len, size, burst) == 8 ? 9 : -1;
+        end
+        if (expected > 8) expected += 2 * (len + 1);
+        if (expected < 0 || words.size() != expected) begin
+          fail($sformatf("sequence line %0d not understood: %s", count, line));
+          continue;
+        end
+        t = new_read(port, id, address, len, size, burst);
+        entry.t = t;
+        entry.at = at;
+        if (words[0] == "read") begin
+          seq_pushes[port][CH_AR].push_back(entry);
+          continue;
+        end
+        t.is_write = 1;
+        for (int beat = 0; beat <= len; beat++) begin
+          t.wstrb.push_back(32'(seq_hex(words[9+2*beat])));
+          t.wdata.push_back(seq_hex(words[10+2*beat]));
+        end
+        seq_pushes[port][CH_AW].push_back(entry);
+        entry.at = w_at;
+        seq_pushes[port][CH_W].push_back(entry);
+      end else if (words[0] == "draw" && words.size() == 4) begin
+        seq_draws[seq_number(words[1])][seq_number(words[2])].push_back(int'(seq_number(words[3])));
+      end else if ((words[0] == "reg" || words[0] == "mnt_range" || words[0] == "mnt_set_way") &&
+                   words.size() == 7) begin
+        seq_command_t command;
+        command.kind  = words[0];
+        command.at    = seq_number(words[1]);
+        command.op    = int'(seq_number(words[2]));
+        command.first = 64'(seq_hex(words[3]));
+        command.last  = 64'(seq_hex(words[4]));
+        command.ways  = 32'(seq_hex(words[5]));
+        command.banks = 32'(seq_hex(words[6]));
+        seq_commands.push_back(command);
+      end else begin
+        fail($sformatf("sequence line %0d not understood: %s", count, line));
+      end
+    end
+    $fclose(file);
+    note($sformatf("sequence %s: %0d lines", path, count));
+  endfunction
+
+  // called between edges, pushes what the port models take or first see at the coming edge
+  function automatic void seq_push_due();
+    for (int p = 0; p < PORTS; p++)
+    for (int channel = 0; channel < 3; channel++)
+    while (seq_pushes[p][channel].size() > 0 && seq_pushes[p][channel][0].at <= cycle) begin
+      txn t;
+      t = seq_pushes[p][channel].pop_front().t;
+      if (!seq_counted.exists(t.uid)) begin
+        seq_counted[t.uid] = 1;
+        t.push_time = cycle;
+        pending_total++;
+      end
+      if (channel == CH_AR) ar_queue[p].push_back(t);
+      else if (channel == CH_AW) aw_queue[p].push_back(t);
+      else w_queue[p].push_back(t);
+    end
+  endfunction
+
+  function automatic bit seq_pushes_left();
+    for (int p = 0; p < PORTS; p++)
+    for (int channel = 0; channel < 3; channel++) if (seq_pushes[p][channel].size() > 0) return 1;
+    return 0;
   endfunction
 
 endpackage

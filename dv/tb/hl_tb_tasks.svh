@@ -161,6 +161,52 @@ task automatic write_line_sync(int port, addr_t address, int strobe_mode = 0,
   wait_txn(t);
 endtask
 
+// recorded sequences
+task automatic seq_record_start(string what);
+  string path;
+  int seed;
+  if (!$value$plusargs("record=%s", path)) return;
+  seq_out = $fopen(path, "w");
+  if (seq_out == 0) begin
+    fail($sformatf("cannot open %s", path));
+    return;
+  end
+  seed = 0;
+  void'($value$plusargs("seed=%d", seed));
+  $fdisplay(seq_out,
+            "# written by the %s test with +record, %0d sets, %0d ways, %0d MSHRs, +seed=%0d",
+            what, num_sets, num_ways, num_mshrs, seed);
+endtask
+
+task automatic seq_record_stop();
+  if (seq_out == 0) return;
+  $fclose(seq_out);
+  seq_out = 0;
+endtask
+
+task automatic seq_note_command(string kind, int op, bit [63:0] first, bit [63:0] last,
+                                bit [31:0] ways = 0, bit [31:0] banks = 0);
+  seq_command_t command;
+  command = '{
+      at: cycle,
+      kind: kind,
+      op: op,
+      first: first,
+      last: last,
+      ways: ways,
+      banks: banks
+  };
+  seq_write_command(command);
+endtask
+
+// pushes between edges, so that the order against the port models is the same in every simulator
+task automatic seq_replay_traffic();
+  while (seq_pushes_left()) begin
+    @(negedge clk);
+    seq_push_due();
+  end
+endtask
+
 // every written line is read back once the block is quiet
 task automatic final_readback();
   int port;

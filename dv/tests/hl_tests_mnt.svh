@@ -259,6 +259,7 @@ task automatic mnt_range_wait(int op, bit check_memory = 1);
 endtask
 
 task automatic mnt_range(int op, addr_t first, addr_t last, bit check_memory = 1);
+  seq_note_command("mnt_range", op, 64'(first), 64'(last));
   mnt_range_start(op, first, last);
   mnt_range_wait(op, check_memory);
 endtask
@@ -267,6 +268,7 @@ task automatic mnt_set_way(int op, int first_set, int last_set, bit [15:0] ways,
                            bit check_memory = 1);
   bit all_ways;
   all_ways = (ways & way_mask()) == way_mask();
+  seq_note_command("mnt_set_way", op, 64'(first_set), 64'(last_set), 32'(ways), 32'(banks));
   mnt_set_way_start(op, first_set, last_set, ways, banks);
   wait_done(IRQ_MNT_DONE, $sformatf(
             "set and way command %0d sets %0d-%0d ways %04h banks %0h",
@@ -503,9 +505,46 @@ task automatic hit_load(int port);
   end
 endtask
 
+task automatic mnt_replay_commands();
+  foreach (seq_commands[i]) begin
+    seq_command_t command;
+    command = seq_commands[i];
+    while (cycle < command.at) @(posedge clk);
+    if (command.kind == "reg") reg_write(12'(command.first), 32'(command.last));
+    else if (command.kind == "mnt_range")
+      mnt_range(command.op, addr_t'(command.first), addr_t'(command.last));
+    else
+      mnt_set_way(command.op, int'(command.first), int'(command.last), 16'(command.ways),
+                  4'(command.banks));
+  end
+endtask
+
+// With +replay the traffic and commands come from a file written with +record.
+task automatic mnt_load_replay(string path);
+  seq_load(path);
+  mnt_begin();
+  fork
+    seq_replay_traffic();
+    mnt_replay_commands();
+  join
+  wait_idle();
+  if (seq_draws_short > 0)
+    note($sformatf("%0d memory draws beyond the sequence were random", seq_draws_short));
+  mnt_expect_status(0, "load replay");
+  final_readback();
+  mnt_report();
+endtask
+
 task automatic test_mnt_load();
   longint took;
+  string  path;
+  if ($value$plusargs("replay=%s", path)) begin
+    mnt_load_replay(path);
+    return;
+  end
+  seq_record_start("mnt-load");
   mnt_begin();
+  seq_note_command("reg", 0, 64'(REG_CTRL), 64'(CTRL_COMP_OFF));
   reg_write(REG_CTRL, CTRL_COMP_OFF);
 
   // one 64 B line in every way of every set
@@ -548,6 +587,7 @@ task automatic test_mnt_load();
     end
   join
   wait_idle();
+  seq_record_stop();
   mnt_expect_status(0, "load");
   final_readback();
   mnt_report();
