@@ -40,6 +40,7 @@ longint mnt_start_cycle;
 longint mnt_done_cycle;
 int mnt_checked_bytes;
 byte unsigned mnt_allowed[addr_t][$];
+bit mnt_shadowed[addr_t];
 
 function automatic mnt_scope_t range_scope(addr_t first, addr_t last);
   mnt_scope_t scope;
@@ -99,12 +100,14 @@ function automatic void mnt_snapshot(mnt_scope_t scope);
   mnt_scope = scope;
   mnt_start_cycle = cycle;
   mnt_allowed.delete();
+  mnt_shadowed.delete();
   foreach (written_lines[line_address]) begin
     if (!in_scope(scope, line_address)) continue;
     for (int i = 0; i < 64; i++) begin
       addr_t address;
       address = {line_address, 6'(i)};
       if (!shadow.exists(address)) continue;
+      mnt_shadowed[address] = 1;
       for (int j = 0; j < shadow[address].size(); j++)
       if (!replaced_before(shadow[address][j], address, cycle))
         mnt_allowed[address].push_back(shadow[address][j].value);
@@ -112,10 +115,18 @@ function automatic void mnt_snapshot(mnt_scope_t scope);
   end
 endfunction
 
+function automatic line_t memory_before(line_addr_t line_address, longint before_cycle);
+  for (int i = mem_write_log.size() - 1; i >= 0; i--)
+  if (mem_write_log[i].line == line_address && mem_write_log[i].cycle < before_cycle)
+    return mem_write_log[i].data;
+  return initial_line(line_address);
+endfunction
+
 // Every write acknowledged before the start must be in memory when the command completes. The
 // shadow drops candidates that reads have retired, which a clean may still have written
 // back, so the values of every write not acknowledged before the start are added from the writes
-// themselves.
+// themselves. A byte first written after the start may also still hold what memory held at the
+// start, which the shadow loses once that first write is acknowledged and retired.
 function automatic void mnt_check_memory(string what);
   int bad;
   byte unsigned late[addr_t][$];
@@ -130,8 +141,10 @@ function automatic void mnt_check_memory(string what);
 
   foreach (written_lines[line_address]) begin
     line_t data;
+    line_t at_start;
     if (!in_scope(mnt_scope, line_address)) continue;
     data = mem_line(line_address);
+    at_start = memory_before(line_address, mnt_start_cycle);
     for (int i = 0; i < 64; i++) begin
       addr_t address;
       byte unsigned value;
@@ -140,7 +153,7 @@ function automatic void mnt_check_memory(string what);
       if (!shadow.exists(address)) continue;
       if (unsettled.exists(line_address) && unsettled[line_address][i]) continue;
       value   = data[8*i+:8];
-      allowed = 0;
+      allowed = !mnt_shadowed.exists(address) && value == at_start[8*i+:8];
       if (mnt_allowed.exists(address))
         for (int j = 0; j < mnt_allowed[address].size(); j++)
         if (mnt_allowed[address][j] == value) allowed = 1;
