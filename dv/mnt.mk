@@ -1,13 +1,10 @@
 MNT_MODEL := dv/model/hl_ref_mnt.py
 
 MNT_TESTS := top_mnt_use_case_1 top_mnt_use_case_2 top_mnt_use_case_stress top_mnt_mask_race \
-	top_mnt_merge_race top_mnt_load top_mnt_victim_wait top_mnt_range top_mnt_set_way top_mnt_power top_mnt_reset \
-	top_mnt_ecc
+	top_mnt_merge_race top_mnt_load top_mnt_load_replay top_mnt_victim_wait top_mnt_range \
+	top_mnt_set_way top_mnt_power top_mnt_reset top_mnt_ecc
 
 TESTS += $(MNT_TESTS)
-
-# in Verilator the memory check after the read-only set-and-way clean fails (README, known issues)
-KNOWN_FAIL += top_mnt_load_verilator
 
 .PHONY: $(addprefix test-,$(MNT_TESTS))
 
@@ -32,6 +29,12 @@ test-top_mnt_load:
 		{ python3 $(MNT_MODEL) --log $(WORK)/top_mnt_load/oplog.txt \
 			--windows $(WORK)/top_mnt_load/measure.txt --sets 16 > $(WORK)/top_mnt_load/share.log; \
 		status=$$?; cat $(WORK)/top_mnt_load/share.log; exit $$status; }
+
+# traffic, memory draws and commands recorded by top_mnt_load in Verilator
+MNT_LOAD_SEQUENCE ?= dv/tests/cases/mnt_load_clean.seq
+
+test-top_mnt_load_replay:
+	@$(call top_test,top_mnt_load_replay,$(TOP_SMALL),mnt-load,16,4,+replay=$(MNT_LOAD_SEQUENCE))
 
 test-top_mnt_victim_wait:
 	@$(call top_test,top_mnt_victim_wait,$(TOP_SMALL),mnt-victim-wait,16,4)
