@@ -6,7 +6,7 @@ The architecture was reviewed before design work by reviewers who had no part
 in it, working concrete cases through it. A second review of the plan followed,
 and a third review of the changed internal operation queues, admission payload,
 tag write queues, data macro registers, RAM sleep and error rules gave the rows
-from V1.
+from V1. Row T1 comes from a test that failed in Verilator.
 Each finding that held is below, with the case that fails, its severity, the fix
 or the reason for none, and the test or run that covers it. Test names are make
 targets (``make test-NAME``).
@@ -293,3 +293,15 @@ targets (``make test-NAME``).
        Internal operation queues.
      - Document review. ``a_iq_tag_claim`` counts the admissions of cycles 1
        to 5 (``HL_TAG_WRITE_STAGE``)
+   * - T1
+     - A set-and-way clean under full-line write traffic passes a line's way
+       a few cycles before the line's first write. Memory rightly keeps the
+       line's data from before the start, but the testbench's completion check
+       rejects it. The shadow held no entry for the line at the start, and by
+       completion it had dropped the initial value after seven writes to the
+       line.
+     - low
+     - The completion check also accepts, for a byte first written after the
+       start, the data memory held at the start. The RTL is unchanged.
+     - ``top_mnt_load_replay`` in both simulators and
+       ``top_mnt_load_verilator``

@@ -316,6 +316,14 @@ model drops the same data from its own copy.
        test fails on any gap of more than eight cycles between two maintenance
        records of a bank in which no request or fill of the waiting operation's
        superblock (range) or set (set and way) passed the tag pipeline
+   * - ``top_mnt_load_replay``
+     - ``top_mnt_load`` replayed from ``dv/tests/cases/mnt_load_clean.seq``,
+       the traffic, memory draws and commands that its Verilator form
+       generated with ``SEED=12`` (Harstad-LLC verification, Recorded
+       sequences). In the second set-and-way clean a line is first written a
+       few cycles after its way was cleaned, so memory keeps its data from
+       before the start, which the completion check must accept. The same
+       cycles run in both simulators
    * - ``top_mnt_victim_wait``
      - design-review case R1. A dirty line is evicted while the W channel of
        its master port is stalled, and a range clean of its superblock, which

@@ -2369,17 +2369,79 @@ load, against 20 s for ``top_mnt_range`` in the simulator. The other builds
 (16 sets with 32 MSHRs, 1,024 sets, and the two workload sizes) and their
 tests were not run.
 
-Known failure
--------------
+Recorded sequences
+------------------
 
-``top_mnt_load_verilator`` fails and is listed in ``KNOWN_FAIL``. In the
-second phase, where half of the requests are full-line writes, the memory check
-of the set-and-way clean of the whole cache that started in cycle 5,492 and
-completed in cycle 5,988 finds byte 0x0000400500 at 0xd9. The candidates are
-0xc5 (written by port 1, B in cycle 5,881) and 0xfc (port 0, AW in cycle 5,954,
-B in cycle 5,980). The simulator passes the same test. The random sequences
-of the two simulators differ for the same seed, so the stimulus differs too,
-and the cause has not been found.
+One seed gives different random sequences in the two simulators, and the
+order in which the test thread, the port models and their response blocks run
+at a clock edge differs too. A failure found in one simulator is therefore
+carried to the other as a sequence file. ``top_mnt_load`` writes one to
+``sequence.txt`` in its build folder (plusarg ``+record=PATH``), and the same
+test with ``+replay=PATH`` runs a file instead of generating traffic. Lines
+starting with ``#`` are comments, and every other line is one record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Fields
+   * - ``read``
+     - edge, port, ID, address, length, size, burst
+   * - ``write``
+     - AW edge, W edge, port, ID, address, length, size, burst, then the
+       strobe and data of every beat
+   * - ``draw``
+     - master, channel (0 read, 1 write), value of a memory model draw that
+       set a response delay or picked among due responses
+   * - ``reg``
+     - cycle, 0, register address, data, 0, 0
+   * - ``mnt_set_way``
+     - cycle, operation, first set, last set, ways, banks
+   * - ``mnt_range``
+     - cycle, operation, first address, last address, 0, 0
+
+The AR or AW edge is the cycle in which the port model takes the request for
+its address channel, and the W edge the first cycle in which the W channel
+finds it queued. A replay pushes each request between clock edges just before
+those cycles and lets the port models take it without their own outstanding
+limits, because that limit races the response blocks. The memory models take
+their draws from the file per master and channel, and a draw whose outcome
+cannot change anything, such as the pick when no response is due, is neither
+written nor taken. Draws beyond the end of the file are random, and the test
+reports how many it made. A command starts in its recorded cycle, or when the
+command before it completes if that is later. The
+ready and valid draws of the port and memory models are not recorded, so a
+replay is exact only at the default 100% settings and without memory errors,
+which is how ``top_mnt_load`` runs.
+
+A replay of the simulator's own recording of ``top_mnt_load`` gave an
+operation log equal, record for record in every cycle, to that of the
+recording run up to the end of the recorded traffic. Only the final read-back,
+which is not recorded, differs.
+
+``top_mnt_load_replay`` replays ``dv/tests/cases/mnt_load_clean.seq``, which
+``make test-top_mnt_load_verilator VERILATOR_SCOPE=all SEED=12`` wrote with
+the present completion check. With the earlier check the same seed failed in
+Verilator, in a build holding only the compression and maintenance test groups,
+which gives the same random sequence. The set-and-way
+clean of the second phase started in cycle 5,535 and passed way 3 of set 1 in
+bank 3 in cycle 5,572 with nothing dirty. The first write to line 0x40c400
+passed the tag pipeline in cycle 5,597, and six more were issued before the
+completion in cycle 6,026. Memory still held the line's data from before the
+start, which the interface specification (Ordering) allows for writes
+acknowledged after the start. The check rejected 60 bytes, the first at
+0x000040c402, because the
+shadow held no entry for the line at the start and had dropped the initial
+value by completion. The replay in the simulator gives an operation log equal
+to the Verilator one up to the final read-back, and with the earlier check it
+fails in the same cycle with the same first byte and candidates. The check now accepts the data memory
+held at the start for a byte without a shadow entry at the start, and the
+replay passes in both simulators.
+
+The failure first listed for seed 1, byte 0x0000400500 at 0xd9 after the
+same clean, came from an earlier design and was not run again. 0xd9 is that
+byte's initial memory value. Seed 1 passes on the present design, also with the
+earlier check.
 
 Test groups
 -----------
@@ -2479,7 +2541,7 @@ the work stopped: 30 top-level tests at 16 sets and 2 sets in Verilator (the
 21 maintenance and predictor tests and nine of the common tests) and the
 Verilator forms of 10 unit tests (``leaf_*``, ``port_unit``,
 ``bank_mnt_unit``, ``tag_unit``, ``data_unit``, ``miss_unit`` and
-``csr_unit``). ``top_mnt_load``, which fails in Verilator, left no data. ``pwr_unit_verilator``, ``pred_unit_verilator``,
+``csr_unit``). ``top_mnt_load``, which failed in Verilator then, left no data. ``pwr_unit_verilator``, ``pred_unit_verilator``,
 ``cmp_unit_verilator``, the other top-level tests and every test of the other
 sizes were not run. The totals are over the 90% target with these runs alone.
 
