@@ -7,7 +7,8 @@ in it, working concrete cases through it. A second review of the plan followed,
 and a third review of the changed internal operation queues, admission payload,
 tag write queues, data macro registers, RAM sleep and error rules gave the rows
 from V1. The bounded power-down drain was reviewed in the same way and gave the
-rows from V12, of which V12 is the fault that the change removes.
+rows from V12, of which V12 is the fault that the change removes. Row T1 comes
+from a test that failed in Verilator.
 Each finding that held is below, with the case that fails, its severity, the fix
 or the reason for none, and the test or run that covers it. Test names are make
 targets (``make test-NAME``).
@@ -368,3 +369,15 @@ targets (``make test-NAME``).
      - The interface says so, and the bound is asserted in the power checker
        from ``sweep_done``, which the testbench also reads.
      - ``a_drain_bound`` in ``hl_pwr_ways_chk`` and ``top_pwr_traffic``
+   * - T1
+     - A set-and-way clean under full-line write traffic passes a line's way
+       a few cycles before the line's first write. Memory rightly keeps the
+       line's data from before the start, but the testbench's completion check
+       rejects it. The shadow held no entry for the line at the start, and by
+       completion it had dropped the initial value after seven writes to the
+       line.
+     - low
+     - The completion check also accepts, for a byte first written after the
+       start, the data memory held at the start. The RTL is unchanged.
+     - ``top_mnt_load_replay`` in both simulators and
+       ``top_mnt_load_verilator``

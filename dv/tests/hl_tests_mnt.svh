@@ -40,6 +40,7 @@ longint mnt_start_cycle;
 longint mnt_done_cycle;
 int mnt_checked_bytes;
 byte unsigned mnt_allowed[addr_t][$];
+bit mnt_shadowed[addr_t];
 
 function automatic mnt_scope_t range_scope(addr_t first, addr_t last);
   mnt_scope_t scope;
@@ -99,12 +100,14 @@ function automatic void mnt_snapshot(mnt_scope_t scope);
   mnt_scope = scope;
   mnt_start_cycle = cycle;
   mnt_allowed.delete();
+  mnt_shadowed.delete();
   foreach (written_lines[line_address]) begin
     if (!in_scope(scope, line_address)) continue;
     for (int i = 0; i < 64; i++) begin
       addr_t address;
       address = {line_address, 6'(i)};
       if (!shadow.exists(address)) continue;
+      mnt_shadowed[address] = 1;
       for (int j = 0; j < shadow[address].size(); j++)
       if (!replaced_before(shadow[address][j], address, cycle))
         mnt_allowed[address].push_back(shadow[address][j].value);
@@ -112,10 +115,18 @@ function automatic void mnt_snapshot(mnt_scope_t scope);
   end
 endfunction
 
+function automatic line_t memory_before(line_addr_t line_address, longint before_cycle);
+  for (int i = mem_write_log.size() - 1; i >= 0; i--)
+  if (mem_write_log[i].line == line_address && mem_write_log[i].cycle < before_cycle)
+    return mem_write_log[i].data;
+  return initial_line(line_address);
+endfunction
+
 // Every write acknowledged before the start must be in memory when the command completes. The
 // shadow drops candidates that reads have retired, which a clean may still have written
 // back, so the values of every write not acknowledged before the start are added from the writes
-// themselves.
+// themselves. A byte first written after the start may also still hold what memory held at the
+// start, which the shadow loses once that first write is acknowledged and retired.
 function automatic void mnt_check_memory(string what);
   int bad;
   byte unsigned late[addr_t][$];
@@ -130,8 +141,10 @@ function automatic void mnt_check_memory(string what);
 
   foreach (written_lines[line_address]) begin
     line_t data;
+    line_t at_start;
     if (!in_scope(mnt_scope, line_address)) continue;
     data = mem_line(line_address);
+    at_start = memory_before(line_address, mnt_start_cycle);
     for (int i = 0; i < 64; i++) begin
       addr_t address;
       byte unsigned value;
@@ -140,7 +153,7 @@ function automatic void mnt_check_memory(string what);
       if (!shadow.exists(address)) continue;
       if (unsettled.exists(line_address) && unsettled[line_address][i]) continue;
       value   = data[8*i+:8];
-      allowed = 0;
+      allowed = !mnt_shadowed.exists(address) && value == at_start[8*i+:8];
       if (mnt_allowed.exists(address))
         for (int j = 0; j < mnt_allowed[address].size(); j++)
         if (mnt_allowed[address][j] == value) allowed = 1;
@@ -259,6 +272,7 @@ task automatic mnt_range_wait(int op, bit check_memory = 1);
 endtask
 
 task automatic mnt_range(int op, addr_t first, addr_t last, bit check_memory = 1);
+  seq_note_command("mnt_range", op, 64'(first), 64'(last));
   mnt_range_start(op, first, last);
   mnt_range_wait(op, check_memory);
 endtask
@@ -267,6 +281,7 @@ task automatic mnt_set_way(int op, int first_set, int last_set, bit [15:0] ways,
                            bit check_memory = 1);
   bit all_ways;
   all_ways = (ways & way_mask()) == way_mask();
+  seq_note_command("mnt_set_way", op, 64'(first_set), 64'(last_set), 32'(ways), 32'(banks));
   mnt_set_way_start(op, first_set, last_set, ways, banks);
   wait_done(IRQ_MNT_DONE, $sformatf(
             "set and way command %0d sets %0d-%0d ways %04h banks %0h",
@@ -503,9 +518,46 @@ task automatic hit_load(int port);
   end
 endtask
 
+task automatic mnt_replay_commands();
+  foreach (seq_commands[i]) begin
+    seq_command_t command;
+    command = seq_commands[i];
+    while (cycle < command.at) @(posedge clk);
+    if (command.kind == "reg") reg_write(12'(command.first), 32'(command.last));
+    else if (command.kind == "mnt_range")
+      mnt_range(command.op, addr_t'(command.first), addr_t'(command.last));
+    else
+      mnt_set_way(command.op, int'(command.first), int'(command.last), 16'(command.ways),
+                  4'(command.banks));
+  end
+endtask
+
+// With +replay the traffic and commands come from a file written with +record.
+task automatic mnt_load_replay(string path);
+  seq_load(path);
+  mnt_begin();
+  fork
+    seq_replay_traffic();
+    mnt_replay_commands();
+  join
+  wait_idle();
+  if (seq_draws_short > 0)
+    note($sformatf("%0d memory draws beyond the sequence were random", seq_draws_short));
+  mnt_expect_status(0, "load replay");
+  final_readback();
+  mnt_report();
+endtask
+
 task automatic test_mnt_load();
   longint took;
+  string  path;
+  if ($value$plusargs("replay=%s", path)) begin
+    mnt_load_replay(path);
+    return;
+  end
+  seq_record_start("mnt-load");
   mnt_begin();
+  seq_note_command("reg", 0, 64'(REG_CTRL), 64'(CTRL_COMP_OFF));
   reg_write(REG_CTRL, CTRL_COMP_OFF);
 
   // one 64 B line in every way of every set
@@ -548,6 +600,7 @@ task automatic test_mnt_load();
     end
   join
   wait_idle();
+  seq_record_stop();
   mnt_expect_status(0, "load");
   final_readback();
   mnt_report();
