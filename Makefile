@@ -5,6 +5,8 @@ RESULTS := $(BUILD)/tests
 JOBS ?= $(shell nproc)
 SEED ?= 1
 TEST_TIMEOUT ?= 900
+UNIT_VERILATOR_OPT ?= -O0
+TEST_TIME := /usr/bin/time -f '%e %U %S' -o
 
 TOP := hl_top
 RTL_LIST := rtl/hl_top.f
@@ -38,6 +40,7 @@ sim_test = mkdir -p $(WORK)/$(1) && \
 
 verilator_test = mkdir -p $(WORK)/$(1) && rm -rf $(COV_DATA)/$(1) && mkdir -p $(COV_DATA)/$(1) && \
 	verilator --binary --timing --assert -j 1 -Wno-fatal $(COV_BUILD_FLAGS) --Mdir $(WORK)/$(1)/obj \
+		-MAKEFLAGS "OPT_FAST=$(UNIT_VERILATOR_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 		-o sim -f $(2) --top-module $(3) > $(WORK)/$(1)/build.log 2>&1 && \
 	$(WORK)/$(1)/obj/sim +verilator+seed+$(SEED) +verilator+coverage+file+$(COV_DATA)/$(1)/run.dat \
 		> $(WORK)/$(1)/sim.log 2>&1 && \
@@ -55,6 +58,20 @@ TESTS += $(TOP_VERILATOR_TESTS)
 KNOWN_FAIL += $(addsuffix _verilator,$(filter top_% work_%,$(KNOWN_FAIL)))
 $(addprefix $(RESULTS)/,$(addsuffix .result,$(TOP_VERILATOR_TESTS))): | top-verilator-builds
 
+# Tests of make test-long, outside CI, so that make test stays within about half an hour on two
+# cores. Every feature keeps a fixed-seed random run in make test. Runs that take longest start
+# first, so that two cores are not left with one long run at the end.
+LONG_TESTS := top_err_random_2 top_err_random_3 top_err_inv_range top_pwr_drain_backlog \
+	top_random_2 top_random_3 top_random_4 top_stress_2 top_cmp_random_2 top_mnt_use_case_2 \
+	top_fill_rate top_miss_bw_32 top_miss_bw_dirty work_incompressible_short work_buffers_short
+FIRST_TESTS := $(TOP_VERILATOR_TESTS) top_err_random_1 top_err_load top_err_inv_range top_err_inv_set_way \
+	csr_unit_verilator tag_unit_verilator miss_unit_verilator top_backpressure
+TEST_SET ?= ci
+TEST_SELECTED = $(if $(filter all,$(TEST_SET)),$(TESTS),$(if $(filter long,$(TEST_SET)), \
+	$(filter $(LONG_TESTS),$(TESTS)),$(filter-out $(LONG_TESTS),$(TESTS))))
+TEST_LIST = $(foreach name,$(FIRST_TESTS),$(filter $(name),$(TEST_SELECTED))) \
+	$(filter-out $(FIRST_TESTS),$(TEST_SELECTED))
+
 # make coverage repeats a run whose result is missing or older than a source, so that after
 # make test the data of the same sources is reused
 $(addprefix $(RESULTS)/,$(addsuffix .result,$(COV_RUNS))): $(COV_SOURCES)
@@ -64,12 +81,13 @@ help:
 	@echo 'a fragment dv/*.mk, dv/*/*.mk or dv/*/*/*.mk adds NAME to TESTS and defines test-NAME,'
 	@echo 'which exits non-zero when the test fails; a test with a known issue is added to KNOWN_FAIL too'
 	@echo 'sim_test and verilator_test pass when the log has a line starting with TEST PASSED'
-	@echo 'make test JOBS=N SEED=N; make coverage; make synth; make mutants'
+	@echo 'make test JOBS=N SEED=N TEST_SET=ci|long|all, make test-long (the LONG_TESTS outside CI)'
+	@echo 'make coverage; make synth; make mutants'
 	@echo 'every top-level test NAME also runs in Verilator as NAME_verilator'
 	@echo 'make synth-UNIT and elab-UNIT read the unit alone from rtl/UNIT.f'
 	@echo 'make pnr, pnr-UNIT: layout of the units of syn/pnr/pnr.mk; make gate-synth, gate: netlist checks'
 
-.PHONY: help all lint lint-list lint-verilator lint-slang test elab synth mutants tool-names coverage
+.PHONY: help all lint lint-list lint-verilator lint-slang test test-long elab synth mutants tool-names coverage
 
 all: lint test elab
 
@@ -92,11 +110,12 @@ lint-slang:
 
 # tests and summary
 
+# TEST_SET=ci (the default) leaves out LONG_TESTS, long runs every other one, all runs every test
 test:
 	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(RESULTS)/,$(addsuffix .result,$(TESTS))) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(RESULTS)/,$(addsuffix .result,$(TEST_LIST))) || true
 	@passed=0; failed=0; known=0; \
-	for name in $(TESTS); do \
+	for name in $(TEST_LIST); do \
 		result=$$(cat $(RESULTS)/$$name.result 2>/dev/null || echo missing); \
 		case " $(KNOWN_FAIL) " in *" $$name "*) listed=1 ;; *) listed=0 ;; esac; \
 		if [ "$$result" = pass ]; then passed=$$((passed + 1)); \
@@ -104,14 +123,21 @@ test:
 		else failed=$$((failed + 1)); \
 			[ "$$result" = missing ] && echo "FAIL  $$name (no result)"; fi; \
 	done; \
-	[ -n "$(strip $(TESTS))" ] || { echo "FAIL  no tests listed"; failed=1; }; \
+	[ -n "$(strip $(TEST_LIST))" ] || { echo "FAIL  no tests listed"; failed=1; }; \
 	summary="$$passed passed, $$failed failed"; \
 	[ $$known -gt 0 ] && summary="$$summary, $$known known issues"; \
 	echo "$$summary"; \
+	cat $(RESULTS)/*.time 2>/dev/null | awk '{ wall += $$1; cpu += $$2 + $$3 } \
+		END { printf "test time: %d s of simulation and build wall time, %d s of CPU\n", wall, cpu }'; \
 	[ $$failed -eq 0 ]
 
+test-long:
+	@$(MAKE) --no-print-directory test TEST_SET=long
+
+# wall and CPU seconds of each test go to NAME.time, for planning the CI time
 $(RESULTS)/%.result:
-	@if timeout -k 10 $(TEST_TIMEOUT) $(TEST_MAKE) --no-print-directory test-$* $(MAKEOVERRIDES) > $(RESULTS)/$*.log 2>&1; then \
+	@if $(TEST_TIME) $(RESULTS)/$*.time timeout -k 10 $(TEST_TIMEOUT) $(TEST_MAKE) --no-print-directory test-$* \
+		$(MAKEOVERRIDES) > $(RESULTS)/$*.log 2>&1; then \
 		echo pass > $@; echo "PASS  $*"; \
 	else \
 		echo fail > $@; \
