@@ -46,6 +46,7 @@
 
 // bank request index: {is_write, entry}
 `define HL_IDX_W 7
+`define HL_ENTRIES (1 << (`HL_IDX_W - 1))
 
 // data macros
 `define HL_MACROS_PER_WAY 4

@@ -69,6 +69,7 @@ module hl_port #(
     // line responses, one per cycle, never refused
     input wire rsp_valid,
     input wire [`HL_IDX_W-1:0] rsp_index,
+    input wire [`HL_ENTRIES-1:0] rsp_fill,
     input wire [`HL_LINE_W-1:0] rsp_data,
     input wire rsp_error
 );
@@ -326,7 +327,8 @@ module hl_port #(
     s_axi_wlast
   };
 
-  // read reorder buffer and R channel
+  // read reorder buffer and R channel, which leaves the fill bits above ROB_LINES unread
+  wire unused_fill = &{1'b0, rsp_fill};
   wire [ROB_LINES-1:0] rob_busy;
   wire [ROB_LINES-1:0] rob_filled;
 
@@ -347,6 +349,7 @@ module hl_port #(
       .alloc_last(split_last),
       .rsp_valid(rsp_valid),
       .rsp_index(rsp_index),
+      .rsp_fill(rsp_fill[ROB_LINES-1:0]),
       .rsp_data(rsp_data),
       .rsp_error(rsp_error),
       .s_axi_rid(s_axi_rid),

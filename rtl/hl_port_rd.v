@@ -21,6 +21,7 @@ module hl_port_rd #(
     // line responses
     input wire rsp_valid,
     input wire [`HL_IDX_W-1:0] rsp_index,
+    input wire [ROB_LINES-1:0] rsp_fill,
     input wire [`HL_LINE_W-1:0] rsp_data,
     input wire rsp_error,
 
@@ -108,11 +109,12 @@ module hl_port_rd #(
   wire unused_index = &{1'b0, rsp_index};
 
   // lines at the head of their id with data present or arriving
+  // The arriving line comes decoded from the crossbar register (rsp_fill), so no index compare
+  // sits in front of the line arbiter.
   reg [ROB_LINES-1:0] line_ready;
   always @(*) begin
     for (i = 0; i < ROB_LINES; i = i + 1) begin
-      line_ready[i] = busy_reg[i] && ~|depend_reg[i] &&
-          (filled_reg[i] || (rsp_read && rsp_line == i[ROB_W-1:0]));
+      line_ready[i] = busy_reg[i] && ~|depend_reg[i] && (filled_reg[i] || rsp_fill[i]);
     end
   end
 
@@ -175,11 +177,7 @@ module hl_port_rd #(
         depend_reg[i] <= depend_reg[i] & ~release_line;
       end
       busy_reg   <= busy_reg & ~release_line;
-      filled_reg <= filled_reg & ~release_line;
-
-      if (rsp_read) begin
-        filled_reg[rsp_line] <= 1'b1;
-      end
+      filled_reg <= (filled_reg & ~release_line) | rsp_fill;
 
       if (alloc_valid) begin
         busy_reg[free_pick]   <= 1'b1;

@@ -173,6 +173,7 @@ module hl_top #(
   wire [NUM_BANKS-1:0] bank_rsp_error;
   wire [NUM_PORTS-1:0] port_rsp_valid;
   wire [NUM_PORTS*IDX_W-1:0] port_rsp_index;
+  wire [NUM_PORTS*`HL_ENTRIES-1:0] port_rsp_fill;
   wire [NUM_PORTS*LINE_W-1:0] port_rsp_data;
   wire [NUM_PORTS-1:0] port_rsp_error;
 
@@ -187,6 +188,7 @@ module hl_top #(
       .bank_rsp_error(bank_rsp_error),
       .port_rsp_valid(port_rsp_valid),
       .port_rsp_index(port_rsp_index),
+      .port_rsp_fill(port_rsp_fill),
       .port_rsp_data(port_rsp_data),
       .port_rsp_error(port_rsp_error)
   );
@@ -289,6 +291,7 @@ module hl_top #(
           .req_wmask(port_req_wmask[p*NUM_BANKS*MASK_W+:NUM_BANKS*MASK_W]),
           .rsp_valid(port_rsp_valid[p]),
           .rsp_index(port_rsp_index[p*IDX_W+:IDX_W]),
+          .rsp_fill(port_rsp_fill[p*`HL_ENTRIES+:`HL_ENTRIES]),
           .rsp_data(port_rsp_data[p*LINE_W+:LINE_W]),
           .rsp_error(port_rsp_error[p])
       );

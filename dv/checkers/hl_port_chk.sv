@@ -33,6 +33,7 @@ module hl_port_chk #(
     input logic [`HL_NUM_BANKS*`HL_MASK_W-1:0] req_wmask,
     input logic rsp_valid,
     input logic [`HL_IDX_W-1:0] rsp_index,
+    input logic [`HL_ENTRIES-1:0] rsp_fill,
 
     // queues
     input logic ar_full,
@@ -66,6 +67,7 @@ module hl_port_chk #(
     input logic write_ack,
     input logic [WR_LINES-1:0] write_ack_owner
 );
+  localparam int ENTRIES = `HL_ENTRIES;
 
   // reset and closed port
   assert property (@(posedge clk) !rst_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready &&
@@ -111,6 +113,11 @@ module hl_port_chk #(
                    rsp_index[`HL_IDX_W-2:0] < ROB_LINES && rob_busy[rsp_index[`HL_IDX_W-2:0]] &&
                    !rob_filled[rsp_index[`HL_IDX_W-2:0]])
   else $error("read response for a line that is not waiting");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_fill == ((rsp_valid && !rsp_index[`HL_IDX_W-1]) ?
+                   ENTRIES'(1) << rsp_index[`HL_IDX_W-2:0] : ENTRIES'(0)))
+  else $error("decoded fill line disagrees with the response index");
 
   // write tracker
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -242,6 +249,7 @@ bind hl_port hl_port_chk #(
     .req_wmask(req_wmask),
     .rsp_valid(rsp_valid),
     .rsp_index(rsp_index),
+    .rsp_fill(rsp_fill),
     .ar_full(ar_full),
     .ar_empty(ar_empty),
     .ar_pop(ar_pop),

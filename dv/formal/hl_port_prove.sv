@@ -57,6 +57,8 @@ module hl_port_prove #(
   wire [`HL_NUM_BANKS-1:0] req_valid;
   wire [`HL_NUM_BANKS*`HL_IDX_W-1:0] req_index;
   wire rsp_error;
+  wire [`HL_ENTRIES-1:0] rsp_fill = (rsp_valid && !rsp_index[`HL_IDX_W-1]) ?
+      {{(`HL_ENTRIES - 1) {1'b0}}, 1'b1} << rsp_index[`HL_IDX_W-2:0] : {`HL_ENTRIES{1'b0}};
 
   hl_port #(
       .PORT_ID  (0),
@@ -119,6 +121,7 @@ module hl_port_prove #(
       .req_wmask(),
       .rsp_valid(rsp_valid),
       .rsp_index(rsp_index),
+      .rsp_fill(rsp_fill),
       .rsp_data({`HL_LINE_W{1'b0}}),
       .rsp_error(rsp_error)
   );

@@ -65,6 +65,9 @@ module tb;
   reg [511:0] rsp_data = '0;
   reg rsp_error = 1'b0;
 
+  // the response crossbar sends the read entry decoded as well
+  wire [63:0] rsp_fill = (rsp_valid && !rsp_index[6]) ? 64'd1 << rsp_index[5:0] : 64'd0;
+
   hl_port #(
       .PORT_ID  (1),
       .ROB_LINES(ROB_LINES),
@@ -126,6 +129,7 @@ module tb;
       .req_wmask(req_wmask),
       .rsp_valid(rsp_valid),
       .rsp_index(rsp_index),
+      .rsp_fill(rsp_fill),
       .rsp_data(rsp_data),
       .rsp_error(rsp_error)
   );
