@@ -94,7 +94,8 @@ the module ports.
      - Flow control
    * - ``hl_port``
      - ``hl_bank``
-     - ``req_*``: line address, index, write data and byte mask, signature, QoS
+     - ``req_*``: line address, index, write data and byte mask, signature, QoS,
+       and the line addresses of the second entry and of the line being pushed
      - valid and ready per bank queue head
    * - ``hl_bank``
      - ``hl_xbar_rsp``
@@ -102,7 +103,7 @@ the module ports.
      - valid and ready
    * - ``hl_xbar_rsp``
      - ``hl_port``
-     - ``rsp_*``: index, line data, error
+     - ``rsp_*``: index, read line decoded (``rsp_fill``), line data, error
      - event, room reserved by the port
    * - ``hl_tag``
      - ``hl_data``
@@ -121,7 +122,7 @@ the module ports.
    * - ``hl_mshr``
      - ``hl_bank``
      - ``mp_rsp_*`` responses in cycle 5, ``sv_rsp_*`` served targets,
-       ``fill_*`` fills, ``probe_hit``, ``mnt_probe_hit``, ``mshr_free``,
+       ``fill_*`` fills, ``next_probe_hit``, ``mnt_probe_hit``, ``mshr_free``,
        ``target_free``
      - event, valid and ready, valid and take, combinational, registered counts
    * - ``hl_mshr``
@@ -187,6 +188,13 @@ An unloaded read therefore shows its line request at the head of the bank queue
 two cycles after the AR handshake. AR and AW share the splitter by AxQOS, and
 alternate when equal.
 
+Each bank queue holds four line requests and shifts on a pop, so its head and
+the entry behind it are registers. Besides the head, the port shows each bank
+the second entry of its queue (``req_second_valid``, ``req_second_line_addr``)
+and the line it pushes in the current cycle (``req_push_line_addr``, the same
+for every bank). The bank forms the holds of the next head from these, as
+Admission describes.
+
 A read line request takes a line of the read reorder buffer before it is
 issued, and its index in the bank request is that line. Lines of one ARID
 return their beats in allocation order. Each line carries a dependency vector
@@ -195,6 +203,12 @@ wait until that vector is clear. A response for a line whose vector is already
 clear bypasses the buffer storage, so its first R beat leaves two cycles after
 the response arrives. A burst longer than the buffer streams through it, since
 lines are freed as their last beat is sent.
+
+The response arrives with its line decoded (``rsp_fill``, one bit per
+reorder-buffer line), and the line arbiter reads that vector with the filled
+flags, so no index compare sits in front of it. A line that starts clears its
+bit in the other lines' dependency vectors through its one-hot grant and a
+per-line flag that marks a line of one beat, without an encoded line number.
 
 Write beats are assembled into line buffers with a byte mask. A line request
 leaves when the burst moves to the next line or ends, and its index is the line
@@ -214,6 +228,13 @@ fill buffer), from the tag pipeline (tag errors) and from the MSHRs serving
 their read targets, which wait for a free unreserved place. The response
 crossbar gives each port at most one line per cycle, round robin among the banks
 that hold a response for it, and registers it.
+
+Beside the index, the crossbar registers the read line of each response
+decoded to one bit per reorder-buffer line (``port_rsp_fill``, 64 flops per
+port). The index of every bank head is decoded in parallel with the
+arbitration, and the vector of the granted head is selected like the data. A
+write acknowledgement has an empty vector. The port needs no extra cycle, so
+the first R beat of an unloaded hit still leaves two cycles after its response.
 
 Tag pipeline
 ============
@@ -400,6 +421,56 @@ A fill is never admitted in the cycle after any operation on its set, because
 that operation's RRPV write would change costs the fill has already used. A
 request whose line is in the fill buffer is held, and so is any later request
 to that line, so the hold is age-ordered.
+
+Registered holds
+----------------
+
+Every hold of a port request is formed in the cycle before it applies and
+registered, so the choice reads registers, the AxQOS fields and the counts.
+For each port the bank forms the holds of three views: the head, the second
+entry and the line being pushed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hold
+     - Formed in the cycle before from
+   * - fill buffer
+     - the entries busy in the next cycle, which are the entries busy now
+       except one freed now by its fill's tag write, and the line moving in
+       now (``next_probe_hit`` of ``hl_mshr_fb``)
+   * - maintenance
+     - the operation waiting or in flight in the next cycle, which includes
+       one taken now and leaves out one admitted now that will not repeat
+       (``next_hold`` of ``hl_bank_mnt``)
+   * - tag write queue
+     - the half of the view's set and the registered hold of that half
+   * - sample queue
+     - whether the view's set is sampled, with the full flag of the cycle in
+       which the hold applies
+
+The grant of the current cycle picks the view that becomes the head: the head
+when it is not granted, else the second entry when there is one, else the
+pushed line. A queue that is empty, or loses its only entry, therefore has the
+holds of its new head in the cycle that head appears, and no request waits a
+cycle for its holds. An entry that leaves the fill buffer after its write-back
+still holds its line for one more cycle.
+
+The write-queue hold of each half is registered in ``hl_tag_wq``
+(``adm_hold``). It counts the queue entries of the next cycle, the operations
+in cycles 1 to 3 and the operation admitted now that may write, and it counts
+the operation in cycle 4 as a cycle-5 write whenever that operation is not a
+read, because its decision comes too late in the cycle. The registered hold is
+therefore never below the exact one, so the bound of Tag write queues still
+holds. A half can be held for one more cycle when an operation other than a
+read leaves cycle 4 without a tag write. Admission uses the registered hold for
+every source.
+
+The bank checker asserts that no port request is granted while the exact
+fill-buffer probe or maintenance hold of its head, formed in the same cycle, is
+set (``a_fill_hold``, ``a_maint_hold``), and that nothing is admitted to a half
+under the exact write-queue hold (``a_write_queue_hold``). The reservation
+counts are still formed from registers in the cycle in which they apply.
 
 Maintenance admission
 ---------------------
