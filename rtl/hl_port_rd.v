@@ -154,7 +154,17 @@ module hl_port_rd #(
   wire issue_last = current_valid_reg ? current_last_reg : last_reg[grant_line];
   wire [`HL_S_ID_W-1:0] issue_id = current_valid_reg ? current_id_reg : id_reg[grant_line];
   wire issue_bypass = current_valid_reg ? current_bypass_reg : !filled_reg[grant_line];
-  wire issue_line_done = issue_left == {{(BEAT_W - 1) {1'b0}}, 1'b1};
+  // A line that starts frees itself by its one-hot grant and a per-line last-beat flag, so no
+  // encoded line number sits between the line arbiter and the order registers.
+  localparam [BEAT_W-1:0] ONE_BEAT = 1;
+  reg [ROB_LINES-1:0] line_one_beat;
+  always @(*) begin
+    for (i = 0; i < ROB_LINES; i = i + 1) line_one_beat[i] = beats_reg[i] == ONE_BEAT;
+  end
+
+  wire [ROB_LINES-1:0] current_line = {{(ROB_LINES - 1) {1'b0}}, 1'b1} << current_line_reg;
+  wire issue_line_done = current_valid_reg ? current_left_reg == ONE_BEAT : |(grant & line_one_beat);
+  wire [ROB_LINES-1:0] issue_onehot = current_valid_reg ? current_line : grant;
 
   // next beat offset within the line
   wire [`HL_OFFSET_W-1:0] size_mask = ~({`HL_OFFSET_W{1'b1}} << issue_size);
@@ -162,7 +172,7 @@ module hl_port_rd #(
   wire [`HL_OFFSET_W-1:0] next_offset =
       issue_fixed ? issue_offset : (issue_offset & ~issue_wrap_mask) | (step_sum & issue_wrap_mask);
 
-  wire [ROB_LINES-1:0] release_line = (issue && issue_line_done) ? ({{(ROB_LINES - 1) {1'b0}}, 1'b1} << issue_line) : {ROB_LINES{1'b0}};
+  wire [ROB_LINES-1:0] release_line = (issue && issue_line_done) ? issue_onehot : {ROB_LINES{1'b0}};
 
   // line state update
   always @(posedge clk) begin
