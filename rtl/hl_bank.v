@@ -26,6 +26,9 @@ module hl_bank #(
     input wire [`HL_NUM_PORTS*`HL_QOS_W-1:0] req_qos,
     input wire [`HL_NUM_PORTS*`HL_LINE_W-1:0] req_wdata,
     input wire [`HL_NUM_PORTS*`HL_MASK_W-1:0] req_wmask,
+    input wire [`HL_NUM_PORTS-1:0] req_second_valid,
+    input wire [`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] req_second_line_addr,
+    input wire [`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] req_push_line_addr,
 
     // responses toward the response crossbar
     output wire rsp_valid,
@@ -242,6 +245,8 @@ module hl_bank #(
   wire [MSHR_CNT_W-1:0] mshr_free;
   wire [TGT_CNT_W-1:0] target_free;
   wire [`HL_NUM_PORTS-1:0] probe_hit;
+  wire [3*`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] next_line_addr;
+  wire [3*`HL_NUM_PORTS-1:0] next_fill_hit;
 
   wire fill_valid;
   wire fill_take;
@@ -332,6 +337,7 @@ module hl_bank #(
   wire [RSP_CNT_W-1:0] rspq_count;
   wire [DOPQ_CNT_W-1:0] dopq_count;
   wire [1:0] wq_hold;
+  wire [1:0] wq_adm_hold;
   wire [`HL_LINE_ADDR_W-1:0] maint_probe_line_addr;
   wire [`HL_LINE_ADDR_W-1:0] maint_probe_mask;
   wire maint_probe_hit;
@@ -364,6 +370,9 @@ module hl_bank #(
       .req_qos(req_qos),
       .req_wdata(req_wdata),
       .req_wmask(req_wmask),
+      .req_second_valid(req_second_valid),
+      .req_second_line_addr(req_second_line_addr),
+      .req_push_line_addr(req_push_line_addr),
       .iq_valid(iq_valid),
       .iq_kind(iq_kind),
       .iq_set(iq_set),
@@ -401,7 +410,7 @@ module hl_bank #(
       .maint_repeat(maint_repeat),
       .maint_tag_error(maint_tag_error),
       .tag_init_done(tag_init_done),
-      .wq_hold(wq_hold),
+      .wq_hold(wq_adm_hold),
       .plain_hit4(plain_hit4),
       .sq_full(sq_full),
       .dop_backlog(dop_backlog),
@@ -411,7 +420,8 @@ module hl_bank #(
       .mq_valid(mq_valid),
       .mshr_free(mshr_free),
       .target_free(target_free),
-      .probe_hit(probe_hit),
+      .next_line_addr(next_line_addr),
+      .next_fill_hit(next_fill_hit),
       .rec_count(rec_count),
       .rspq_count(rspq_count),
       .sv_rsp_valid(sv_rsp_valid),
@@ -558,6 +568,7 @@ module hl_bank #(
       .duel_write(duel_write),
       .duel_compress(duel_compress),
       .wq_hold(wq_hold),
+      .wq_adm_hold(wq_adm_hold),
       .plain_hit4(plain_hit4)
   );
 
@@ -569,6 +580,9 @@ module hl_bank #(
   // lookups and samples are served during the predictor sweep, so admission does not
   // wait for it
   wire unused_pred_init = pred_init_done;
+
+  // admission uses the registered holds, and the bound checker reads the exact ones
+  wire unused_exact_holds = &{1'b0, probe_hit, wq_hold};
   wire adm_sampled = sampled_set(adm_set);
   wire pred_rsv_valid = adm_valid && adm_sampled
       && (adm_kind == `HL_OP_READ || adm_kind == `HL_OP_WRITE || adm_kind == `HL_OP_FILL);
@@ -771,6 +785,8 @@ module hl_bank #(
       .target_free(target_free),
       .probe_line_addr(req_line_addr),
       .probe_hit(probe_hit),
+      .next_probe_line_addr(next_line_addr),
+      .next_probe_hit(next_fill_hit),
       .mnt_probe_line_addr(maint_probe_line_addr),
       .mnt_probe_mask(maint_probe_mask),
       .mnt_probe_hit(maint_probe_hit),

@@ -33,6 +33,9 @@ module hl_bank_adm #(
     input wire [`HL_NUM_PORTS*`HL_QOS_W-1:0] req_qos,
     input wire [`HL_NUM_PORTS*`HL_LINE_W-1:0] req_wdata,
     input wire [`HL_NUM_PORTS*`HL_MASK_W-1:0] req_wmask,
+    input wire [`HL_NUM_PORTS-1:0] req_second_valid,
+    input wire [`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] req_second_line_addr,
+    input wire [`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] req_push_line_addr,
 
     // internal operation queue head
     input wire iq_valid,
@@ -90,7 +93,8 @@ module hl_bank_adm #(
     input wire mq_valid,
     input wire [MSHR_CNT_W-1:0] mshr_free,
     input wire [TGT_CNT_W-1:0] target_free,
-    input wire [`HL_NUM_PORTS-1:0] probe_hit,
+    output reg [3*`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] next_line_addr,
+    input wire [3*`HL_NUM_PORTS-1:0] next_fill_hit,
     input wire [REC_W:0] rec_count,
 
     // response queue
@@ -215,17 +219,88 @@ module hl_bank_adm #(
   reg [WAIT_W-1:0] wait_reg[0:`HL_NUM_PORTS-1];
   reg [PRIO_W-1:0] top_prio;
   reg [`HL_NUM_PORTS-1:0] top;
+  wire [`HL_NUM_PORTS-1:0] grant;
+
+  // holds of the port requests
+
+  // Every hold of a queue head is formed in the cycle before and registered. The views are the
+  // head, the entry behind it and the line entering the queue, each compared with the fill buffer
+  // and the waiting maintenance operation as they will be in the next cycle. This cycle's grant
+  // picks the view that will be the head.
+  localparam VIEWS = 3;
+  localparam FLAGS = 4;
+  wire [VIEWS*`HL_NUM_PORTS-1:0] next_maint_hit;
+  integer v;
+  integer k;
+  integer pick_port;
+  integer hold_port;
+
+  always @* begin
+    for (v = 0; v < `HL_NUM_PORTS; v = v + 1) begin
+      next_line_addr[VIEWS*v*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W] =
+          req_line_addr[v*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W];
+      next_line_addr[(VIEWS*v+1)*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W] =
+          req_second_line_addr[v*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W];
+      next_line_addr[(VIEWS*v+2)*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W] =
+          req_push_line_addr[v*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W];
+    end
+  end
+
+  // fill buffer, maintenance, odd half and sampled set of each view
+  reg [FLAGS-1:0] view_flags[0:VIEWS*`HL_NUM_PORTS-1];
+  always @* begin
+    for (k = 0; k < VIEWS * `HL_NUM_PORTS; k = k + 1) begin
+      view_flags[k] = {
+        next_fill_hit[k],
+        next_maint_hit[k],
+        next_line_addr[k*`HL_LINE_ADDR_W+`HL_LINE_IDX_W+2],
+        sampled_set(next_line_addr[k*`HL_LINE_ADDR_W+`HL_LINE_IDX_W+2+:SET_W])
+      };
+    end
+  end
+
+  reg [FLAGS-1:0] flags_next[0:`HL_NUM_PORTS-1];
+  always @* begin
+    for (pick_port = 0; pick_port < `HL_NUM_PORTS; pick_port = pick_port + 1) begin
+      if (req_valid[pick_port] && !grant[pick_port]) begin
+        flags_next[pick_port] = view_flags[VIEWS*pick_port];
+      end else if (req_valid[pick_port] && req_second_valid[pick_port]) begin
+        flags_next[pick_port] = view_flags[VIEWS*pick_port+1];
+      end else begin
+        flags_next[pick_port] = view_flags[VIEWS*pick_port+2];
+      end
+    end
+  end
+
+  reg [`HL_NUM_PORTS-1:0] fill_hold_reg;
+  reg [`HL_NUM_PORTS-1:0] maint_hold_reg;
+  reg [`HL_NUM_PORTS-1:0] odd_reg;
+  reg [`HL_NUM_PORTS-1:0] sampled_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_hold_reg <= {`HL_NUM_PORTS{1'b0}};
+      maint_hold_reg <= {`HL_NUM_PORTS{1'b0}};
+      odd_reg <= {`HL_NUM_PORTS{1'b0}};
+      sampled_reg <= {`HL_NUM_PORTS{1'b0}};
+    end else begin
+      for (hold_port = 0; hold_port < `HL_NUM_PORTS; hold_port = hold_port + 1) begin
+        {fill_hold_reg[hold_port], maint_hold_reg[hold_port], odd_reg[hold_port],
+         sampled_reg[hold_port]} <= flags_next[hold_port];
+      end
+    end
+  end
+
   reg [`HL_NUM_PORTS-1:0] port_held;
   integer e;
   always @* begin
     for (e = 0; e < `HL_NUM_PORTS; e = e + 1) begin
-      port_held[e] = wq_hold[req_line_addr[e*`HL_LINE_ADDR_W+`HL_LINE_IDX_W+2]]
-          || sq_full && sampled_set(req_line_addr[e*`HL_LINE_ADDR_W+`HL_LINE_IDX_W+2+:SET_W]);
+      port_held[e] = fill_hold_reg[e] || maint_hold_reg[e] || wq_hold[odd_reg[e]]
+          || sq_full && sampled_reg[e];
     end
   end
 
-  assign eligible = req_valid & ~probe_hit & ~port_held & ~maint_hold;
-  wire [`HL_NUM_PORTS-1:0] grant;
+  assign eligible = req_valid & ~port_held;
   integer p;
   always @* begin
     top_prio = {PRIO_W{1'b0}};
@@ -270,6 +345,8 @@ module hl_bank_adm #(
       .mnt_way(mnt_way),
       .req_line_addr(req_line_addr),
       .req_hold(maint_hold),
+      .next_line_addr(next_line_addr),
+      .next_hold(next_maint_hit),
       .port_go(port_go),
       .port_line_addr(adm_line_addr),
       .probe_line_addr(maint_probe_line_addr),

@@ -59,6 +59,10 @@ module hl_mshr #(
     input wire [`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] probe_line_addr,
     output wire [`HL_NUM_PORTS-1:0] probe_hit,
 
+    // the same probe against the fill buffer of the next cycle, three lines per port
+    input wire [3*`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] next_probe_line_addr,
+    output wire [3*`HL_NUM_PORTS-1:0] next_probe_hit,
+
     // some MSHR or fill-buffer entry holds a line equal to the probe under its mask
     input wire [`HL_LINE_ADDR_W-1:0] mnt_probe_line_addr,
     input wire [`HL_LINE_ADDR_W-1:0] mnt_probe_mask,
@@ -490,6 +494,8 @@ module hl_mshr #(
       .move_no_alloc(no_alloc_reg[drain_id_reg]),
       .probe_line_addr(probe_line_addr),
       .probe_hit(probe_hit),
+      .next_probe_line_addr(next_probe_line_addr),
+      .next_probe_hit(next_probe_hit),
       .mnt_probe_line_addr(mnt_probe_line_addr),
       .mnt_probe_mask(mnt_probe_mask),
       .mnt_probe_hit(fb_probe),

@@ -32,6 +32,10 @@ module hl_mshr_fb #(
 
     input wire [`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] probe_line_addr,
     output wire [`HL_NUM_PORTS-1:0] probe_hit,
+
+    // the same probe against the fill buffer of the next cycle, three lines per port
+    input wire [3*`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] next_probe_line_addr,
+    output wire [3*`HL_NUM_PORTS-1:0] next_probe_hit,
     input wire [`HL_LINE_ADDR_W-1:0] mnt_probe_line_addr,
     input wire [`HL_LINE_ADDR_W-1:0] mnt_probe_mask,
     output wire mnt_probe_hit,
@@ -133,7 +137,30 @@ module hl_mshr_fb #(
   assign lookup_poison = poison_reg[hit_id];
   assign free_any = ~&busy;
   assign probe_hit = probe;
-  assign mnt_probe_hit = mnt_probe;
+
+  // An entry counts in the next cycle unless its fill frees it now. A line moving in now counts,
+  // and an entry that leaves after its write-back is still counted for one cycle.
+  reg [FILL_ENTRIES-1:0] stays;
+  reg [3*`HL_NUM_PORTS-1:0] next_probe;
+  integer n;
+  integer entry;
+  always @* begin
+    for (entry = 0; entry < FILL_ENTRIES; entry = entry + 1) begin
+      stays[entry] = busy[entry] && !(state_reg[entry] == ST_TAKEN && fill_done_valid
+          && fill_done_id == entry[FB_W-1:0] && (fill_done_placed || !dirty_reg[entry]));
+    end
+    for (n = 0; n < 3 * `HL_NUM_PORTS; n = n + 1) begin
+      next_probe[n] = move_valid
+          && move_line_addr == next_probe_line_addr[n*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W];
+      for (entry = 0; entry < FILL_ENTRIES; entry = entry + 1) begin
+        if (stays[entry] && line_reg[entry] == next_probe_line_addr[n*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W])
+          next_probe[n] = 1'b1;
+      end
+    end
+  end
+
+  assign next_probe_hit = next_probe;
+  assign mnt_probe_hit  = mnt_probe;
 
   // fill offer
   // The offered entry is chosen one cycle ahead and its fields are copied into the offer

@@ -66,6 +66,11 @@ module hl_port #(
     output wire [`HL_NUM_BANKS*`HL_LINE_W-1:0] req_wdata,
     output wire [`HL_NUM_BANKS*`HL_MASK_W-1:0] req_wmask,
 
+    // entry behind each queue head, and the line entering a queue, for the registered holds
+    output wire [`HL_NUM_BANKS-1:0] req_second_valid,
+    output wire [`HL_NUM_BANKS*`HL_LINE_ADDR_W-1:0] req_second_line_addr,
+    output wire [`HL_LINE_ADDR_W-1:0] req_push_line_addr,
+
     // line responses, one per cycle, never refused
     input wire rsp_valid,
     input wire [`HL_IDX_W-1:0] rsp_index,
@@ -83,6 +88,8 @@ module hl_port #(
   localparam AX_COUNT_W = $clog2(AX_DEPTH + 1);
   localparam BANK_DEPTH = 4;
   localparam BANK_COUNT_W = $clog2(BANK_DEPTH + 1);
+  localparam [BANK_COUNT_W-1:0] BANK_FULL = BANK_DEPTH;
+  localparam [BANK_COUNT_W-1:0] BANK_ONE = 1;
   localparam ENTRY_W = `HL_IDX_W - 1;
   localparam REQ_W = 1 + `HL_LINE_ADDR_W + `HL_IDX_W + `HL_SIG_W + `HL_QOS_W;
   localparam LEFT_W = 9;
@@ -282,27 +289,40 @@ module hl_port #(
 
   wire [`HL_NUM_BANKS*ENTRY_W-1:0] bank_entry;
 
+  assign req_push_line_addr = bank_push_data[REQ_W-2-:`HL_LINE_ADDR_W];
+
+  // bank queues shift on a pop, so the head and the entry behind it are registers
   genvar bank;
   generate
     for (bank = 0; bank < `HL_NUM_BANKS; bank = bank + 1) begin : g_bank
-      wire [REQ_W-1:0] head;
-      wire [BANK_COUNT_W-1:0] unused_count;
+      reg [REQ_W-1:0] entry_reg[0:BANK_DEPTH-1];
+      reg [BANK_COUNT_W-1:0] count_reg;
+      wire pop = req_valid[bank] && req_ready[bank];
+      wire [BANK_COUNT_W-1:0] push_slot = count_reg - {{(BANK_COUNT_W - 1) {1'b0}}, pop};
+      wire [REQ_W-1:0] head = entry_reg[0];
+      wire [REQ_W-1:0] second = entry_reg[1];
+      integer k;
 
-      hl_fifo #(
-          .WIDTH(REQ_W),
-          .DEPTH(BANK_DEPTH)
-      ) u_req_fifo (
-          .clk(clk),
-          .rst_n(rst_n),
-          .push(bank_push[bank]),
-          .push_data(bank_push_data),
-          .pop(req_valid[bank] && req_ready[bank]),
-          .pop_data(head),
-          .full(bank_full[bank]),
-          .empty(bank_empty[bank]),
-          .count(unused_count)
-      );
+      always @(posedge clk) begin
+        for (k = 0; k < BANK_DEPTH; k = k + 1) begin
+          if (bank_push[bank] && push_slot == k[BANK_COUNT_W-1:0]) begin
+            entry_reg[k] <= bank_push_data;
+          end else if (pop && k < BANK_DEPTH - 1) begin
+            entry_reg[k] <= entry_reg[k+1];
+          end
+        end
+      end
 
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          count_reg <= {BANK_COUNT_W{1'b0}};
+        end else begin
+          count_reg <= push_slot + {{(BANK_COUNT_W - 1) {1'b0}}, bank_push[bank]};
+        end
+      end
+
+      assign bank_full[bank] = count_reg == BANK_FULL;
+      assign bank_empty[bank] = count_reg == {BANK_COUNT_W{1'b0}};
       assign req_valid[bank] = rst_n && !bank_empty[bank];
       assign {
         req_write[bank],
@@ -312,6 +332,9 @@ module hl_port #(
         req_qos[bank*`HL_QOS_W+:`HL_QOS_W]
       } = head;
       assign bank_entry[bank*ENTRY_W+:ENTRY_W] = head[`HL_SIG_W+`HL_QOS_W+:ENTRY_W];
+      assign req_second_valid[bank] = count_reg > BANK_ONE;
+      assign req_second_line_addr[bank*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W] = second[REQ_W-2-:`HL_LINE_ADDR_W];
+      wire unused_second = &{1'b0, second};
     end
   endgenerate
 

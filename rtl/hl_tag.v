@@ -144,6 +144,7 @@ module hl_tag #(
 
     // admission hold per half of the sets, bit 0 even
     output wire [1:0] wq_hold,
+    output wire [1:0] wq_adm_hold,
 
     // the operation in cycle 4 is a port request that decides a hit without an MSHR
     output wire plain_hit4
@@ -302,6 +303,8 @@ module hl_tag #(
       .read_odd(set_reg[1][0]),
       .stage_writer(stage_writer),
       .stage_odd(stage_odd),
+      .adm_writer(adm_valid && adm_kind != `HL_OP_READ),
+      .adm_odd(adm_set[0]),
       .new_set(set_reg[5]),
       .new_ways(wr_ways_reg),
       .new_entry(wr_entry_reg),
@@ -314,6 +317,7 @@ module hl_tag #(
       .merge_ways(queue_fwd),
       .merge_entry(queue_entry),
       .hold(wq_hold),
+      .adm_hold(wq_adm_hold),
       .empty(wq_empty)
   );
 

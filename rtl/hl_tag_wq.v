@@ -19,6 +19,10 @@ module hl_tag_wq #(
     input wire [3:0] stage_writer,
     input wire [3:0] stage_odd,
 
+    // operation admitted in this cycle that may write its half
+    input wire adm_writer,
+    input wire adm_odd,
+
     // cycle-5 tag write
     input wire [SET_W-1:0] new_set,
     input wire [NUM_WAYS-1:0] new_ways,
@@ -36,8 +40,9 @@ module hl_tag_wq #(
     output reg [NUM_WAYS-1:0] merge_ways,
     output reg [EN_W-1:0] merge_entry,
 
-    // admission hold per half, bit 0 even
-    output reg [1:0] hold,
+    // admission hold per half, bit 0 even, and the same formed a cycle ahead and registered
+    output reg  [1:0] hold,
+    output wire [1:0] adm_hold,
 
     // both halves empty, for the way power drain
     output wire empty
@@ -123,6 +128,34 @@ module hl_tag_wq #(
       hold[h] = pressure[h] > DEPTH;
     end
   end
+
+  // The registered hold counts the operation in cycle 4 as a cycle-5 write whenever it is not a
+  // read, because its decision comes too late in the cycle. It is never below the exact hold.
+  reg [3:0] ahead[0:1];
+  reg [1:0] adm_hold_reg;
+  integer side;
+  integer stage;
+  always @* begin
+    for (side = 0; side < 2; side = side + 1) begin
+      ahead[side] = {{(4 - CNT_W) {1'b0}}, push_index[side]} + {3'd0, half_push[side]}
+          + {3'd0, adm_writer && adm_odd == side[0]};
+      for (stage = 0; stage < 4; stage = stage + 1) begin
+        ahead[side] = ahead[side] + {3'd0, stage_writer[stage] && stage_odd[stage] == side[0]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      adm_hold_reg <= 2'b00;
+    end else begin
+      for (side = 0; side < 2; side = side + 1) begin
+        adm_hold_reg[side] <= ahead[side] > DEPTH;
+      end
+    end
+  end
+
+  assign adm_hold = adm_hold_reg;
 
   // queued writes of the set that cycle 1 read around, the youngest last
   integer b;

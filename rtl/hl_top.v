@@ -130,6 +130,9 @@ module hl_top #(
   wire [NUM_LINKS*QOS_W-1:0] port_req_qos;
   wire [NUM_LINKS*LINE_W-1:0] port_req_wdata;
   wire [NUM_LINKS*MASK_W-1:0] port_req_wmask;
+  wire [NUM_LINKS-1:0] port_req_second_valid;
+  wire [NUM_LINKS*LINE_ADDR_W-1:0] port_req_second_line_addr;
+  wire [NUM_PORTS*LINE_ADDR_W-1:0] port_push_line_addr;
 
   // request crossbar, bank side: bank b, port p field at b*NUM_PORTS+p
   wire [NUM_LINKS-1:0] bank_req_valid;
@@ -141,6 +144,9 @@ module hl_top #(
   wire [NUM_LINKS*QOS_W-1:0] bank_req_qos;
   wire [NUM_LINKS*LINE_W-1:0] bank_req_wdata;
   wire [NUM_LINKS*MASK_W-1:0] bank_req_wmask;
+  wire [NUM_LINKS-1:0] bank_req_second_valid;
+  wire [NUM_LINKS*LINE_ADDR_W-1:0] bank_req_second_line_addr;
+  wire [NUM_LINKS*LINE_ADDR_W-1:0] bank_req_push_line_addr;
 
   genvar p, b, m;
   generate
@@ -160,6 +166,11 @@ module hl_top #(
         assign bank_req_qos[BANK_LINK*QOS_W+:QOS_W] = port_req_qos[PORT_LINK*QOS_W+:QOS_W];
         assign bank_req_wdata[BANK_LINK*LINE_W+:LINE_W] = port_req_wdata[PORT_LINK*LINE_W+:LINE_W];
         assign bank_req_wmask[BANK_LINK*MASK_W+:MASK_W] = port_req_wmask[PORT_LINK*MASK_W+:MASK_W];
+        assign bank_req_second_valid[BANK_LINK] = port_req_second_valid[PORT_LINK];
+        assign bank_req_second_line_addr[BANK_LINK*LINE_ADDR_W+:LINE_ADDR_W] =
+            port_req_second_line_addr[PORT_LINK*LINE_ADDR_W+:LINE_ADDR_W];
+        assign bank_req_push_line_addr[BANK_LINK*LINE_ADDR_W+:LINE_ADDR_W] =
+            port_push_line_addr[p*LINE_ADDR_W+:LINE_ADDR_W];
       end
     end
   endgenerate
@@ -289,6 +300,9 @@ module hl_top #(
           .req_qos(port_req_qos[p*NUM_BANKS*QOS_W+:NUM_BANKS*QOS_W]),
           .req_wdata(port_req_wdata[p*NUM_BANKS*LINE_W+:NUM_BANKS*LINE_W]),
           .req_wmask(port_req_wmask[p*NUM_BANKS*MASK_W+:NUM_BANKS*MASK_W]),
+          .req_second_valid(port_req_second_valid[p*NUM_BANKS+:NUM_BANKS]),
+          .req_second_line_addr(port_req_second_line_addr[p*NUM_BANKS*LINE_ADDR_W+:NUM_BANKS*LINE_ADDR_W]),
+          .req_push_line_addr(port_push_line_addr[p*LINE_ADDR_W+:LINE_ADDR_W]),
           .rsp_valid(port_rsp_valid[p]),
           .rsp_index(port_rsp_index[p*IDX_W+:IDX_W]),
           .rsp_fill(port_rsp_fill[p*`HL_ENTRIES+:`HL_ENTRIES]),
@@ -444,6 +458,9 @@ module hl_top #(
           .req_qos(bank_req_qos[b*NUM_PORTS*QOS_W+:NUM_PORTS*QOS_W]),
           .req_wdata(bank_req_wdata[b*NUM_PORTS*LINE_W+:NUM_PORTS*LINE_W]),
           .req_wmask(bank_req_wmask[b*NUM_PORTS*MASK_W+:NUM_PORTS*MASK_W]),
+          .req_second_valid(bank_req_second_valid[b*NUM_PORTS+:NUM_PORTS]),
+          .req_second_line_addr(bank_req_second_line_addr[b*NUM_PORTS*LINE_ADDR_W+:NUM_PORTS*LINE_ADDR_W]),
+          .req_push_line_addr(bank_req_push_line_addr[b*NUM_PORTS*LINE_ADDR_W+:NUM_PORTS*LINE_ADDR_W]),
           .rsp_valid(bank_rsp_valid[b]),
           .rsp_ready(bank_rsp_ready[b]),
           .rsp_port(bank_rsp_port[b*`HL_PORT_W+:`HL_PORT_W]),

@@ -49,6 +49,7 @@ module hl_bank_chk #(
     input logic [(`HL_QOS_W+1)*`HL_NUM_PORTS-1:0] prio,
     input logic maint_go,
     input logic [`HL_NUM_PORTS-1:0] maint_hold,
+    input logic [`HL_NUM_PORTS-1:0] probe_hit,
     input logic maint_probe_hit,
     input logic [`HL_LINE_ADDR_W-1:0] maint_probe_line_addr,
     input logic [`HL_LINE_ADDR_W-1:0] maint_probe_mask,
@@ -107,6 +108,10 @@ module hl_bank_chk #(
 
   a_maint_hold :
   assert property (@(posedge clk) disable iff (!rst_n) (req_ready & maint_hold) == '0);
+
+  // the registered holds cover the fill-buffer probe of the heads in this cycle
+  a_fill_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_ready & probe_hit) == '0);
 
   a_maint_credit :
   assert property (@(posedge clk) disable iff (!rst_n) maint_go |-> vb_credit_before >= 4);
@@ -224,6 +229,7 @@ bind hl_bank hl_bank_chk #(
     .prio(prio),
     .maint_go(maint_go),
     .maint_hold(maint_hold),
+    .probe_hit(probe_hit),
     .maint_probe_hit(maint_probe_hit),
     .maint_probe_line_addr(maint_probe_line_addr),
     .maint_probe_mask(maint_probe_mask),

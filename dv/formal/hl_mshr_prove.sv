@@ -77,6 +77,8 @@ module hl_mshr_prove (
       .target_free(target_free),
       .probe_line_addr({(`HL_NUM_PORTS * `HL_LINE_ADDR_W) {1'b0}}),
       .probe_hit(),
+      .next_probe_line_addr({(3 * `HL_NUM_PORTS * `HL_LINE_ADDR_W) {1'b0}}),
+      .next_probe_hit(),
       .mnt_probe_line_addr({`HL_LINE_ADDR_W{1'b0}}),
       .mnt_probe_mask({`HL_LINE_ADDR_W{1'b0}}),
       .mnt_probe_hit(),

@@ -48,6 +48,8 @@ module tb;
   reg [WAY_W-1:0] mnt_way = '0;
   reg [NUM_PORTS*LINE_ADDR_W-1:0] req_line_addr = '0;
   wire [NUM_PORTS-1:0] req_hold;
+  reg [3*NUM_PORTS*LINE_ADDR_W-1:0] next_line_addr = '0;
+  wire [3*NUM_PORTS-1:0] next_hold;
   reg port_go = 1'b0;
   reg [LINE_ADDR_W-1:0] port_line_addr = '0;
   wire [LINE_ADDR_W-1:0] probe_line_addr;
@@ -85,6 +87,8 @@ module tb;
       .mnt_way(mnt_way),
       .req_line_addr(req_line_addr),
       .req_hold(req_hold),
+      .next_line_addr(next_line_addr),
+      .next_hold(next_hold),
       .port_go(port_go),
       .port_line_addr(port_line_addr),
       .probe_line_addr(probe_line_addr),
@@ -194,6 +198,13 @@ module tb;
     return m;
   endfunction
 
+  // the hold of each next head as formed before the edge
+  bit next_checked = 0;
+  bit [NUM_PORTS-1:0] next_hold_before;
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) next_hold_before[p] <= next_hold[3*p+p%3];
+  end
+
   task automatic step();
     bit [LINE_ADDR_W-1:0] probe_line;
     bit expect_request;
@@ -237,6 +248,8 @@ module tb;
     for (int p = 0; p < NUM_PORTS; p++)
       expect_hold[p] = (waiting_valid || flight) && meets(waiting, head[p]);
     if (req_hold !== expect_hold) report($sformatf("holds %b, expected %b", req_hold, expect_hold));
+    if (next_checked && next_hold_before !== req_hold)
+      report($sformatf("holds %b, formed a cycle before as %b", req_hold, next_hold_before));
     if (urgent && !request) report("urgent without a request");
     if (mnt_ready !== !(waiting_valid || flight)) report("ready while an operation is held");
     if (mnt_passed !== (done && !repeat_pass)) report("mnt_passed differs from the last pass");
@@ -269,6 +282,15 @@ module tb;
         end
       end
     end
+
+    // the heads of the next cycle, in a different view of each port, other heads in the others
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < 3; v++) begin
+        next_line_addr[(3*p+v)*LINE_ADDR_W+:LINE_ADDR_W] =
+            (v == p % 3) ? head[p] : head[(p+v+1)%NUM_PORTS];
+      end
+    end
+    next_checked = 1;
 
     // admission is safe against what holds a line in this very cycle
     if (request && !iq_want) admissible_cycles++;

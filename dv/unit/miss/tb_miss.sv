@@ -170,6 +170,8 @@ module tb;
         .target_free(target_free[g*TGT_CNT_W+:TGT_CNT_W]),
         .probe_line_addr(probe_line_addr[g*`HL_NUM_PORTS*LA_W+:`HL_NUM_PORTS*LA_W]),
         .probe_hit(probe_hit[g*`HL_NUM_PORTS+:`HL_NUM_PORTS]),
+        .next_probe_line_addr({(3 * `HL_NUM_PORTS * LA_W) {1'b0}}),
+        .next_probe_hit(),
         .mnt_probe_line_addr(probe_line_addr[g*`HL_NUM_PORTS*LA_W+:LA_W]),
         .mnt_probe_mask({{(LA_W - `HL_LINE_IDX_W) {1'b1}}, {`HL_LINE_IDX_W{1'b0}}}),
         .mnt_probe_hit(),
