@@ -134,26 +134,42 @@ module hl_port_rd #(
       .grant(grant)
   );
 
+  // fields of the granted line, selected by the one-hot grant
   reg [ROB_W-1:0] grant_line;
+  reg [`HL_OFFSET_W-1:0] grant_offset;
+  reg [BEAT_W-1:0] grant_beats;
+  reg [2:0] grant_size;
+  reg [`HL_OFFSET_W-1:0] grant_wrap_mask;
+  reg [`HL_S_ID_W-1:0] grant_id;
   always @(*) begin
     grant_line = {ROB_W{1'b0}};
+    grant_offset = {`HL_OFFSET_W{1'b0}};
+    grant_beats = {BEAT_W{1'b0}};
+    grant_size = 3'd0;
+    grant_wrap_mask = {`HL_OFFSET_W{1'b0}};
+    grant_id = {`HL_S_ID_W{1'b0}};
     for (i = 0; i < ROB_LINES; i = i + 1) begin
       if (grant[i]) grant_line = grant_line | i[ROB_W-1:0];
+      grant_offset = grant_offset | (offset_reg[i] & {`HL_OFFSET_W{grant[i]}});
+      grant_beats = grant_beats | (beats_reg[i] & {BEAT_W{grant[i]}});
+      grant_size = grant_size | (size_reg[i] & {3{grant[i]}});
+      grant_wrap_mask = grant_wrap_mask | (wrap_mask_reg[i] & {`HL_OFFSET_W{grant[i]}});
+      grant_id = grant_id | (id_reg[i] & {`HL_S_ID_W{grant[i]}});
     end
   end
 
   // beat issued this cycle
   wire issue = current_valid_reg ? credit : start_line;
   wire [ROB_W-1:0] issue_line = current_valid_reg ? current_line_reg : grant_line;
-  wire [`HL_OFFSET_W-1:0] issue_offset = current_valid_reg ? current_offset_reg : offset_reg[grant_line];
-  wire [BEAT_W-1:0] issue_left = current_valid_reg ? current_left_reg : beats_reg[grant_line];
-  wire [2:0] issue_size = current_valid_reg ? current_size_reg : size_reg[grant_line];
+  wire [`HL_OFFSET_W-1:0] issue_offset = current_valid_reg ? current_offset_reg : grant_offset;
+  wire [BEAT_W-1:0] issue_left = current_valid_reg ? current_left_reg : grant_beats;
+  wire [2:0] issue_size = current_valid_reg ? current_size_reg : grant_size;
   wire [`HL_OFFSET_W-1:0] issue_wrap_mask =
-      current_valid_reg ? current_wrap_mask_reg : wrap_mask_reg[grant_line];
-  wire issue_fixed = current_valid_reg ? current_fixed_reg : fixed_reg[grant_line];
-  wire issue_last = current_valid_reg ? current_last_reg : last_reg[grant_line];
-  wire [`HL_S_ID_W-1:0] issue_id = current_valid_reg ? current_id_reg : id_reg[grant_line];
-  wire issue_bypass = current_valid_reg ? current_bypass_reg : !filled_reg[grant_line];
+      current_valid_reg ? current_wrap_mask_reg : grant_wrap_mask;
+  wire issue_fixed = current_valid_reg ? current_fixed_reg : |(grant & fixed_reg);
+  wire issue_last = current_valid_reg ? current_last_reg : |(grant & last_reg);
+  wire [`HL_S_ID_W-1:0] issue_id = current_valid_reg ? current_id_reg : grant_id;
+  wire issue_bypass = current_valid_reg ? current_bypass_reg : !(|(grant & filled_reg));
   // A line that starts frees itself by its one-hot grant and a per-line last-beat flag, so no
   // encoded line number sits between the line arbiter and the order registers.
   localparam [BEAT_W-1:0] ONE_BEAT = 1;
