@@ -442,7 +442,8 @@ entry and the line being pushed.
    * - maintenance
      - the operation waiting or in flight in the next cycle, which includes
        one taken now and leaves out one admitted now that will not repeat
-       (``next_hold`` of ``hl_bank_mnt``)
+       (``next_held``, ``next_line_addr`` and ``next_mask`` of
+       ``hl_bank_mnt``, compared in ``hl_bank_adm``)
    * - tag write queue
      - the half of the view's set and the registered hold of that half
    * - sample queue

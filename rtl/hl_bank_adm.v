@@ -229,7 +229,9 @@ module hl_bank_adm #(
   // picks the view that will be the head.
   localparam VIEWS = 3;
   localparam FLAGS = 4;
-  wire [VIEWS*`HL_NUM_PORTS-1:0] next_maint_hit;
+  wire maint_next_held;
+  wire [`HL_LINE_ADDR_W-1:0] maint_next_line_addr;
+  wire [`HL_LINE_ADDR_W-1:0] maint_next_mask;
   integer v;
   integer k;
   integer pick_port;
@@ -252,7 +254,8 @@ module hl_bank_adm #(
     for (k = 0; k < VIEWS * `HL_NUM_PORTS; k = k + 1) begin
       view_flags[k] = {
         next_fill_hit[k],
-        next_maint_hit[k],
+        maint_next_held && ((next_line_addr[k*`HL_LINE_ADDR_W+:`HL_LINE_ADDR_W] ^ maint_next_line_addr)
+            & maint_next_mask) == {`HL_LINE_ADDR_W{1'b0}},
         next_line_addr[k*`HL_LINE_ADDR_W+`HL_LINE_IDX_W+2],
         sampled_set(next_line_addr[k*`HL_LINE_ADDR_W+`HL_LINE_IDX_W+2+:SET_W])
       };
@@ -345,8 +348,9 @@ module hl_bank_adm #(
       .mnt_way(mnt_way),
       .req_line_addr(req_line_addr),
       .req_hold(maint_hold),
-      .next_line_addr(next_line_addr),
-      .next_hold(next_maint_hit),
+      .next_held(maint_next_held),
+      .next_line_addr(maint_next_line_addr),
+      .next_mask(maint_next_mask),
       .port_go(port_go),
       .port_line_addr(adm_line_addr),
       .probe_line_addr(maint_probe_line_addr),

@@ -23,9 +23,10 @@ module hl_bank_mnt #(
     input wire [`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] req_line_addr,
     output wire [`HL_NUM_PORTS-1:0] req_hold,
 
-    // the same hold in the next cycle, for three lines per port
-    input wire [3*`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] next_line_addr,
-    output wire [3*`HL_NUM_PORTS-1:0] next_hold,
+    // operation that holds in the next cycle, its line and mask
+    output wire next_held,
+    output wire [`HL_LINE_ADDR_W-1:0] next_line_addr,
+    output wire [`HL_LINE_ADDR_W-1:0] next_mask,
 
     // port request admitted in this cycle
     input wire port_go,
@@ -191,18 +192,10 @@ module hl_bank_mnt #(
   endgenerate
 
   // operation and hold of the next cycle
-  wire held_next = take || (go ? may_repeat : waiting_reg || (flight_reg && !pass_end)
+  assign next_held = take || (go ? may_repeat : waiting_reg || (flight_reg && !pass_end)
       || (pass_end && repeat_pass));
-  wire [LINE_ADDR_W-1:0] line_next = take ? (mnt_range ? mnt_line_addr & SUPERBLOCK_MASK : set_line)
-      : line_reg;
-  wire [LINE_ADDR_W-1:0] mask_next = take ? (mnt_range ? SUPERBLOCK_MASK : SET_MASK) : mask_reg;
-
-  generate
-    for (p = 0; p < 3 * `HL_NUM_PORTS; p = p + 1) begin : g_next_hold
-      assign next_hold[p] = held_next && ((next_line_addr[p*LINE_ADDR_W+:LINE_ADDR_W] ^ line_next)
-          & mask_next) == {LINE_ADDR_W{1'b0}};
-    end
-  endgenerate
+  assign next_line_addr = take ? (mnt_range ? mnt_line_addr & SUPERBLOCK_MASK : set_line) : line_reg;
+  assign next_mask = take ? (mnt_range ? SUPERBLOCK_MASK : SET_MASK) : mask_reg;
 
   assign probe_line_addr = line_reg;
   assign probe_mask = mask_reg;

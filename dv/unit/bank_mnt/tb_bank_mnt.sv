@@ -48,8 +48,9 @@ module tb;
   reg [WAY_W-1:0] mnt_way = '0;
   reg [NUM_PORTS*LINE_ADDR_W-1:0] req_line_addr = '0;
   wire [NUM_PORTS-1:0] req_hold;
-  reg [3*NUM_PORTS*LINE_ADDR_W-1:0] next_line_addr = '0;
-  wire [3*NUM_PORTS-1:0] next_hold;
+  wire next_held;
+  wire [LINE_ADDR_W-1:0] next_line_addr;
+  wire [LINE_ADDR_W-1:0] next_mask;
   reg port_go = 1'b0;
   reg [LINE_ADDR_W-1:0] port_line_addr = '0;
   wire [LINE_ADDR_W-1:0] probe_line_addr;
@@ -87,8 +88,9 @@ module tb;
       .mnt_way(mnt_way),
       .req_line_addr(req_line_addr),
       .req_hold(req_hold),
+      .next_held(next_held),
       .next_line_addr(next_line_addr),
-      .next_hold(next_hold),
+      .next_mask(next_mask),
       .port_go(port_go),
       .port_line_addr(port_line_addr),
       .probe_line_addr(probe_line_addr),
@@ -198,11 +200,12 @@ module tb;
     return m;
   endfunction
 
-  // the hold of each next head as formed before the edge
+  // the hold of each next head as the bank forms it before the edge
   bit next_checked = 0;
   bit [NUM_PORTS-1:0] next_hold_before;
   always @(posedge clk) begin
-    for (int p = 0; p < NUM_PORTS; p++) next_hold_before[p] <= next_hold[3*p+p%3];
+    for (int p = 0; p < NUM_PORTS; p++)
+      next_hold_before[p] <= next_held && ((head[p] ^ next_line_addr) & next_mask) == '0;
   end
 
   task automatic step();
@@ -283,13 +286,6 @@ module tb;
       end
     end
 
-    // the heads of the next cycle, in a different view of each port, other heads in the others
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int v = 0; v < 3; v++) begin
-        next_line_addr[(3*p+v)*LINE_ADDR_W+:LINE_ADDR_W] =
-            (v == p % 3) ? head[p] : head[(p+v+1)%NUM_PORTS];
-      end
-    end
     next_checked = 1;
 
     // admission is safe against what holds a line in this very cycle
