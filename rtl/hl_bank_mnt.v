@@ -23,6 +23,11 @@ module hl_bank_mnt #(
     input wire [`HL_NUM_PORTS*`HL_LINE_ADDR_W-1:0] req_line_addr,
     output wire [`HL_NUM_PORTS-1:0] req_hold,
 
+    // operation that holds in the next cycle, its line and mask
+    output wire next_held,
+    output wire [`HL_LINE_ADDR_W-1:0] next_line_addr,
+    output wire [`HL_LINE_ADDR_W-1:0] next_mask,
+
     // port request admitted in this cycle
     input wire port_go,
     input wire [`HL_LINE_ADDR_W-1:0] port_line_addr,
@@ -185,6 +190,12 @@ module hl_bank_mnt #(
           & mask_reg) == {LINE_ADDR_W{1'b0}};
     end
   endgenerate
+
+  // operation and hold of the next cycle
+  assign next_held = take || (go ? may_repeat : waiting_reg || (flight_reg && !pass_end)
+      || (pass_end && repeat_pass));
+  assign next_line_addr = take ? (mnt_range ? mnt_line_addr & SUPERBLOCK_MASK : set_line) : line_reg;
+  assign next_mask = take ? (mnt_range ? SUPERBLOCK_MASK : SET_MASK) : mask_reg;
 
   assign probe_line_addr = line_reg;
   assign probe_mask = mask_reg;

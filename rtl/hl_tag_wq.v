@@ -19,6 +19,10 @@ module hl_tag_wq #(
     input wire [3:0] stage_writer,
     input wire [3:0] stage_odd,
 
+    // operation admitted in this cycle that may write its half
+    input wire adm_writer,
+    input wire adm_odd,
+
     // cycle-5 tag write
     input wire [SET_W-1:0] new_set,
     input wire [NUM_WAYS-1:0] new_ways,
@@ -36,8 +40,9 @@ module hl_tag_wq #(
     output reg [NUM_WAYS-1:0] merge_ways,
     output reg [EN_W-1:0] merge_entry,
 
-    // admission hold per half, bit 0 even
-    output reg [1:0] hold,
+    // admission hold per half, bit 0 even, and the same formed a cycle ahead and registered
+    output reg  [1:0] hold,
+    output wire [1:0] adm_hold,
 
     // way power drain, loaded in its first cycle
     input  wire drain_load,
@@ -49,6 +54,7 @@ module hl_tag_wq #(
 
   reg [CNT_W-1:0] count_reg[0:1];
   reg [CNT_W-1:0] older_reg[0:1];
+  reg [CNT_W-1:0] older_next[0:1];
   reg [SET_W-1:0] set_reg[0:SLOTS-1];
   reg [NUM_WAYS-1:0] ways_reg[0:SLOTS-1];
   reg [EN_W-1:0] entry_reg[0:SLOTS-1];
@@ -126,6 +132,35 @@ module hl_tag_wq #(
     end
   end
 
+  // The registered hold counts the operation in cycle 4 as a cycle-5 write whenever it is not a
+  // read, because its decision comes too late in the cycle. It is never below the exact hold, and
+  // it holds a half while writes older than a power-down drain are left in it.
+  reg [3:0] ahead[0:1];
+  reg [1:0] adm_hold_reg;
+  integer side;
+  integer stage;
+  always @* begin
+    for (side = 0; side < 2; side = side + 1) begin
+      ahead[side] = {{(4 - CNT_W) {1'b0}}, push_index[side]} + {3'd0, half_push[side]}
+          + {3'd0, adm_writer && adm_odd == side[0]};
+      for (stage = 0; stage < 4; stage = stage + 1) begin
+        ahead[side] = ahead[side] + {3'd0, stage_writer[stage] && stage_odd[stage] == side[0]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      adm_hold_reg <= 2'b00;
+    end else begin
+      for (side = 0; side < 2; side = side + 1) begin
+        adm_hold_reg[side] <= ahead[side] > DEPTH || older_next[side] != {CNT_W{1'b0}};
+      end
+    end
+  end
+
+  assign adm_hold = adm_hold_reg;
+
   // queued writes of the set that cycle 1 read around, the youngest last
   integer b;
   always @* begin
@@ -144,14 +179,23 @@ module hl_tag_wq #(
   // writes held when a power-down drain starts, counted out as the half writes them
   // The half is held at admission until they are written, because lookups of the half in every
   // cycle would otherwise keep them queued.
+  always @* begin
+    for (h = 0; h < 2; h = h + 1) begin
+      older_next[h] = older_reg[h];
+      if (drain_load) begin
+        older_next[h] = push_index[h] + {{(CNT_W - 1) {1'b0}}, half_push[h]};
+      end else if (half_pop[h] && older_reg[h] != {CNT_W{1'b0}}) begin
+        older_next[h] = older_reg[h] - 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     for (h = 0; h < 2; h = h + 1) begin
       if (!rst_n) begin
         older_reg[h] <= {CNT_W{1'b0}};
-      end else if (drain_load) begin
-        older_reg[h] <= push_index[h] + {{(CNT_W - 1) {1'b0}}, half_push[h]};
-      end else if (half_pop[h] && older_reg[h] != {CNT_W{1'b0}}) begin
-        older_reg[h] <= older_reg[h] - 1'b1;
+      end else begin
+        older_reg[h] <= older_next[h];
       end
     end
   end
