@@ -1,10 +1,22 @@
+bit drain_stop;
+
+// partial writes to the low sets, with reads of the last sets among them
+task automatic drain_load(int port);
+  while (!drain_stop) begin
+    wait_queue(port, 8);
+    if ($urandom % 4 == 0)
+      void'(read_line(port, line_at(0, NUM_SETS - 1 - $urandom % 2, $urandom % NUM_WAYS)));
+    else void'(write_line(port, line_at(0, $urandom % (NUM_SETS / 2), $urandom % NUM_WAYS), 1));
+    @(posedge clk);
+  end
+endtask
+
 // Every port mixes partial writes to the low sets of bank 0 with reads of clean lines in its
 // last two sets, so a read decided just before the last sweep operation of a way can still be
 // queued in the data path when the sweep completes. Compression is off, which makes the partial
 // writes read-modify-write operations that hold the macro columns.
 task automatic test_pwr_drain_backlog(int rounds);
-  bit stop;
-  stop = 0;
+  drain_stop = 0;
   mnt_begin();
   reg_write(REG_CTRL, CTRL_DEFAULT | CTRL_COMP_OFF);
 
@@ -14,19 +26,12 @@ task automatic test_pwr_drain_backlog(int rounds);
     wait_idle();
   end
 
+  // one process per port
   fork
-    // partial writes to the low sets, with reads of the last sets among them
-    for (int port = 0; port < 4; port++) begin
-      automatic int source = port;
-      while (!stop) begin
-        wait_queue(source, 8);
-        if ($urandom % 4 == 0)
-          void'(read_line(source, line_at(0, NUM_SETS - 1 - $urandom % 2, $urandom % NUM_WAYS)));
-        else
-          void'(write_line(source, line_at(0, $urandom % (NUM_SETS / 2), $urandom % NUM_WAYS), 1));
-        @(posedge clk);
-      end
-    end
+    drain_load(0);
+    drain_load(1);
+    drain_load(2);
+    drain_load(3);
 
     // each way down and back up, with a refill in between
     begin
@@ -37,7 +42,7 @@ task automatic test_pwr_drain_backlog(int rounds);
         pwr_change(16'h0);
         tick(100 + $urandom % 100);
       end
-      stop = 1;
+      drain_stop = 1;
     end
   join
   wait_idle();
