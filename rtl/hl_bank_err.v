@@ -120,8 +120,10 @@ module hl_bank_err #(
     end
   end
 
-  // one scrub and one report per set until the scrub has passed
-  wire tag_report = terr_valid && !iq_scrub_queued && !scrub_in_flight;
+  // one scrub per set until it has passed, and with it the one report of a corrected error
+  // Every operation that meets an uncorrectable error reports it, also while the scrub waits.
+  wire tag_scrub = terr_valid && !iq_scrub_queued && !scrub_in_flight;
+  wire tag_report = tag_scrub || (terr_valid && terr_uncorrectable);
 
   hl_bank_iq #(
       .BANK_ID(BANK_ID),
@@ -139,7 +141,7 @@ module hl_bank_err #(
       .data_room(iq_data_room),
       .tag_claim(iq_tag_claim),
       .data_claim(iq_data_claim),
-      .scrub_valid(tag_report),
+      .scrub_valid(tag_scrub),
       .scrub_set(res_set),
       .scrub_queued(iq_scrub_queued),
       .rec_push(res_record),
