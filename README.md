@@ -49,11 +49,12 @@ crossbar (`hl_xbar_rsp`) to the ports.
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
 `.ci/run` installs what is missing (SciPy among it), checks that every tool is
-on the path and runs that command, in about 21 minutes on an idle 8-core machine.
+on the path and runs that command. Its time on two cores is given under Known
+issues (CI time).
 `make help` lists the other targets. The simulator, the synthesis tool, the
 router, the equivalence checker and their options are set in `tools/tools.mk`,
 and `tools/README.rst` lists the tool versions and which tool runs each step.
@@ -61,16 +62,17 @@ and `tools/README.rst` lists the tool versions and which tool runs each step.
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/hl_top.f` at the full size and at 2 sets, 4 ways, 2 MSHRs, waivers in `rtl/lint/hl_top.vlt` |
-| `make test` | every unit and top-level test in the simulator, every unit test and eight top-level tests also in Verilator (`NAME_verilator`), in parallel, ending with an `N passed, N failed` line |
+| `make test` | every unit and top-level test in the simulator except `LONG_TESTS` (Makefile), every unit test and eight top-level tests also in Verilator (`NAME_verilator`), in parallel with the longest first, ending with an `N passed, N failed` line and the wall and CPU seconds of the runs (`build/tests/NAME.time`) |
+| `make test-long` | the `LONG_TESTS` alone: further seeds of the random runs, the long error, invalidate and power-down runs, the reported fill-rate and miss-bandwidth runs and two workload short forms, outside CI (`TEST_SET=all` runs every test) |
 | `make test VERILATOR_SCOPE=all` | the same with the Verilator form of every top-level test, from one Verilator build per size with every test group, outside CI |
 | `make elab` | synthesis read of the whole design, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make formal` | the five SymbiYosys proofs of `dv/formal` at 2 sets, 4 ways and 2 MSHRs, one line per property, failing on a failed or undecided proof not listed as a known issue |
 | `make mutants` | planted faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its test, with the equivalence proof of a listed survivor |
 | `make mutant-proofs` | the equivalence proofs of the proven planted faults alone |
-| `make coverage` | line and branch coverage of the RTL merged from the Verilator runs, per file and in total, failing under 90% of lines or branches or when a run left no data, and the cover bins never hit; with `VERILATOR_SCOPE=all` over every top-level test, outside CI |
+| `make coverage` | line and branch coverage of the RTL merged from the Verilator runs of `make test`, per file and in total, failing under 90% of lines or branches or when a run left no data, and the cover bins never hit; with `VERILATOR_SCOPE=all` over every top-level test, outside CI |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
 | `make synth` | full-size synthesis against the ASAP7 slow corner at 1,875 ps, outside CI |
-| `make synth-UNIT`, `make elab-UNIT` | synthesis or synthesis read of one unit alone from `rtl/UNIT.f` (`hl_bank`, `hl_pred`, `hl_pwr`, `hl_csr`, `hl_data`), outside CI |
+| `make synth-UNIT`, `make elab-UNIT` | synthesis or synthesis read of one unit alone from `rtl/UNIT.f` (`hl_bank`, `hl_port`, `hl_pred`, `hl_pwr`, `hl_csr`, `hl_data`), outside CI |
 | `make pnr`, `make pnr-UNIT` | synthesis, layout of each unit through the router with the flow settings of `syn/pnr`, the report check and the equivalence check of the routed netlist, outside CI |
 | `make gate-synth`, `make gate` | synthesis of the whole block at 2 sets, 4 ways, 2 MSHRs, then `top_smoke` on that netlist and a reset from unknown state, outside CI |
 | `make workloads` | the sixteen synthetic workloads of `dv/tests/cases/workloads/` on the RTL with compression on, off and with plain SRRIP, failing when the mean gain of on over off is under 4 points or a run's log disagrees with the reference model, outside CI (about 35 minutes with `JOBS=2`) |
@@ -103,7 +105,8 @@ and `tools/README.rst` lists the tool versions and which tool runs each step.
   operation's own error record (extraction reads included), internal
   operation queues with a place held for every operation before admission,
   memory read and write errors, the error log, error injection and the
-  interrupt. A partial write racing the poison of its line is a known issue.
+  interrupt. A poisoned line stays poisoned through partial writes until a
+  full-line write, a fill or its eviction.
 - A signature predictor per bank (`hl_pred`) that replays a greedy
   compressed Belady over sampled sets and gives the insertion and promotion
   RRPV of every fill and hit, and set dueling per bank (`hl_pwr`) that turns
@@ -114,8 +117,9 @@ and `tools/README.rst` lists the tool versions and which tool runs each step.
   every cleaned line, with the `MNT_DONE` interrupt.
 - Way power-down and power-up (`PWR_CTRL`): the ways leave the allocation
   masks, every set is cleaned and invalidated, and their tag and data RAMs
-  are put to sleep, and power-up waits the RAMs' wake-up time and clears
-  their tags before they return. The RAM models lose every word in sleep.
+  are put to sleep once the operations decided before the sweep ended have
+  reached them, within 64 cycles of the sweep under any load. Power-up waits
+  the RAMs' wake-up time and clears their tags before they return. The RAM models lose every word in sleep.
   Partition masks can change under traffic.
 - Clock-gate enables for idle compressors, decompressors and predictors,
   through the clock-gate wrapper.
@@ -137,7 +141,9 @@ runs use 32 MSHRs).
 | Decompressor latency | at most 9 cycles | 8 cycles | `make test-cmp_unit` |
 | Four ports reading bank-spread hits, R cycles busy | at least 90% | 100% | `make test-top_hit_bw` |
 | Hits per cycle per bank with 28 of 32 MSHRs held by misses | 1.0 | 1.000 | `make test-top_hit_under_miss` |
-| Miss bandwidth, 64-cycle memory | 128 B per cycle | 89.7 B per cycle | `make test-top_miss_bw` |
+| Miss bandwidth, 64-cycle memory | 128 B per cycle | 89.8 B per cycle | `make test-top_miss_bw` |
+| Miss bandwidth, 32-cycle memory | 128 B per cycle | 113.7 B per cycle | `make test-top_miss_bw_32` |
+| Miss bandwidth, 64-cycle memory, a quarter of the evicted lines dirty | 128 B per cycle | 75.0 B per cycle of reads and 18.4 of write-backs | `make test-top_miss_bw_dirty` |
 | Sequential read misses on four ports, fills per cycle per bank | reported | 0.385 | `make test-top_fill_rate` |
 | Fills through a loaded compressor, per cycle of bank 0 | reported | 0.486, backlog up to 29 lines | `make test-top_cmp_rate` |
 | Reset to `STATUS.INIT_DONE`, 16 sets | at most `NUM_SETS` + 32 cycles | 34 cycles | `make test-top_reset` |
@@ -147,6 +153,7 @@ runs use 32 MSHRs).
 | The same at 16 sets, 24,576 accesses | at or above | 49.90% against 49.90% | `make test-work_incompressible_short` |
 | Successive 2 MiB buffers (scaled to half the cache at 64 sets) on the 30/40/20/10 mix | compression stays on, at most 2.5 macros per read hit | every decision on, 2.237 | `make buffers-2mib` |
 | Hardware hits per set against the superblock-homogeneous optimal, 68 sets of the sixteen workloads and the buffers case, 16 sets, 16 ways, 32 MSHRs | at most the optimal | at most the optimal in all 68, equal in 49 | `make milp` |
+| Power-down under four-port load, sweep completion to `PWR_DONE`, 8 power-downs | at most 64 cycles | at most 11 cycles | `make test-top_pwr_traffic` |
 | Maintenance operations admitted under full read-hit load while one waits | at least one in eight cycles per bank | one in eight for range operations, 2.3 in eight for set-and-way | `make test-top_mnt_load` |
 
 Full-size synthesis (`make synth`) against the ASAP7 slow corner at 1,875 ps
@@ -209,16 +216,22 @@ and cuts in `doc/verification.rst`, Formal proofs):
 | --- | --- | --- |
 | Each line is resident at most once | `hl_tag` with `hl_repl` | bounded, depth 16 |
 | Every way's lines share one superblock and one class and fit in 64 B | `hl_tag` with `hl_repl` | bounded, depth 16 |
-| A dirty line leaves through exactly one write-back | `hl_wb` | bounded, depth 7 |
+| A dirty line leaves through exactly one write-back | `hl_wb` | proved (k-induction, eight helper invariants) |
 | No two MSHRs own one line | `hl_mshr` | proved (k-induction) |
-| Every request answered once and in order per ID | `hl_port` with a bank stub | bounded, depth 7 |
+| Every request answered once and in order per ID | `hl_port` with a bank stub | bounded, depth 8 |
 | Every request answered within the stated bound | `hl_port` with a bank stub | undecided (known issue) |
+
+Cover statements show that the bounded jobs reach what their properties are
+about: a placed fill (step 13), a fill that evicts a dirty line (16), three
+lines in one 16 B way (17), write-backs with and without the decompressor (4,
+14), two MSHRs of one superblock (3), and two reads and two writes of one ID
+answered in order (7, 8). `make formal` fails when a cover is not reached.
 
 ## Known issues
 
 | Issue | Reason or state |
 | --- | --- |
-| Miss bandwidth is 89.7 B per cycle against the target of 128 (`make test-top_miss_bw`) | An MSHR lives about 77 cycles with a 64-cycle memory, so 128 MSHRs carry at most about 106 B per cycle, the banks' request queues run empty part of the time in that test, and one admission slot per bank serves both the lookup and the fill of every miss. The figure was 91.4 before the internal operation queues and the admission payload copies; the cause of the drop was not traced. Freeing an MSHR when its data lands in the fill buffer and a second way into the tag pipeline for fills are not built. |
+| Miss bandwidth is 89.8 B per cycle against the target of 128 (`make test-top_miss_bw`) | With a 32-cycle memory, at which the MSHRs are not the limit, it is 113.7 B per cycle (`make test-top_miss_bw_32`), and with a quarter of the evicted lines dirty 75.0 B per cycle of reads and 18.4 of write-backs (`make test-top_miss_bw_dirty`). A read miss takes one admission slot for its lookup and one for its fill, so four banks reach 128 B per cycle only with every slot used. With the 64-cycle memory the reads hold 24.6 of a bank's 32 MSHRs on average and all 32 at times, because an MSHR lives about 77 cycles. At 32 cycles the banks use 0.89 of their admission slots. With dirty victims neither the MSHRs nor the admission slots are saturated, and victim-buffer entries held until B are the suspected limit, which no make target measures. Freeing an MSHR when its data lands in the fill buffer and a second way into the tag pipeline for fills are not built. |
 | Four workloads lose hit rate with compression | In `make workloads` the mean gain is 19.06 points, but `loop_large_4x` loses 16.03 points, `loop_stride2` 8.69, `scan_loop_even` 7.13 and `scan_loop_stride4` 6.95, and `scan_loop_stride4` makes no hit against 0.08 % with plain SRRIP. The predictor's sampler runs its compressed Belady on a model that holds any mix of sizes up to 64 units of 16 B a set, while the placement keeps one superblock and one class in a way. On these traces it finds that most of the loop fits and trains those signatures to 7, so the loop lines are inserted at RRPV 0 and thrash. Set dueling turns compression off, but the counters retrain slowly, and on `scan_loop_even` the first decision of every bank clears compression on an epoch without a hit in either leader group. The run length is not the cause, because the losses remain at 12 passes in a copy of the workload model with set dueling. The cases for the design are in "Harstad-LLC verification", section "Losses with compression". The model estimate (`make workloads-estimate`) also shows losses with the predictor. |
 | Workload test not run in Verilator | Every long workload run replays its operation log through the reference model. `make buffers-2mib`, `make milp` and `make dueling-incompressible` were run that way, and so was the last `make workloads`, whose 48 replays all passed. The workload test does not run in Verilator. |
 | Compressed optimal checked in mode 0 only | `make milp` and `milp_short` compare the hardware with the superblock-homogeneous optimal on runs with `CTRL` 0x0C alone, at 16 and 4 sets, on the sets with the most accesses and hits of each run. `make milp` took 44 minutes at a load average of 35 to 47, and `milp_short` 2.5 minutes at 46, above the aims of about 30 and 2 minutes. |
@@ -226,16 +239,15 @@ and cuts in `doc/verification.rst`, Formal proofs):
 | Timing misses the clock by 222 ps in the synthesis tool's estimate (`make synth`) | The worst path runs in a bank's data arrays from the stage-2 way select through the SECDED correction into the late-write data register, which the registered macro inputs put in one stage. The netlist report before buffering misses by 744 ps, from the response crossbar into a port's read-order registers. The admission choice still reads holds and counts formed in its own cycle, because registering them without a lost cycle needs a view of the second entry of each port's bank queue. Earlier worst paths were removed in the RTL: the fill buffer's offer, the APB address into the error counters, the admission choice into the predictor's sample-place counter, and the write data through the admission choice. |
 | Layout covers units, not the block | `hl_repl` does not route (about 2,400 router violations after six iterations). `hl_mshr` is over 40,000 cells at every size tried, so only its fill buffer and target table are laid out. The bank's admission logic and queues and `hl_top` are not laid out, so paths between units are timed only against each unit's port delays. `hl_wb` is 45,153 cells at its reduced size. Seven units pass the equivalence check only with the unknown constants of their RTL left free. The minimum input delay of 0 in the constraints counts against the whole clock tree, and `hl_xbar_rsp` and `hl_wb` need a second hold repair. |
 | Gate-level reset check | `make gate-reset` found `s_axi_rresp` and `s_axi_rlast` unknown after reset while `s_axi_rvalid` was low, from the R output queue's storage, which is not reset. Both are now held at OKAY and low while that queue is empty, and the RTL tests pass, but the netlist was not synthesized and checked again. The model does not run on the netlist in `make gate-smoke`. |
-| Formal proofs are shallow or undecided | Property 4 is proved by induction. Properties 1 and 2 are bounded at depth 16, which covers only the first two or three fills after reset, and properties 3 and 5 at depth 7. The response bound of property 5 is undecided within 180 s and listed in `FORMAL_KNOWN`, and its bank stub answers faster than a bank. Two further MSHR rules do not prove by induction and are checked in simulation only. The proof front end builds registers for the static locals of two functions, which the jobs delete. `a_response_bound` never fired its timing conditions in `top_smoke`. |
-| Coverage not in CI and measured in part | `make coverage` needs every Verilator form, and the six Verilator builds with every test group took about 40 minutes each at two jobs on a loaded machine, so CI runs eight top-level Verilator forms and `make coverage` is outside CI. It has not run to its end with `VERILATOR_SCOPE=all`. From 30 top-level and 10 unit runs it measured 99.6% of lines and 98.8% of branches (`doc/verification.rst`, Coverage), which is not the figure of the whole suite. Branches are counted once per line and arm kind. |
-| Verilator forms | `top_mnt_load_verilator` fails (listed in `KNOWN_FAIL`): after the set-and-way clean of its second phase one byte matches neither acknowledged write. The simulator passes the same test with its own random sequence, because one seed gives different sequences in the two simulators. Of the 85 top-level forms, 30 have run. |
+| Formal proofs bounded or undecided | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16, which reaches the first three fills and the decision of a fill that evicts a dirty line, but not a third line placed in one way. Plain k-induction of them fails without helper invariants, which have not been written. The tag proof starts its reset sweep without the RAM wake-up wait. Property 5 is bounded at depth 8, and the response bound is undecided within 180 s (`FORMAL_KNOWN`, `port_bound`), with a bank stub that answers faster than a bank. The write-back wrapper's own wait limit of 24 cycles fails in step 26 when a compressed victim waits behind another for the one decompressor (`FORMAL_KNOWN`, `wb_bound`). Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. `a_response_bound` never fired its timing conditions in `top_smoke`. On a heavily loaded machine the port proof can reach its time limit. |
+| Coverage in CI measured from the CI runs | `make coverage` in CI merges the Verilator runs of `make test`: every unit test and eight top-level tests. On that set it measured 96.0% of lines and 93.4% of branches, and 57 of 133 cover bins were hit, because the compression, maintenance and predictor tests run in Verilator only with `VERILATOR_SCOPE=all`. That scope needs six Verilator builds of about 40 minutes each at two jobs and has not run to its end. From 30 top-level and 10 unit runs it measured 99.6% of lines and 98.8% of branches and 116 of 133 bins (`doc/verification.rst`, Coverage). Branches are counted once per line and arm kind. |
+| Verilator forms | Of the 89 top-level forms, CI runs eight. The 12 maintenance forms (`top_mnt_load` and `top_mnt_load_replay` among them), the poison race forms, `top_poison_older`, `top_pwr_traffic` and the three miss-bandwidth forms were also run on this design and pass. A failure seen in one simulator can be carried to the other with `+record` and `+replay` (`doc/verification.rst`, Recorded sequences). |
 | Maintenance throughput | A bank takes at most one maintenance operation every three cycles, and a range clean that may need another pass holds the bank's operation register for the whole pass, so a range command costs about 8 cycles per superblock per bank. No make target measures it. |
 | Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible. Poison and scrub operations outrank it, an operation short of victim-buffer credits or queue room waits, and `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
 | Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. An invalidate with traffic to its scope (`top_err_inv_range`, `top_err_inv_set_way`) is checked by settling the scope from reads after completion and comparing with the reference model, and the reads made while it runs are checked only against every value their bytes have held. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
 | RAM wake-up time | The 16 cycles (`HL_RAM_WAKE_CYCLES`) are the model's figure, because the ASAP7 macros have no sleep pin and state no wake-up time. The wrappers and the power unit take the same define, and nothing checks that they agree. In Verilator the lost words are a seeded pattern, and reads of them are not checked. |
 | Internal operation queues under tag errors | Reads, fills and maintenance operations wait once the tag scrub queue holds three entries, and tag scrubs go before poison operations. Neither the wait nor its cost in throughput is measured. |
-| `top_poison_partial_race` fails (listed in `KNOWN_FAIL`) | A read of a 64 B line with a double-bit error in macro 0 takes its error record, and a partial write of the line from another port decided after it (byte 63 only, no byte, or macro 0 whole) clears the line in that record. The read answers SLVERR but leaves the line unpoisoned, so once macro 0 is rewritten whole a read answers OKAY, where the specification (Error detection, Responses) keeps the line poisoned. Letting only full-line writes, fills, extractions and evictions clear records passes the test but fails `top_poison_older`, which expects a partial write that rewrites the failing macro whole to cancel the poison. |
-| Power-down waits for every bank to drain | After its sweep, a way is put to sleep only once each bank has shown, in one cycle, an empty data path and empty tag write queues (Harstad-LLC microarchitecture, Way power sequencer). A bank kept busy in every cycle postpones the sleep and `PWR_DONE` for as long as the traffic lasts. No test measures the wait. `top_pwr_drain_backlog` passed before this drain was added, because it did not build a data backlog deep enough to reach a sleeping way. |
+| Power-down bound and data errors | After its sweep, a way sleeps once the data operations and tag writes decided before `way_off` rose have reached the RAMs (Harstad-LLC microarchitecture, Way power sequencer), which the interface bounds at 64 cycles after the sweep completes. Each macro error found by those operations can add a cycle, and `a_drain_bound` in `hl_pwr_ways_chk` makes no allowance for it, so a drain with many errors could fire the assertion in a legal case. No test injects an error into a way being powered down at the timing of design review V13, whose fix is checked by `a_off_way_no_data_op` alone. |
 | Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another. The write-back rate with compressed victims is not measured. |
 | One double-bit error poisons every victim of a fill | A victim read that finds an uncorrectable error in any macro it enables marks all the lines it reads as poisoned in the write-back. |
 | Narrow memory mix | Of the 256 combinations of line kinds in a superblock, the memory contents mix gives 52, with at most two 16 B lines and one zero line, so tests build full 16 B ways with full-line writes. |
@@ -245,7 +257,12 @@ and cuts in `doc/verification.rst`, Formal proofs):
 | Planted faults not settled | M048 survives `pred_unit` and is equivalent by reading, but its proof did not finish, because the predictor's history RAM is ten 64x256 macros at every size. M024 is waived because its proof on `hl_port` did not finish within 600 s. Both change a reset value, which the shared-state proof of the other survivors cannot take. Of the 11 proven rows only M070 was run again through the runner after the proofs were added. |
 | Predictor limits | The 16-bit partial tag lets lines that differ only in higher tag bits share a history entry, `CTRL.PRED_EN` must change only while the banks are idle, and traffic concentrated on one sampled set is held at admission while the sample queue is full. The dueling tests run with `PRED_EN` clear, so the predictor and dueling together are covered by `top_pred_modes`, `top_pred_reset` and the random runs only. The sampler rate is checked at 16 sets only. |
 | Reference model limits | The model does not check read data, response codes or latency, and checks the error counters only where a test logs an `errcnt` record (the `top_err_random_*` tests). The scoreboard checks read data and responses. The testbench logs a register write when its APB task returns, a few cycles after the register changed, so tests change `CTRL` and `SIG_SRC` only while no request is in flight. A missing counter write is found 256 cycles after its sample, and writes still queued at the end of a log are counted, not failed, except in `top_pred_sample_queue`. Whether a miss after an MSHR that leaves without a fill joined it or took a new MSHR is read from the `join` field of the log, which the logger bound into the MSHR stage adds. A log without that field keeps both outcomes after the memory read, and the model then accepts a fill that matches either miss. |
-| Test run times | On a loaded machine the workload short forms take 95 to 132 s and several maintenance tests 60 to 115 s, above the aim of about a minute per test. At a load average of 15 to 50 on 8 cores, `top_err_random_1` to `_3` took 308, 315 and 130 s, `top_err_inv_range` 159 s, `top_err_inv_set_way` 219 s and `top_err_power` 68 s. Each error injection run simulates about 60,000 cycles. |
+| Admission counts formed in their cycle | Port-request holds are registered one cycle ahead from each bank queue's head, second entry and entering line, but the reservation counts (response places, MSHRs, read targets, error records, data operations, internal-queue places) are still formed in the admission cycle. Registering them exactly needs next-cycle values from the response, MSHR, error and internal-queue units, and a cautious form could cost admission cycles while `top_hit_under_miss` is exactly at its target. The registered holds are cautious in two cases, a fill-buffer entry that leaves after its write-back and a non-read in cycle 4 that makes no tag write, each holding for one extra cycle, and that cost is not measured. The entering-line view runs from a port's burst splitter through `hl_top` into the bank's next-cycle compares and is timed only within each unit. |
+| Error injection with a cancelled late write | `data_unit` never arms an injection while a late write is cancelled by an uncorrectable error in the same cycle, so the rule that the flip then goes to a later write is checked by reading only. |
+| Poison in the reference model | A poison record poisons every line of its set and way that waits for it. A line placed by a fill between two failing reads of one way and extracted between their two poison records would wrongly be expected to refill poisoned. No test makes that case. |
+| `top_pwr_drain_backlog` does not measure its backlog | The test loads bank 0 from four ports while ways power down, but it does not check that a read is waiting in bank 0's data path when a sweep completes, so a run without such a backlog would pass unnoticed. `top_pwr_traffic` does measure it. |
+| Recorded sequences | A `+replay` of a recorded sequence repeats the cycles of the recording only with every channel always ready and without memory errors, as `top_mnt_load` runs. |
+| Test run times | Several maintenance and error tests take 60 to 300 s of CPU each, above the aim of about a minute per test. The longest runs are in `make test-long` (`LONG_TESTS`), outside CI: `top_err_random_2` and `_3`, `top_err_inv_range`, `top_pwr_drain_backlog`, further seeds of the random runs, `top_fill_rate`, two miss-bandwidth runs and two workload short forms. CI keeps one fixed-seed random run of every feature. |
 | Unit sizes | `hl_bank` is 915 lines and `hl_tag` 788, almost all declarations and named connections of their sub-units, and `hl_tag_decide`, `hl_wb` and `hl_data` are 588, 547 and 551 lines of logic without comments, blank lines and port lists. |
 | Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
 | SRAM macro behaviour | The simulation models hold read data until the next read and return old data on a register-file read of the address being written. The Liberty files do not state either. |
