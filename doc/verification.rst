@@ -2645,6 +2645,15 @@ file of ``rtl/hl_top.f`` has no data, when no cover bin is found, and when
 either total is under 90%. A test listed in ``KNOWN_FAIL`` is not needed, and
 its data is merged when it has any.
 
+In CI ``make coverage`` follows ``make test``, so it merges the unit tests and
+the eight top-level tests that CI runs in Verilator. On that set it measured
+96.0% of the lines and 93.4% of the branches, and 57 of the 133 cover bins were
+hit. The bins of the compression, maintenance and predictor groups are missed
+there, because those tests run in Verilator only with
+``VERILATOR_SCOPE=all``. The lowest files were ``hl_tag_decide`` (83.3% of
+lines, 78.9% of branches), ``hl_tag_sample`` (90.0%, 82.4%), ``hl_repl``
+(95.7%, 86.7%), ``hl_tag_mnt`` (96.1%, 86.0%) and ``hl_wb`` (92.1%, 89.3%).
+
 A line is a source line that carries a coverage point. A branch is one arm of
 an ``if`` or ``case``, counted once per line and arm kind over every instance
 and size, and taken when any instance took it. Two conditions written on one
@@ -2841,13 +2850,27 @@ been measured since.
 CI
 --
 
-With the Verilator forms in ``make test``, six builds of about 20 minutes of
-CPU each are added, about 14 minutes on eight free cores, and 85 top-level
-runs of 3 to 124 s each as measured here. ``make test`` is therefore estimated at well over
-20 minutes on eight cores, which leaves no room in the half hour of CI for the
-other targets. ``make coverage`` itself only merges and reports when it runs
-after ``make test`` (under a minute). It does not fit the CI budget with the
-builds as they are.
+CI runs ``make lint test elab coverage formal mutants`` and must end within
+an hour on a two-core machine. ``make test`` leaves out the runs of
+``LONG_TESTS`` in the Makefile, which ``make test-long`` runs: the second and
+third seeds of the error injection runs, the range invalidate under traffic,
+the drain backlog power-down, further seeds of the random runs, the reported
+fill-rate and miss-bandwidth runs and two workload short forms. Every feature
+keeps at least one fixed-seed random run in CI. The runs start longest first,
+beginning with the Verilator build of the top-level testbench, so that two
+cores do not end on one long run. The unit tests are built for Verilator
+without C++ optimization, which halved their build time (``csr_unit_verilator``
+took 77 s of CPU against 150 s).
+
+Every run writes its wall and CPU seconds to ``build/tests/NAME.time``, and
+``make test`` prints their sums. On the test set before this split, the runs
+took 6,985 s of CPU, of which the top-level Verilator build was about 660 s,
+the 13 unit Verilator forms 1,188 s and the error injection runs about 800 s.
+``make mutants`` took 1,031 s of CPU and ``make formal`` 294 s. ``make
+coverage`` only merges the data of the Verilator runs of ``make test`` and
+reports, in under a minute. With every top-level test in Verilator
+(``VERILATOR_SCOPE=all``), six builds of about 20 minutes of CPU each would be
+added, which does not fit the CI time.
 
 Layout
 ======
