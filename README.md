@@ -157,23 +157,28 @@ runs use 32 MSHRs).
 | Maintenance operations admitted under full read-hit load while one waits | at least one in eight cycles per bank | one in eight for range operations, 2.3 in eight for set-and-way | `make test-top_mnt_load` |
 
 Full-size synthesis (`make synth`) against the ASAP7 slow corner at 1,875 ps
-gives 2,335,292 cells, 470,664 of them registers, and 1,576 SRAM macros, in
+gives 2,339,831 cells, 475,489 of them registers, and 1,576 SRAM macros, in
 3.47 mm2. The synthesis tool's placement-aware estimate misses the clock by
-222 ps. Its worst path now runs inside a bank's data arrays, from the stage-2
-way select through the SECDED correction of the macro output into the
-late-write data register (`hl_data`, `ram_wdata_reg`). The earlier worst path
-from a port's bank request queue through the admission choice into the tag
-pipeline no longer appears, because write data and byte masks reach the tag
-unit from copies in the cycle after admission. The netlist timing report, taken
-before any buffering, shows a worst slack of -744 ps (-2,055 ps before the
-macro inputs were registered per group of four ways), from the response
-crossbar's index register into a port's read-order registers. Synthesized alone
-from the same constraints, the compressor meets the clock with +373.7 ps
+141 ps, on a path from `rst_n` through a bank's admission choice into the
+shifting request queue of a port (`hl_port`, `entry_reg`). The netlist timing
+report, taken before any buffering, shows a worst slack of -682 ps, from the
+write-back unit's decompressor-busy register into its issue registers
+(`hl_wb`, `dcmp_busy_reg` to `issued_reg`), followed at -647 ps by the path
+from a bank's cycle-1 set register through the admission choice into a port's
+request queue. The stage-2 path of the data arrays and the response crossbar's
+index compare in the ports, the worst paths before, no longer appear: the data
+arrays check and correct in s2 and merge and encode the late write in s3, and
+the crossbar hands each port its read entry decoded. With only the data-array
+split the estimate missed by 90 ps and the netlist report by 693 ps. Synthesized
+alone from the same constraints, the compressor meets the clock with +373.7 ps
 (`make synth TOP=hl_cmp`), the decompressor with +503.0 ps
 (`make synth TOP=hl_dcmp`), the predictor with +160.7 ps
-(`make synth-hl_pred`), the power unit with +267.7 ps (`make synth-hl_pwr`),
-the register block with +101.6 ps (`make synth-hl_csr`) and a bank with
-+49.0 ps in the estimate (`make synth-hl_bank`).
+(`make synth-hl_pred`), the power unit with +267.7 ps (`make synth-hl_pwr`) and
+the register block with +101.6 ps (`make synth-hl_csr`), figures taken before
+the latest changes. The data arrays alone show +15.2 ps in the estimate
+(`make synth-hl_data`), the port -122.4 ps in the netlist report and +23.6 ps
+in the estimate (`make synth-hl_port`), and a bank -116.1 ps in the estimate
+(`make synth-hl_bank`), each before the branches were merged.
 
 Layout (`make pnr-UNIT`) was run unit by unit through the router at the slow
 (WC) and fast (BC) corners at 1,875 ps, because the whole block is far past the
@@ -236,7 +241,7 @@ answered in order (7, 8). `make formal` fails when a cover is not reached.
 | Workload test not run in Verilator | Every long workload run replays its operation log through the reference model. `make buffers-2mib`, `make milp` and `make dueling-incompressible` were run that way, and so was the last `make workloads`, whose 48 replays all passed. The workload test does not run in Verilator. |
 | Compressed optimal checked in mode 0 only | `make milp` and `milp_short` compare the hardware with the superblock-homogeneous optimal on runs with `CTRL` 0x0C alone, at 16 and 4 sets, on the sets with the most accesses and hits of each run. `make milp` took 44 minutes at a load average of 35 to 47, and `milp_short` 2.5 minutes at 46, above the aims of about 30 and 2 minutes. |
 | Both dueling hit-rate comparisons are ties | On the half-cache loop with a scan, mode 0 with the predictor and plain SRRIP each hit every loop access once compression is off (36.37% at the full size, 49.90% at 16 sets), so the check can fail but does not show the predictor doing better. |
-| Timing misses the clock by 222 ps in the synthesis tool's estimate (`make synth`) | The worst path runs in a bank's data arrays from the stage-2 way select through the SECDED correction into the late-write data register, which the registered macro inputs put in one stage. The netlist report before buffering misses by 744 ps, from the response crossbar into a port's read-order registers. The admission choice still reads holds and counts formed in its own cycle, because registering them without a lost cycle needs a view of the second entry of each port's bank queue. Earlier worst paths were removed in the RTL: the fill buffer's offer, the APB address into the error counters, the admission choice into the predictor's sample-place counter, and the write data through the admission choice. |
+| Timing misses the clock by 141 ps in the synthesis tool's estimate (`make synth`) | The third attempt split the data arrays' stage 2, gave the ports the read entry decoded and registered the admission holds one cycle ahead from each port queue's head, second entry and entering line. The estimate went from -222 to -141 ps and the netlist report before buffering from -744 to -682 ps (both from `make synth`, worst paths under Measured results). The new worst paths are the admission choice into the ports' shifting request queues, which the registered holds brought in, and the write-back unit's decompressor-busy register into its issue registers. The reservation counts are still formed in the admission cycle (Admission counts formed in their cycle). Earlier worst paths were removed in the RTL: the fill buffer's offer, the APB address into the error counters, the admission choice into the predictor's sample-place counter, the write data through the admission choice, the data arrays' stage 2 and the crossbar's index compare. |
 | Layout covers units, not the block | `hl_repl` does not route (about 2,400 router violations after six iterations). `hl_mshr` is over 40,000 cells at every size tried, so only its fill buffer and target table are laid out. The bank's admission logic and queues and `hl_top` are not laid out, so paths between units are timed only against each unit's port delays. `hl_wb` is 45,153 cells at its reduced size. Seven units pass the equivalence check only with the unknown constants of their RTL left free. The minimum input delay of 0 in the constraints counts against the whole clock tree, and `hl_xbar_rsp` and `hl_wb` need a second hold repair. |
 | Gate-level reset check | `make gate-reset` found `s_axi_rresp` and `s_axi_rlast` unknown after reset while `s_axi_rvalid` was low, from the R output queue's storage, which is not reset. Both are now held at OKAY and low while that queue is empty, and the RTL tests pass, but the netlist was not synthesized and checked again. The model does not run on the netlist in `make gate-smoke`. |
 | Formal proofs bounded or undecided | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16, which reaches the first three fills and the decision of a fill that evicts a dirty line, but not a third line placed in one way. Plain k-induction of them fails without helper invariants, which have not been written. The tag proof starts its reset sweep without the RAM wake-up wait. Property 5 is bounded at depth 8, and the response bound is undecided within 180 s (`FORMAL_KNOWN`, `port_bound`), with a bank stub that answers faster than a bank. The write-back wrapper's own wait limit of 24 cycles fails in step 26 when a compressed victim waits behind another for the one decompressor (`FORMAL_KNOWN`, `wb_bound`). Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. `a_response_bound` never fired its timing conditions in `top_smoke`. On a heavily loaded machine the port proof can reach its time limit. |
