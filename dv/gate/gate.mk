@@ -42,8 +42,11 @@ gate-reset: $(GATE_DIR)/cells.f
 # top_smoke on the netlist; the operation log comes from checkers bound inside the units, so the model is not run
 gate-smoke: $(GATE_DIR)/cells.f
 	@[ -f $(GATE_NETLIST) ] || { echo "FAIL  no netlist, run make gate-synth"; exit 1; }
-	@mkdir -p $(WORK)/gate_smoke
-	@printf '%s\n' '+incdir+rtl' '+incdir+dv/tb' '+incdir+dv/tests' '-f $(abspath $(GATE_DIR)/cells.f)' \
+	@mkdir -p $(WORK)/gate_smoke/include
+	@# the test groups are left out, because some of them reach into the hierarchy of the RTL
+	@: > $(WORK)/gate_smoke/include/hl_test_groups.svh
+	@printf '%s\n' '+incdir+rtl' '+incdir+dv/tb' '+incdir+$(WORK)/gate_smoke/include' '+incdir+dv/tests' \
+		'-f $(abspath $(GATE_DIR)/cells.f)' \
 		$(GATE_NETLIST) $(GATE_TB_FILES) > $(WORK)/gate_smoke/files.f
 	@$(call gate_sim_cmd,$(WORK)/gate_smoke/files.f,tb $(addprefix -G,$(GATE_PARAMS)) +test=smoke,$(SEED)) \
 		> $(WORK)/gate_smoke/sim.log 2>&1; \
