@@ -644,12 +644,13 @@ task automatic test_cmp_victim_wuser();
     unsettle_from_memory(lines[1][39:6]);
     clear_errors();
 
-    // an error that only the victim read finds
+    // an error that only the victim read finds, so memory then holds unknown data
     tag = find_superblock(bank, 6 + bank, '{KIND_2X, -1, -1, -1}, 12000);
     superblock_lines(bank, 6 + bank, tag, lines);
     inject(1, bank, 64'h3);
     write_line_data_sync(0, lines[0], kind_data($urandom, KIND_2X));
     wait_injected();
+    hl_tb_log::fault_site(bank, lines[0][39:6], 1, 2);
     flush_set(lines[0], EVICT_TAGS + 7000 + 10 * bank);
     record = written_back(lines[0]);
     if (record < 0) fail($sformatf("dirty 2x line %010h never written back", lines[0]));
