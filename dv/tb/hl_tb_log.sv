@@ -66,6 +66,35 @@ package hl_tb_log;
                         ));
   endfunction
 
+  // an injection armed without knowing which write will take it, and an error log entry read
+  function automatic void injection(int bank, bit target, int bits);
+    longint unsigned now;
+    now = stamp();
+    hl_oplog_pkg::write(now, '0, $sformatf(
+                        "inject cycle=%0d bank=%0d target=%s bits=%0d",
+                        now,
+                        bank,
+                        target ? "data" : "tag",
+                        bits
+                        ));
+  endfunction
+
+  function automatic void error_entry(int kind, int bank, int set, int way, int macro,
+                                     bit overflow);
+    longint unsigned now;
+    now = stamp();
+    hl_oplog_pkg::write(now, '0, $sformatf(
+                        "errlog cycle=%0d bank=%0d type=%0d set=%0d way=%0d macro=%0d overflow=%0d",
+                        now,
+                        bank,
+                        kind,
+                        set,
+                        way,
+                        macro,
+                        overflow
+                        ));
+  endfunction
+
   function automatic void error_counts(bit [31:0] corrected, bit [31:0] uncorrectable);
     longint unsigned now;
     now = stamp();
