@@ -1070,6 +1070,8 @@ def run(log_path, num_sets, num_ways, shadow_path=None, out=None, mix=None, pred
     form = LogForm()
     records = read_log(log_path, form)
     model.exact_release = any(record.kind == "mrd" for record in records)
+    if any(record.kind == "inject" for record in records):
+        model.errors.expect_injections()
     model.pred.compression_logged = bool(form.compressed)
     for record in records:
         model.apply(record)

@@ -145,6 +145,91 @@ class ErrorCase(LogCase):
         self.mismatch(fault(10, SB_A, "data", 2), "does not hold")
 
 
+def inject(cycle, target, bits):
+    return "inject cycle=%d bank=0 target=%s bits=%d\n" % (cycle, target, bits)
+
+
+def errlog(cycle, error_type, set_index, way, macro, overflow=0):
+    return ("errlog cycle=%d bank=0 type=%d set=%d way=%d macro=%d overflow=%d\n"
+            % (cycle, error_type, set_index, way, macro, overflow))
+
+
+def internal(cycle, op, line, way):
+    return ("op cycle=%d bank=0 op=%s line=0x%09x port=0 index=0x00 result=none way=%d\n"
+            % (cycle, op, line, way))
+
+
+def tag_scrub(cycle, set_index, inval=None):
+    text = ("op cycle=%d bank=0 op=scrub_tag line=0x%09x port=0 index=0x00 result=%s way=0"
+            % (cycle, set_index << 4, "none" if inval is None else "tag_error"))
+    return text + ("\n" if inval is None else " inval=0x%04x\n" % inval)
+
+
+class InjectionCase(LogCase):
+    def test_write_found_by_a_read(self):
+        text = (write(10, SB_A, "miss", wide_line(1)) + inject(15, "data", 1) +
+                fill(20, SB_A, 0, 0, 0) + read(60, SB_A, "hit", 0, 0, 0) +
+                "".join(internal(70 + i, "scrub_data", SB_A, 0) for i in range(4)))
+        model = self.replay(text + errcnt(100, 4, 0))
+        self.assertEqual(model.stats["injections_located"], 1)
+        self.mismatch(text + errcnt(100, 3, 0), "counters read 3 corrected")
+
+    def test_poison_operation_owed(self):
+        text = (write(10, SB_A, "miss", wide_line(1)) + inject(15, "data", 2) +
+                fill(20, SB_A, 0, 0, 0) + read(60, SB_A, "hit", 0, 0, 0))
+        self.replay(text + internal(70, "poison", SB_A, 0) + errcnt(100, 0, 4))
+        self.mismatch(text + errcnt(100, 0, 4), "1 poison operations owed")
+
+    def test_scrub_picks_the_write(self):
+        # the fills of both lines may have taken the flip, and the scrub names line 1
+        text = (write(10, SB_A, "miss", small_line(0x11)) + inject(15, "data", 1) +
+                fill(20, SB_A, 0, 2, 0) + write(30, SB_A + 1, "miss", small_line(0x22)) +
+                fill(40, SB_A + 1, 0, 2, 1) + read(60, SB_A + 1, "hit", 0, 2, 1))
+        model = self.replay(text + internal(70, "scrub_data", SB_A + 1, 0) + errcnt(100, 1, 0))
+        self.assertEqual(model.stats["hypotheses"], 2)
+        self.assertEqual(model.stats["injections_located"], 1)
+        self.mismatch(text + internal(70, "scrub_data", SB_A, 0), "no error found there owes")
+
+    def test_counts_pick_the_write(self):
+        # neither line is read, so the counters alone say that no flip was found
+        text = (write(10, SB_A, "miss", small_line(0x11)) + inject(15, "data", 1) +
+                fill(20, SB_A, 0, 2, 0) + write(30, SB_A + 1, "miss", small_line(0x22)) +
+                fill(40, SB_A + 1, 0, 2, 1))
+        self.replay(text + errcnt(100, 0, 0))
+        self.mismatch(text + errcnt(100, 1, 0), "add none of the differences")
+
+    def test_log_entry_by_set_and_way(self):
+        text = (write(10, SB_A, "miss", wide_line(1)) + inject(15, "data", 2) +
+                fill(20, SB_A, 0, 0, 0) + read(60, SB_A, "hit", 0, 0, 0) +
+                internal(70, "poison", SB_A, 0))
+        model = self.replay(text + errlog(80, 4, 0, 0, 2, 1) + errlog(90, 4, 0, 0, 3))
+        self.assertEqual(model.stats["log_overflows"], 1)
+        self.mismatch(text + errlog(80, 4, 0, 1, 2), "matches no error")
+        self.mismatch(text + errlog(80, 3, 0, 0, 2), "matches no error")
+        self.mismatch(text + errlog(80, 5, 0, 0, 0), "type 5")
+
+    def test_uncorrectable_tag(self):
+        text = one_wide_line() + inject(25, "tag", 2)
+        reports = (read(40, SB_B, "tag_error", inval=0x1) +
+                   read(41, SB_B + 1, "tag_error", inval=0x1))
+        model = self.replay(text + reports + tag_scrub(46, 0, 0x1) + errlog(50, 2, 0, 0, 0) +
+                            errcnt(100, 0, 2))
+        self.assertEqual(model.stats["injections_located"], 1)
+        self.assertEqual(model.stats["tag_error_repeats"], 1)
+        self.mismatch(text + reports + tag_scrub(46, 0, 0x1) + errcnt(100, 0, 1),
+                      "counting 1 repeated reports")
+        self.mismatch(text + reports + errcnt(100, 0, 2), "without its scrub")
+        self.mismatch(one_wide_line() + read(40, SB_B, "tag_error", inval=0x1) +
+                      inject(45, "tag", 2), "no uncorrectable injection")
+
+    def test_corrected_tag_located_by_its_scrub(self):
+        text = one_wide_line() + inject(25, "tag", 1)
+        self.replay(text + errlog(45, 1, 0, 0, 0) + tag_scrub(50, 0) + errcnt(100, 1, 0))
+        self.mismatch(text + errlog(45, 1, 0, 0, 0) + errcnt(100, 0, 0), "without a tag scrub")
+        self.mismatch(one_wide_line() + tag_scrub(50, 0) + inject(60, "tag", 1),
+                      "without a corrected tag error")
+
+
 def read_miss(cycle, line, alloc, join=None):
     text = ("op cycle=%d bank=0 op=read line=0x%09x port=0 index=0x00 result=miss way=0 "
             "alloc=0x%04x" % (cycle, line, alloc))
