@@ -1,6 +1,9 @@
-ERR_TESTS := top_err_random_1 top_err_random_2 top_err_random_3 top_err_inv_range top_err_inv_set_way top_err_power top_cmp_ecc_4x_extract
+ERR_TESTS := top_err_random_1 top_err_random_2 top_err_random_3 top_err_inv_range top_err_inv_set_way top_err_power top_cmp_ecc_4x_extract top_err_load
 
 TESTS += $(ERR_TESTS)
+
+# a request that meets an uncorrectable tag error after the first report and before its scrub is not counted in ERR_UNCORRECTABLE (README, known issues)
+KNOWN_FAIL += top_err_load
 
 
 .PHONY: $(addprefix test-,$(ERR_TESTS))
@@ -25,3 +28,6 @@ test-top_err_power:
 
 test-top_cmp_ecc_4x_extract:
 	@$(call top_test,top_cmp_ecc_4x_extract,$(TOP_SMALL),cmp-ecc-4x,16,4,$(TOP_MIX_SIM) +extract=1,$(TOP_MIX_MODEL))
+
+test-top_err_load:
+	@$(call top_test,top_err_load,$(TOP_SMALL),err-load,16,4,$(TOP_MIX_SIM) +kind_writes=50 +seed=6,$(TOP_MIX_MODEL))

@@ -453,8 +453,225 @@ task automatic test_err_power_traffic();
   mnt_report();
 endtask
 
+// injections under full load, which land in whatever write their bank makes next
+localparam int LOAD_ARM_LIMIT = 4000;
+localparam int LOAD_LOSS_CYCLES = 1500;
+
+bit load_stop;
+bit load_armed[BANKS][2];
+longint load_uncorrectable_at[BANKS];
+longint load_loss_until[BANKS];
+int load_unchecked_reads;
+txn load_open[$];
+int load_entries;
+int load_overflows;
+int load_slverr_reads;
+int load_slverr_writes;
+longint load_port_cycles;
+longint load_stalled_cycles;
+
+// A SLVERR needs an uncorrectable tag or data error in the bank of the line, so it may come only
+// after such an injection was armed there.
+function automatic void load_prune();
+  for (int i = load_open.size() - 1; i >= 0; i--) begin
+    txn t;
+    int bank;
+    t = load_open[i];
+    if (!t.done && !t.aborted) continue;
+    load_open.delete(i);
+    if (!t.had_error) continue;
+    bank = bank_of(t.addr);
+    if (t.is_write) load_slverr_writes++;
+    else load_slverr_reads++;
+    if (load_uncorrectable_at[bank] < 0 || load_uncorrectable_at[bank] > t.done_time)
+      fail($sformatf(
+           "port %0d %s of %010h in bank %0d: SLVERR before any uncorrectable injection there",
+           t.port,
+           t.is_write ? "write" : "read",
+           t.addr,
+           bank
+           ));
+    if (!t.is_write && !every_beat_slverr(t))
+      fail($sformatf("port %0d read of %010h: SLVERR on some beats only", t.port, t.addr));
+  end
+endfunction
+
+task automatic load_port_traffic(int port, addr_t base, int lines, int hot_lines);
+  while (!load_stop) begin
+    addr_t line;
+    txn t;
+    if ($urandom % 3 == 0) line = base + 40'($urandom % hot_lines) * 64;
+    else line = base + 40'($urandom % lines) * 64;
+    t = err_burst(port, line, $urandom % 2);
+    t.expect_resp = EXPECT_ANY;
+    if (!t.is_write && cycle < load_loss_until[bank_of(line)]) begin
+      t.check_data = 0;
+      load_unchecked_reads++;
+    end
+    load_open.push_back(t);
+    wait_queue(port, 4);
+    load_prune();
+  end
+endtask
+
+// port cycles in which the block holds off an AR or AW, a sign of full request queues
+task automatic load_count_stalls();
+  while (!load_stop) begin
+    @(posedge clk);
+    for (int port = 0; port < PORTS; port++) begin
+      load_port_cycles++;
+      if ((s_axi_arvalid[port] && !s_axi_arready[port]) ||
+          (s_axi_awvalid[port] && !s_axi_awready[port]))
+        load_stalled_cycles++;
+    end
+  end
+endtask
+
+// One entry is taken and cleared. OVERFLOW is read again just before the clear, because errors
+// that arrive after that read are cleared with it and are lost to the count of entries.
+task automatic load_take_entry();
+  bit [31:0] status;
+  bit [31:0] info;
+  bit [31:0] set;
+  int kind;
+  int bank;
+  reg_read(REG_ERR_STATUS, status);
+  if (!status[0]) return;
+  reg_read(REG_ERR_INFO, info);
+  reg_read(REG_ERR_SET, set);
+  reg_read(REG_ERR_STATUS, status);
+  reg_write(REG_ERR_STATUS, 32'h3);
+  kind = int'(info[3:0]);
+  bank = int'(info[5:4]);
+  hl_tb_log::error_entry(kind, bank, int'(set[9:0]), int'(info[11:8]), int'(info[13:12]),
+                         status[1]);
+  load_entries++;
+  if (status[1]) load_overflows++;
+  if (kind < ERR_TAG_CORRECTED || kind > ERR_DATA_UNCORRECTABLE)
+    fail($sformatf("error log entry of type %0d, and no memory error was made", kind));
+  else if (!load_armed[bank][kind>=ERR_DATA_CORRECTED])
+    fail($sformatf("error log entry of type %0d in bank %0d before any such injection there",
+                   kind, bank));
+endtask
+
+// An uncorrectable tag error drops the dirty lines of its way, which then read memory's data.
+// The way is not known, so reads of the bank are left unchecked until the error has surely been
+// found, and every byte of the bank that differs from memory is then unsettled.
+function automatic void load_loss_begin(int bank);
+  load_loss_until[bank] = cycle + LOAD_LOSS_CYCLES;
+  foreach (load_open[i])
+  if (!load_open[i].is_write && !load_open[i].done && bank_of(load_open[i].addr) == bank &&
+      load_open[i].check_data) begin
+    load_open[i].check_data = 0;
+    load_unchecked_reads++;
+  end
+endfunction
+
+function automatic void load_loss_end();
+  for (int bank = 0; bank < BANKS; bank++) begin
+    if (load_loss_until[bank] == 0 || cycle < load_loss_until[bank]) continue;
+    load_loss_until[bank] = 0;
+    foreach (written_lines[line_address])
+    if (bank_of({line_address, 6'd0}) == bank) unsettle_from_memory(line_address);
+  end
+endfunction
+
+task automatic load_inject(int bank, bit target, int bits);
+  bit [31:0] control;
+  bit [63:0] mask;
+  longint start;
+  int first;
+  first = $urandom % 16;
+  mask  = 64'h1 << first;
+  if (bits == 2) mask |= 64'h1 << ((first + 1 + $urandom % 15) % 16);
+  reg_write(REG_INJ_MASK_LO, mask[31:0]);
+  reg_write(REG_INJ_MASK_HI, mask[63:32]);
+  load_armed[bank][target] = 1;
+  if (bits == 2 && load_uncorrectable_at[bank] < 0) load_uncorrectable_at[bank] = cycle;
+  hl_tb_log::injection(bank, target, bits);
+  if (bits == 2 && !target) load_loss_begin(bank);
+  reg_write(REG_INJ_CTRL, 32'h1 | (32'(target) << 1) | (32'(bank) << 4));
+  start = cycle;
+  do begin
+    load_take_entry();
+    reg_read(REG_INJ_CTRL, control);
+  end while (control[0] && cycle - start < LOAD_ARM_LIMIT);
+  if (control[0])
+    fail($sformatf("bank %0d: INJ_CTRL.ARM still set %0d cycles after the arm", bank,
+                   LOAD_ARM_LIMIT));
+endtask
+
+task automatic load_count_point();
+  bit [31:0] corrected;
+  bit [31:0] uncorrectable;
+  wait_idle();
+  tick(ERR_SETTLE_CYCLES);
+  load_take_entry();
+  reg_read(REG_ERR_CORRECTED, corrected);
+  reg_read(REG_ERR_UNCORRECTABLE, uncorrectable);
+  hl_tb_log::error_counts(corrected, uncorrectable);
+endtask
+
+// tag and data errors, corrected and uncorrectable, in every bank while four ports keep every
+// bank's queues full
+task automatic test_err_load();
+  int rounds;
+  int lines;
+  int hot_lines;
+  addr_t base;
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = 1;
+  need_mix();
+  poison_allowed = 1;
+  auto_unsettle = 1;
+  base = 40'h0f_0000_0000;
+  lines = 16 * NUM_SETS * NUM_WAYS;
+  hot_lines = NUM_SETS * NUM_WAYS;
+  foreach (load_uncorrectable_at[bank]) load_uncorrectable_at[bank] = -1;
+  start();
+  reg_write(REG_IRQ_ENABLE, 32'hf);
+  random_backpressure(60);
+  load_stop = 0;
+  fork
+    load_port_traffic(0, base, lines, hot_lines);
+    load_port_traffic(1, base, lines, hot_lines);
+    load_port_traffic(2, base, lines, hot_lines);
+    load_port_traffic(3, base, lines, hot_lines);
+    load_count_stalls();
+    begin
+      longint due;
+      tick(1500);
+      for (int round = 0; round < rounds; round++) begin
+        for (int kind = 0; kind < 4; kind++) begin
+          for (int bank = 0; bank < BANKS; bank++) begin
+            load_inject(bank, kind[0], 1 + kind[1]);
+            due = cycle + 2000 + $urandom % 1000;
+            while (cycle < due) begin
+              load_take_entry();
+              load_loss_end();
+              tick(4);
+            end
+          end
+        end
+      end
+      load_stop = 1;
+    end
+  join
+  load_count_point();
+  load_prune();
+  $display("MEASURE err_load log entries %0d, with overflow %0d, SLVERR reads %0d, writes %0d",
+           load_entries, load_overflows, load_slverr_reads, load_slverr_writes);
+  $display("MEASURE err_load reads left unchecked after an uncorrectable tag injection %0d",
+           load_unchecked_reads);
+  $display("MEASURE err_load port cycles with an AR or AW held off %0.1f%%",
+           100.0 * load_stalled_cycles / load_port_cycles);
+  final_readback();
+  load_prune();
+  load_count_point();
+endtask
+
 // dispatch
 `HL_TB_TEST("err-random", test_err_random())
 `HL_TB_TEST("err-inv-range", test_err_inv_range())
 `HL_TB_TEST("err-inv-set-way", test_err_inv_set_way())
 `HL_TB_TEST("err-power", test_err_power_traffic())
+`HL_TB_TEST("err-load", test_err_load())
