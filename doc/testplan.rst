@@ -387,7 +387,8 @@ Errors, invalidates and way power under traffic
 
 These tests drive four ports with bursts that stay inside one line, half of
 them writes, so that the testbench can hold the requests of one bank, set or
-scope while it arms an injection or settles a result.
+scope while it arms an injection or settles a result. ``top_err_load`` holds
+none of them.
 
 .. list-table::
    :header-rows: 1
@@ -406,6 +407,29 @@ scope while it arms an injection or settles a result.
        other read may. The reference model replays the injected faults
        (``fault`` records) and must match both error counters wherever the
        testbench reads them with no request in flight (``errcnt`` records)
+   * - ``top_err_load``
+     - one corrected and one uncorrectable tag and data injection in every
+       bank, sixteen in all, each armed while four ports keep every bank busy
+       on the mix with compressible writes and dirty lines, at seed 6, with no
+       bank or set held. A flip lands in the next tag or data write of its
+       bank, which the testbench does not know. A request may answer SLVERR
+       only in a bank where an uncorrectable injection was armed before its
+       response, and a failing read must fail on every beat. Because the way
+       that an uncorrectable tag error drops is not known, reads of its bank
+       are not checked for 1,500 cycles after the arm, and the bytes of the
+       bank that then differ from memory stay unchecked until they are
+       written again. The testbench reads and clears the error log throughout
+       (``errlog`` records) and reads both counters with no request in flight
+       at the end, before and after the final read-back. The reference model
+       finds the write that took each flip from the errors that follow it
+       (Harstad-LLC verification, Errors) and checks every log entry by type,
+       bank, set, way and macro, both counters, and the scrub or poison
+       operation owed by every error that a read hit, a write hit or an
+       extraction found. It does not check the order of log entries, the
+       entries lost to ``OVERFLOW``, ``IRQ_STATUS`` or ``irq``. The testbench
+       does not see the banks' queues and reports instead the share of port
+       cycles in which the block held off an AR or AW (``MEASURE``). The test
+       fails and is listed in ``KNOWN_FAIL`` (see Known issues in the README)
    * - ``top_err_inv_range``, ``top_err_inv_set_way``
      - range and set-and-way invalidates of dirty lines while four ports read
        and write their scope. Reads of the scope open at the start or issued

@@ -267,7 +267,7 @@ Testbench records
 
 The top-level testbench adds records of its own to the same file, through the
 logger's package, so that they keep the cycle order. They carry ``bank=0``,
-except ``fault``, and apply to the whole block.
+except ``fault``, ``inject`` and ``errlog``, and apply to the whole block.
 
 .. list-table::
    :header-rows: 1
@@ -300,6 +300,15 @@ except ``fault``, and apply to the whole block.
      - when a test reads ``ERR_CORRECTED`` and ``ERR_UNCORRECTABLE`` with no
        request in flight
      - ``cycle``, ``bank``, ``corrected`` and ``uncorrectable`` (decimal)
+   * - ``inject``
+     - before the ``INJ_CTRL`` write of an injection whose write the test
+       does not know
+     - ``cycle``, ``bank`` (the injected bank), ``target`` and ``bits``
+   * - ``errlog``
+     - once a test has read an error log entry and cleared ``ERR_STATUS``
+     - ``cycle``, ``bank`` (``ERR_INFO.BANK``), ``type``, ``set``, ``way``,
+       ``macro`` and ``overflow`` (``ERR_STATUS.OVERFLOW`` read just before
+       the clear), decimal
 
 A burst makes one line request for each run of consecutive beats in one line
 (interface specification, Bursts), so a WRAP burst that returns to its first
@@ -398,12 +407,63 @@ model's counts since the last reset or counter write. The summary adds
 ``faults``, ``error_count_checks``, ``errors_corrected``,
 ``errors_uncorrectable`` and ``poison_checks``.
 
+``top_err_load`` arms its injections under load and logs ``inject`` records,
+because it does not know which write takes each flip. A log with ``inject``
+records is checked as follows from its first record.
+
+A data injection may have gone into any data write of its bank decided from
+128 cycles before its record (``ARM_LOOKBACK``) up to the first one decided 16
+cycles or more after it (``ARM_DELAY``). Data operations leave the tag pipeline
+in decision order through a queue of eight, and the arm is in place a few
+cycles after the record. The data writes are placed fills of data lines and
+write hits performed in place, on the macros of the line that their strobes
+touch. The model keeps one hypothesis for each such write and replays the
+fault rules above on each, with its own counts, poisoned lines and errors. A
+hypothesis is dropped when it cannot explain a ``scrub_data`` or ``poison``
+record, an ``errlog`` record or the counters, or when it owes a scrub or poison
+operation that never came. An injection is resolved once one hypothesis is
+left, and a record that no hypothesis explains is a mismatch.
+
+A tag injection is resolved by the first record that shows it. An
+uncorrectable one is resolved by the first read, write, fill or maintenance
+record of its bank with ``result=tag_error``. Every record of that set with
+``result=tag_error`` counts one uncorrectable error until the ``scrub_tag``
+record of the set, and must name the same ``inval``. A corrected one is
+resolved by the next ``scrub_tag`` record of its bank with ``result=none``,
+which counts one corrected error. A tag error or a tag scrub in a bank without
+such an injection is a mismatch.
+
+Every error that a read hit, a write hit or an extraction finds owes internal
+operations, which name the line and way of the operation that found it. An
+operation that finds an uncorrectable error owes one ``poison`` record, and
+each corrected macro owes one ``scrub_data`` record. At every ``errcnt``
+record, with no request in flight, the owed and the logged operations must be
+equal and every uncorrectable tag error must have had its scrub. An
+uncorrectable data error read by a dirty victim or a maintenance write-back
+leaves the line's data unknown to the model, because memory takes the data as
+read.
+
+Each ``errlog`` record must match an error that the model found no later than
+the record and that no earlier entry matched, by type, bank, set, way and
+macro. A tag error matches any way of its ``inval``, a corrected tag error
+found through its scrub matches any way, and tag errors have macro 0. Errors
+that arrive while ``VALID`` is set are not logged, so the order and the number
+of entries are not compared. The counters must equal the model's counts plus
+the counts of one remaining hypothesis for each unresolved injection. The
+summary adds ``injections``, ``injections_located``, ``hypotheses``,
+``log_entries``, ``log_overflows``, ``owed_checks`` and
+``tag_error_repeats``.
+
 ``dv/model/test_ref_err.py`` builds small logs in the test. They cover an
 uncorrectable data fault counted at every read hit, corrected faults in the
 macros of a 64 B line read in part by a write in place, an extraction that
 poisons its way and a sibling refill without its poison, a full-line write
 that clears it, uncorrectable and corrected tag faults, a tag error with no
-fault, a counter write, and an MSHR of an empty mask joined while its read is
+fault, a counter write, a flip of unknown place found by a read and its
+scrubs, a missing poison operation, a scrub or the counters choosing between
+two fills, log entries by set, way and macro, an uncorrectable tag error
+reported twice before its scrub, a corrected tag error resolved by its scrub,
+and an MSHR of an empty mask joined while its read is
 out, joined or replaced by ``join`` after its read, taking either outcome in a
 log without ``join``, and one whose read failed.
 
