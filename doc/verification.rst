@@ -417,7 +417,8 @@ cycles or more after it (``ARM_DELAY``). Data operations leave the tag pipeline
 in decision order through a queue of eight, and the arm is in place a few
 cycles after the record. The data writes are placed fills of data lines and
 write hits performed in place, on the macros of the line that their strobes
-touch. The model keeps one hypothesis for each such write and replays the
+touch. The rewrite of a data scrub is not taken as a candidate, so a flip that
+went into one would end in a mismatch. The model keeps one hypothesis for each such write and replays the
 fault rules above on each, with its own counts, poisoned lines and errors. A
 hypothesis is dropped when it cannot explain a ``scrub_data`` or ``poison``
 record, an ``errlog`` record or the counters, or when it owes a scrub or poison
