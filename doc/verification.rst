@@ -462,7 +462,8 @@ poisons its way and a sibling refill without its poison, a full-line write
 that clears it, uncorrectable and corrected tag faults, a tag error with no
 fault, a counter write, a flip of unknown place found by a read and its
 scrubs, a missing poison operation, a scrub or the counters choosing between
-two fills, log entries by set, way and macro, an uncorrectable tag error
+two fills, log entries by set, way and macro, a log entry choosing between
+two fills, an uncorrectable tag error
 reported twice before its scrub, a corrected tag error resolved by its scrub,
 and an MSHR of an empty mask joined while its read is
 out, joined or replaced by ``join`` after its read, taking either outcome in a

@@ -208,6 +208,15 @@ class InjectionCase(LogCase):
         self.mismatch(text + errlog(80, 3, 0, 0, 2), "matches no error")
         self.mismatch(text + errlog(80, 5, 0, 0, 0), "type 5")
 
+    def test_log_entry_picks_the_write(self):
+        # both lines are read, and the entry names the macro of line 1
+        text = (write(10, SB_A, "miss", small_line(0x11)) + inject(15, "data", 2) +
+                fill(20, SB_A, 0, 2, 0) + write(30, SB_A + 1, "miss", small_line(0x22)) +
+                fill(40, SB_A + 1, 0, 2, 1) + read(60, SB_A, "hit", 0, 2, 0) +
+                read(61, SB_A + 1, "hit", 0, 2, 1) + errlog(65, 4, 0, 0, 1))
+        self.replay(text + internal(70, "poison", SB_A + 1, 0) + errcnt(100, 0, 1))
+        self.mismatch(text + internal(70, "poison", SB_A, 0), "no error found there owes")
+
     def test_uncorrectable_tag(self):
         text = one_wide_line() + inject(25, "tag", 2)
         reports = (read(40, SB_B, "tag_error", inval=0x1) +
