@@ -70,17 +70,13 @@ package hl_tb_log;
   function automatic void injection(int bank, bit target, int bits);
     longint unsigned now;
     now = stamp();
-    hl_oplog_pkg::write(now, '0, $sformatf(
-                        "inject cycle=%0d bank=%0d target=%s bits=%0d",
-                        now,
-                        bank,
-                        target ? "data" : "tag",
-                        bits
-                        ));
+    hl_oplog_pkg::write(
+        now, '0, $sformatf(
+        "inject cycle=%0d bank=%0d target=%s bits=%0d", now, bank, target ? "data" : "tag", bits));
   endfunction
 
   function automatic void error_entry(int kind, int bank, int set, int way, int macro,
-                                     bit overflow);
+                                      bit overflow);
     longint unsigned now;
     now = stamp();
     hl_oplog_pkg::write(now, '0, $sformatf(

@@ -550,8 +550,8 @@ task automatic load_take_entry();
   if (kind < ERR_TAG_CORRECTED || kind > ERR_DATA_UNCORRECTABLE)
     fail($sformatf("error log entry of type %0d, and no memory error was made", kind));
   else if (!load_armed[bank][kind>=ERR_DATA_CORRECTED])
-    fail($sformatf("error log entry of type %0d in bank %0d before any such injection there",
-                   kind, bank));
+    fail($sformatf(
+         "error log entry of type %0d in bank %0d before any such injection there", kind, bank));
 endtask
 
 // An uncorrectable tag error drops the dirty lines of its way, which then read memory's data.
@@ -560,8 +560,9 @@ endtask
 function automatic void load_loss_begin(int bank);
   load_loss_until[bank] = cycle + LOAD_LOSS_CYCLES;
   foreach (load_open[i])
-  if (!load_open[i].is_write && !load_open[i].done && bank_of(load_open[i].addr) == bank &&
-      load_open[i].check_data) begin
+  if (!load_open[i].is_write && !load_open[i].done && bank_of(
+          load_open[i].addr
+      ) == bank && load_open[i].check_data) begin
     load_open[i].check_data = 0;
     load_unchecked_reads++;
   end
@@ -597,8 +598,8 @@ task automatic load_inject(int bank, bit target, int bits);
     reg_read(REG_INJ_CTRL, control);
   end while (control[0] && cycle - start < LOAD_ARM_LIMIT);
   if (control[0])
-    fail($sformatf("bank %0d: INJ_CTRL.ARM still set %0d cycles after the arm", bank,
-                   LOAD_ARM_LIMIT));
+    fail($sformatf("bank %0d: INJ_CTRL.ARM still set %0d cycles after the arm", bank, LOAD_ARM_LIMIT
+         ));
 endtask
 
 task automatic load_count_point();
