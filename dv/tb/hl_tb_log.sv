@@ -52,6 +52,12 @@ package hl_tb_log;
                         "mwr cycle=%0d bank=0 line=0x%09h id=0x%02h", now, line, id));
   endfunction
 
+  // A ternary of two literals is padded to the longer one in Verilator, which breaks the record.
+  function automatic string target_name(bit target);
+    if (target) return "data";
+    return "tag";
+  endfunction
+
   // the line whose fill took an armed error injection, and the error counters read back
   function automatic void fault_site(int bank, bit [33:0] line, bit target, int bits);
     longint unsigned now;
@@ -61,7 +67,9 @@ package hl_tb_log;
                         now,
                         bank,
                         line,
-                        target ? "data" : "tag",
+                        target_name(
+                            target
+                        ),
                         bits
                         ));
   endfunction
@@ -72,7 +80,7 @@ package hl_tb_log;
     now = stamp();
     hl_oplog_pkg::write(
         now, '0, $sformatf(
-        "inject cycle=%0d bank=%0d target=%s bits=%0d", now, bank, target ? "data" : "tag", bits));
+        "inject cycle=%0d bank=%0d target=%s bits=%0d", now, bank, target_name(target), bits));
   endfunction
 
   function automatic void error_entry(int kind, int bank, int set, int way, int macro,
