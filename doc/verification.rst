@@ -415,19 +415,22 @@ model's counts since the last reset or counter write. The summary adds
 because it does not know which write takes each flip. A log with ``inject``
 records is checked as follows from its first record.
 
-A data injection may have gone into any data write of its bank decided from
-128 cycles before its record (``ARM_LOOKBACK``) up to the first one decided 16
+A data injection may have gone into any data write of its bank decided from 128
+cycles before its record (``ARM_LOOKBACK``) up to the first one decided 16
 cycles or more after it (``ARM_DELAY``). Data operations leave the tag pipeline
 in decision order through a queue of eight, and the arm is in place a few
 cycles after the record. The data writes are placed fills of data lines and
 write hits performed in place, on the macros of the line that their strobes
 touch. The rewrite of a data scrub is not taken as a candidate, so a flip that
-went into one would end in a mismatch. The model keeps one hypothesis for each such write and replays the
-fault rules above on each, with its own counts, poisoned lines and errors. A
-hypothesis is dropped when it cannot explain a ``scrub_data`` or ``poison``
-record, an ``errlog`` record or the counters, or when it owes a scrub or poison
-operation that never came. An injection is resolved once one hypothesis is
-left, and a record that no hypothesis explains is a mismatch.
+went into one would end in a mismatch. The model keeps one hypothesis for each
+such write and replays the fault rules above on each, with its own counts,
+marked and poisoned lines and errors. A hypothesis follows the ``poison``
+records of its marked lines also after its fault has left the array, and a
+resolved hypothesis hands its marked lines to the model. A hypothesis is
+dropped when it cannot explain a ``scrub_data`` or ``poison`` record, an
+``errlog`` record or the counters, or when it owes a scrub or poison operation
+that never came. An injection is resolved once one hypothesis is left, and a
+record that no hypothesis explains is a mismatch.
 
 A tag injection is resolved by the first record that shows it. An
 uncorrectable one is resolved by the first read, write, fill or maintenance
@@ -462,16 +465,18 @@ summary adds ``injections``, ``injections_located``, ``hypotheses``,
 ``dv/model/test_ref_err.py`` builds small logs in the test. They cover an
 uncorrectable data fault counted at every read hit, corrected faults in the
 macros of a 64 B line read in part by a write in place, an extraction that
-poisons its way and a sibling refill without its poison, a full-line write
-that clears it, uncorrectable and corrected tag faults, a tag error with no
-fault, a counter write, a flip of unknown place found by a read and its
-scrubs, a missing poison operation, a scrub or the counters choosing between
-two fills, log entries by set, way and macro, a log entry choosing between
-two fills, an uncorrectable tag error
+poisons its way and a sibling refill without its poison, a sibling that leaves
+the way before the poison operation and is left out of it, a partial write in
+place that keeps the poison, a full-line write that clears it, uncorrectable
+and corrected tag faults, a tag error with no fault, a counter write, a flip of
+unknown place found by a read and its scrubs, a missing poison operation, a
+sibling of unknown fault place that leaves the way before the poison operation,
+a scrub or the counters choosing between two fills, log entries by set, way and
+macro, a log entry choosing between two fills, an uncorrectable tag error
 reported twice before its scrub, a corrected tag error resolved by its scrub,
-and an MSHR of an empty mask joined while its read is
-out, joined or replaced by ``join`` after its read, taking either outcome in a
-log without ``join``, and one whose read failed.
+and an MSHR of an empty mask joined while its read is out, joined or replaced
+by ``join`` after its read, taking either outcome in a log without ``join``,
+and one whose read failed.
 
 Compressed placement
 --------------------

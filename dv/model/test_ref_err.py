@@ -244,6 +244,19 @@ class InjectionCase(LogCase):
         self.replay(text + internal(70, "poison", SB_A + 1, 0) + errcnt(100, 0, 1))
         self.mismatch(text + internal(70, "poison", SB_A, 0), "no error found there owes")
 
+    def test_sibling_leaves_before_the_poison(self):
+        # line 1 leaves the way between the failing read of line 0 and its poison operation
+        text = (write(10, SB_A, "miss", small_line(0x11)) + inject(15, "data", 2) +
+                fill(20, SB_A, 0, 2, 0) + write(30, SB_A + 1, "miss", small_line(0x22)) +
+                fill(40, SB_A + 1, 0, 2, 1) + read(60, SB_A, "hit", 0, 2, 0) +
+                write(65, SB_A + 1, "hit", small_line(0x44), 0xF, 0, 2, 1, 1) +
+                internal(70, "poison", SB_A, 0) + fill(80, SB_A + 1, 0, 2, 1, poison=0))
+        model = self.replay(text + errcnt(100, 0, 1))
+        self.assertEqual(model.stats["injections_located"], 1)
+        self.assertIn((0, SB_A), model.errors.poisoned)
+        self.assertNotIn((0, SB_A + 1), model.errors.poisoned)
+        self.assertEqual(model.errors.awaiting, {})
+
     def test_uncorrectable_tag(self):
         text = one_wide_line() + inject(25, "tag", 2)
         reports = (read(40, SB_B, "tag_error", inval=0x1) +
