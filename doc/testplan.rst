@@ -525,10 +525,10 @@ none of them.
        extraction found. It does not check the order of log entries, the
        entries lost to ``OVERFLOW``, ``IRQ_STATUS`` or ``irq``. The testbench
        does not see the banks' queues and reports instead the share of port
-       cycles in which the block held off an AR or AW (``MEASURE``). The
-       simulator's run fails at its first counter check and is listed in
-       ``KNOWN_FAIL`` (see Known issues in the README). The Verilator form,
-       whose random sequence differs, passes
+       cycles in which the block held off an AR or AW (``MEASURE``). In the
+       simulator's run at seed 6 (``make test-top_err_load``) the model
+       locates 15 of the 16 injections and meets no fill of a poisoned line,
+       so the poison of refills is not checked by this test
    * - ``top_err_inv_range``, ``top_err_inv_set_way``
      - range and set-and-way invalidates of dirty lines while four ports read
        and write their scope. Reads of the scope open at the start or issued

@@ -2,9 +2,6 @@ ERR_TESTS := top_err_random_1 top_err_random_2 top_err_random_3 top_err_inv_rang
 
 TESTS += $(ERR_TESTS)
 
-# a request that meets an uncorrectable tag error after the first report and before its scrub is not counted in ERR_UNCORRECTABLE (README, known issues)
-KNOWN_FAIL += top_err_load
-
 
 .PHONY: $(addprefix test-,$(ERR_TESTS))
 
