@@ -528,7 +528,9 @@ none of them.
        cycles in which the block held off an AR or AW (``MEASURE``). In the
        simulator's run at seed 6 (``make test-top_err_load``) the model
        locates 15 of the 16 injections and meets no fill of a poisoned line,
-       so the poison of refills is not checked by this test
+       so the poison of refills is not checked by this test. The Verilator
+       form, whose random sequence differs, passes and locates 12 of the 16
+       (``make test-top_err_load_verilator VERILATOR_SCOPE=all``)
    * - ``top_err_inv_range``, ``top_err_inv_set_way``
      - range and set-and-way invalidates of dirty lines while four ports read
        and write their scope. Reads of the scope open at the start or issued
