@@ -7,8 +7,8 @@ in it, working concrete cases through it. A second review of the plan followed,
 and a third review of the changed internal operation queues, admission payload,
 tag write queues, data macro registers, RAM sleep and error rules gave the rows
 from V1. The bounded power-down drain was reviewed in the same way and gave the
-rows from V12, of which V12 is the fault that the change removes. Row T1 comes
-from a test that failed in Verilator.
+rows from V12, of which V12 is the fault that the change removes. Rows T1 and
+T2 come from tests that failed.
 Each finding that held is below, with the case that fails, its severity, the fix
 or the reason for none, and the test or run that covers it. Test names are make
 targets (``make test-NAME``).
@@ -381,3 +381,13 @@ targets (``make test-NAME``).
        start, the data memory held at the start. The RTL is unchanged.
      - ``top_mnt_load_replay`` in both simulators and
        ``top_mnt_load_verilator``
+   * - T2
+     - Under four-port load, a request meets an uncorrectable tag error after
+       the first report of its set and before the set's scrub. It answers
+       SLVERR, but the error is neither logged nor counted, because the bank
+       reported a tag error once per set until the scrub had passed.
+     - medium
+     - Only the scrub stays one per set. Every operation that meets an
+       uncorrectable tag error reports it, as the interface requires.
+     - ``top_err_load``, which counted 14 uncorrectable errors against the
+       model's 17 before the fix
