@@ -246,7 +246,7 @@ answered in order (7, 8). `make formal` fails when a cover is not reached.
 | Netlist checks at the reduced size only | `make gate-synth` and `make gate` were run on this release's RTL before its last bank-error change: the netlist of the whole block at 2 sets, 4 ways and 2 MSHRs (1,795,896 cells) leaves reset from unknown state with every control output known (`make gate-reset`, which once found `s_axi_rresp` and `s_axi_rlast` unknown and now passes), and passes `top_smoke` (`make gate-smoke`). The smoke test leaves out the test groups, and the reference model does not run on the netlist. |
 | Formal proofs bounded or undecided | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16, which reaches the first three fills and the decision of a fill that evicts a dirty line, but not a third line placed in one way. Plain k-induction of them fails without helper invariants, which have not been written. The tag proof starts its reset sweep without the RAM wake-up wait. Property 5 is bounded at depth 8, and the response bound is undecided within 180 s (`FORMAL_KNOWN`, `port_bound`), with a bank stub that answers faster than a bank. The write-back wrapper's own wait limit of 24 cycles fails in step 26 when a compressed victim waits behind another for the one decompressor (`FORMAL_KNOWN`, `wb_bound`). Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. `a_response_bound` never fired its timing conditions in `top_smoke`. On a heavily loaded machine the port proof can reach its time limit. |
 | Coverage in CI measured from the CI runs | `make coverage` in CI merges the Verilator runs of `make test`: every unit test and eight top-level tests. On that set it measured 96.0% of lines and 93.4% of branches, and 57 of 133 cover bins were hit, because the compression, maintenance and predictor tests run in Verilator only with `VERILATOR_SCOPE=all`. That scope needs six Verilator builds of about 40 minutes each at two jobs and has not run to its end. From 30 top-level and 10 unit runs it measured 99.6% of lines and 98.8% of branches and 116 of 133 bins (`doc/verification.rst`, Coverage). Branches are counted once per line and arm kind. |
-| Verilator forms | Of the 89 top-level forms, CI runs eight. The 12 maintenance forms (`top_mnt_load` and `top_mnt_load_replay` among them), the poison race forms, `top_poison_older`, `top_pwr_traffic` and the three miss-bandwidth forms were also run on this design and pass. A failure seen in one simulator can be carried to the other with `+record` and `+replay` (`doc/verification.rst`, Recorded sequences). |
+| Verilator forms | Of the 105 top-level forms, CI runs eight. The 12 maintenance forms (`top_mnt_load` and `top_mnt_load_replay` among them), the poison race forms, `top_poison_older`, `top_pwr_traffic` and the three miss-bandwidth forms were also run on this design and pass. A failure seen in one simulator can be carried to the other with `+record` and `+replay` (`doc/verification.rst`, Recorded sequences). |
 | Maintenance throughput | A bank takes at most one maintenance operation every three cycles, and a range clean that may need another pass holds the bank's operation register for the whole pass, so a range command costs about 8 cycles per superblock per bank. No make target measures it. |
 | Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible. Poison and scrub operations outrank it, an operation short of victim-buffer credits or queue room waits, and `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
 | Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. An invalidate with traffic to its scope (`top_err_inv_range`, `top_err_inv_set_way`) is checked by settling the scope from reads after completion and comparing with the reference model, and the reads made while it runs are checked only against every value their bytes have held. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
