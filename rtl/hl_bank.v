@@ -674,8 +674,8 @@ module hl_bank #(
   assign dop_valid = dq_ready && (!dopq_empty || tag_dop_valid);
 
   // way power drain
-  // The first drain cycle counts every data operation from the tag pipeline's cycle 5 to s3 of
-  // the data array. They leave s3 in order, so the count reaches zero when the last of them has.
+  // The first drain cycle counts every data operation from the tag pipeline's cycle 5 to s4 of
+  // the data array. They leave s4 in order, so the count reaches zero when the last of them has.
   reg drain_started_reg;
   reg [OLDER_W-1:0] older_dops_reg;
   wire [OLDER_W-1:0] dop_flight = {{(OLDER_W - 4) {1'b0}}, dop_backlog} +
