@@ -1741,9 +1741,11 @@ nothing after it.
 * ``wb_bound``, 27 cycles: the wait limit can fail in step 26 at the
   earliest.
 * ``port_bound``, 28 cycles: a burst accepted in cycle 1 and answered late
-  would fail in cycle 26. The solver finishes cycle 25 in seconds and does
-  not finish cycle 26 within the 180 s limit, so the job reports undecided
-  and the bound is not shown. With bursts of differing AxQOS, limits of 10,
+  would fail in cycle 26. Before the response crossbar handed the ports their
+  read entry decoded, the solver finished cycle 25 in seconds and not cycle 26
+  within the 180 s limit, so the job reported undecided. On the present design
+  it reaches cycle 26 in under a minute and finds a counterexample there, which
+  has not been analysed, so the bound is not shown. With bursts of differing AxQOS, limits of 10,
   15, 16 and 18 cycles gave counterexamples. With AxQOS 0 a limit of 18
   cycles was also left undecided.
 

@@ -224,7 +224,7 @@ and cuts in `doc/verification.rst`, Formal proofs):
 | A dirty line leaves through exactly one write-back | `hl_wb` | proved (k-induction, eight helper invariants) |
 | No two MSHRs own one line | `hl_mshr` | proved (k-induction) |
 | Every request answered once and in order per ID | `hl_port` with a bank stub | bounded, depth 8 |
-| Every request answered within the stated bound | `hl_port` with a bank stub | undecided (known issue) |
+| Every request answered within the stated bound | `hl_port` with a bank stub | fails in step 26 (known issue) |
 
 Cover statements show that the bounded jobs reach what their properties are
 about: a placed fill (step 13), a fill that evicts a dirty line (16), three
@@ -244,7 +244,7 @@ answered in order (7, 8). `make formal` fails when a cover is not reached.
 | Timing misses the clock by 141 ps in the synthesis tool's estimate (`make synth`) | The third attempt split the data arrays' stage 2, gave the ports the read entry decoded and registered the admission holds one cycle ahead from each port queue's head, second entry and entering line. The estimate went from -222 to -141 ps and the netlist report before buffering from -744 to -682 ps (both from `make synth`, worst paths under Measured results). The new worst paths are the admission choice into the ports' shifting request queues, which the registered holds brought in, and the write-back unit's decompressor-busy register into its issue registers. The reservation counts are still formed in the admission cycle (Admission counts formed in their cycle). Earlier worst paths were removed in the RTL: the fill buffer's offer, the APB address into the error counters, the admission choice into the predictor's sample-place counter, the write data through the admission choice, the data arrays' stage 2 and the crossbar's index compare. |
 | Layout covers units, not the block | `hl_repl` does not route (about 2,400 router violations after six iterations). `hl_mshr` is over 40,000 cells at every size tried, so only its fill buffer and target table are laid out. The bank's admission logic and queues and `hl_top` are not laid out, so paths between units are timed only against each unit's port delays. `hl_wb` is 45,153 cells at its reduced size. Seven units pass the equivalence check only with the unknown constants of their RTL left free. The minimum input delay of 0 in the constraints counts against the whole clock tree, and `hl_xbar_rsp` and `hl_wb` need a second hold repair. |
 | Netlist checks at the reduced size only | `make gate-synth` and `make gate` were run on this release's RTL before its last bank-error change: the netlist of the whole block at 2 sets, 4 ways and 2 MSHRs (1,795,896 cells) leaves reset from unknown state with every control output known (`make gate-reset`, which once found `s_axi_rresp` and `s_axi_rlast` unknown and now passes), and passes `top_smoke` (`make gate-smoke`). The smoke test leaves out the test groups, and the reference model does not run on the netlist. |
-| Formal proofs bounded or undecided | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16, which reaches the first three fills and the decision of a fill that evicts a dirty line, but not a third line placed in one way. Plain k-induction of them fails without helper invariants, which have not been written. The tag proof starts its reset sweep without the RAM wake-up wait. Property 5 is bounded at depth 8, and the response bound is undecided within 180 s (`FORMAL_KNOWN`, `port_bound`), with a bank stub that answers faster than a bank. The write-back wrapper's own wait limit of 24 cycles fails in step 26 when a compressed victim waits behind another for the one decompressor (`FORMAL_KNOWN`, `wb_bound`). Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. `a_response_bound` never fired its timing conditions in `top_smoke`. On a heavily loaded machine the port proof can reach its time limit. |
+| Formal proofs bounded or undecided | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16, which reaches the first three fills and the decision of a fill that evicts a dirty line, but not a third line placed in one way. Plain k-induction of them fails without helper invariants, which have not been written. The tag proof starts its reset sweep without the RAM wake-up wait. Property 5 is bounded at depth 8. The response bound (`FORMAL_KNOWN`, `port_bound`), which was undecided within 180 s before, now fails with a counterexample in step 26 that has not been analysed, and its bank stub answers faster than a bank. The write-back wrapper's own wait limit of 24 cycles fails in step 26 when a compressed victim waits behind another for the one decompressor (`FORMAL_KNOWN`, `wb_bound`). Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. `a_response_bound` never fired its timing conditions in `top_smoke`. On a heavily loaded machine the port proof can reach its time limit. |
 | Coverage in CI measured from the CI runs | `make coverage` in CI merges the Verilator runs of `make test`: every unit test and eight top-level tests. On that set it measured 96.0% of lines and 93.4% of branches, and 57 of 133 cover bins were hit, because the compression, maintenance and predictor tests run in Verilator only with `VERILATOR_SCOPE=all`. That scope needs six Verilator builds of about 40 minutes each at two jobs and has not run to its end. From 30 top-level and 10 unit runs it measured 99.6% of lines and 98.8% of branches and 116 of 133 bins (`doc/verification.rst`, Coverage). Branches are counted once per line and arm kind. |
 | Verilator forms | Of the 105 top-level forms, CI runs eight. The 12 maintenance forms (`top_mnt_load` and `top_mnt_load_replay` among them), the poison race forms, `top_poison_older`, `top_pwr_traffic` and the three miss-bandwidth forms were also run on this design and pass. A failure seen in one simulator can be carried to the other with `+record` and `+replay` (`doc/verification.rst`, Recorded sequences). |
 | Maintenance throughput | A bank takes at most one maintenance operation every three cycles, and a range clean that may need another pass holds the bank's operation register for the whole pass, so a range command costs about 8 cycles per superblock per bank. No make target measures it. |
