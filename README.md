@@ -267,6 +267,7 @@ answered in order (7, 8). `make formal` fails when a cover is not reached.
 | Poison in the reference model | A poison record poisons every line of its set and way that waits for it. A line placed by a fill between two failing reads of one way and extracted between their two poison records would wrongly be expected to refill poisoned. No test makes that case. |
 | `top_pwr_drain_backlog` does not measure its backlog | The test loads bank 0 from four ports while ways power down, but it does not check that a read is waiting in bank 0's data path when a sweep completes, so a run without such a backlog would pass unnoticed. `top_pwr_traffic` does measure it. |
 | Recorded sequences | A `+replay` of a recorded sequence repeats the cycles of the recording only with every channel always ready and without memory errors, as `top_mnt_load` runs. |
+| CI time | `.ci/run` on a clean clone with an empty HOME, limited to two cores (`taskset -c 0,1`) on an otherwise nearly idle machine, passed in 38 min 50 s (126 passed, 0 failed; coverage 96.0% of lines and 93.4% of branches; planted faults 47 killed, 11 proven, 1 waived, 1 listed survivor), against the aim of half an hour on eight cores and the limit of an hour on two. It was not measured on eight cores. The run was made before the last commits, which change comments and documents only. |
 | Test run times | Several maintenance and error tests take 60 to 300 s of CPU each, above the aim of about a minute per test. The longest runs are in `make test-long` (`LONG_TESTS`), outside CI: `top_err_random_2` and `_3`, `top_err_inv_range`, `top_pwr_drain_backlog`, further seeds of the random runs, `top_fill_rate`, two miss-bandwidth runs and two workload short forms. CI keeps one fixed-seed random run of every feature. |
 | Unit sizes | `hl_bank` is 915 lines and `hl_tag` 788, almost all declarations and named connections of their sub-units, and `hl_tag_decide`, `hl_wb` and `hl_data` are 588, 547 and 551 lines of logic without comments, blank lines and port lists. |
 | Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
