@@ -2933,17 +2933,15 @@ took 77 s of CPU against 150 s).
 
 Every run writes its wall and CPU seconds to ``build/tests/NAME.time``, and
 ``make test`` prints their sums. On the test set before this split, measured on
-a heavily loaded machine, the runs
-took 6,985 s of CPU, of which the top-level Verilator build was about 660 s,
-the 13 unit Verilator forms 1,188 s and the error injection runs about 800 s.
-``make mutants`` took 1,031 s of CPU and ``make formal`` 294 s there, where load
-inflates CPU time. ``.ci/run`` limited to two
-cores on a nearly idle machine passed in 38 min 50 s with 4,378 s of CPU, of
-which ``make test`` took 2,378 s. ``make
-coverage`` only merges the data of the Verilator runs of ``make test`` and
-reports, in under a minute. With every top-level test in Verilator
-(``VERILATOR_SCOPE=all``), six builds of about 20 minutes of CPU each would be
-added, which does not fit the CI time.
+a heavily loaded machine, the runs took 6,985 s of CPU, of which the top-level
+Verilator build was about 660 s, the 13 unit Verilator forms 1,188 s and the
+error injection runs about 800 s. ``make mutants`` took 1,031 s of CPU and
+``make formal`` 294 s there, where load inflates CPU time. ``.ci/run`` limited
+to two cores on a nearly idle machine passed in 38 min 50 s with 4,378 s of
+CPU, of which ``make test`` took 2,378 s. ``make coverage`` only merges the
+data of the Verilator runs of ``make test`` and reports, in under a minute.
+With every top-level test in Verilator (``VERILATOR_SCOPE=all``), six builds of
+about 20 minutes of CPU each would be added, which does not fit the CI time.
 
 Layout
 ======
