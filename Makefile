@@ -64,7 +64,7 @@ $(addprefix $(RESULTS)/,$(addsuffix .result,$(TOP_VERILATOR_TESTS))): | top-veri
 LONG_TESTS := top_err_random_2 top_err_random_3 top_err_inv_range top_pwr_drain_backlog \
 	top_random_2 top_random_3 top_random_4 top_stress_2 top_cmp_random_2 top_mnt_use_case_2 \
 	top_fill_rate top_miss_bw_32 top_miss_bw_dirty work_incompressible_short work_buffers_short
-FIRST_TESTS := $(TOP_VERILATOR_TESTS) top_err_random_1 top_err_load top_err_inv_range top_err_inv_set_way \
+FIRST_TESTS := $(TOP_VERILATOR_TESTS) top_err_random_1 top_err_load top_err_inv_set_way \
 	csr_unit_verilator tag_unit_verilator miss_unit_verilator top_backpressure
 TEST_SET ?= ci
 TEST_SELECTED = $(if $(filter all,$(TEST_SET)),$(TESTS),$(if $(filter long,$(TEST_SET)), \
@@ -127,7 +127,7 @@ test:
 	summary="$$passed passed, $$failed failed"; \
 	[ $$known -gt 0 ] && summary="$$summary, $$known known issues"; \
 	echo "$$summary"; \
-	cat $(RESULTS)/*.time 2>/dev/null | awk '{ wall += $$1; cpu += $$2 + $$3 } \
+	cat $(RESULTS)/*.time 2>/dev/null | awk 'NF == 3 && $$1 ~ /^[0-9.]+$$/ { wall += $$1; cpu += $$2 + $$3 } \
 		END { printf "test time: %d s of simulation and build wall time, %d s of CPU\n", wall, cpu }'; \
 	[ $$failed -eq 0 ]
 
