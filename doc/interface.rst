@@ -336,8 +336,11 @@ cycle in which both could go, whatever the two AxQOS values, so each line of a
 burst waits behind at most ``QOS_WAIT_LIMIT`` lines of the other direction.
 ``QOS_WAIT_LIMIT`` must be at least 1. At each bank the four ports compete by the AxQOS of
 their oldest waiting line request, round robin among equal values. A port that
-has waited ``QOS_WAIT_LIMIT`` cycles at a bank is served ahead of every QoS
-value. Maintenance and internal operations of the bank are served ahead of
+has waited ``QOS_WAIT_LIMIT`` cycles at a bank is promoted. Promoted ports are
+served ahead of every port that is not, round robin among themselves whatever
+their AxQOS, so a promoted port that can be admitted in consecutive cycles is
+admitted after at most three admissions of other ports. A port's wait count
+clears when its request is admitted or while it has none. Maintenance and internal operations of the bank are served ahead of
 port requests, with one admission slot in eight guaranteed to maintenance
 except while poison and scrub operations take those slots (Maintenance
 commands gives the bound).

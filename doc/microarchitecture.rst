@@ -495,7 +495,11 @@ Admission
 The operation way serves its sources in this order: poison and scrub
 operations, fills of sampled sets, maintenance operations, and port requests
 by AxQOS with round robin among equals and promotion after
-``QOS_WAIT_LIMIT`` cycles. The fill way takes every other fill as Fill way
+``QOS_WAIT_LIMIT`` cycles. A port's priority is its promotion bit above its
+AxQOS, and the AxQOS field of a promoted port reads as 0, so promoted ports tie
+and share the round robin. Ranking promoted ports by AxQOS would let ports of
+higher AxQOS, promoted again between the sparse admissions of a bank whose
+MSHRs are full, pass a promoted port of lower AxQOS without limit. The fill way takes every other fill as Fill way
 describes. A maintenance operation waits while the fill way admits, and an
 urgent one stops both ways' fills. An operation is
 admitted only when it can reserve every place it may fill, as listed below.
