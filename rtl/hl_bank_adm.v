@@ -333,11 +333,23 @@ module hl_bank_adm #(
   end
 
   assign eligible = req_valid & ~port_held;
+
+  // promoted ports tie, so that the round robin alone orders them
+  reg [`HL_NUM_PORTS-1:0] promoted;
+  integer q;
+  always @* begin
+    for (q = 0; q < `HL_NUM_PORTS; q = q + 1) begin
+      promoted[q] = wait_reg[q] == WAIT_LIMIT;
+    end
+  end
+
   integer p;
   always @* begin
     top_prio = {PRIO_W{1'b0}};
     for (p = 0; p < `HL_NUM_PORTS; p = p + 1) begin
-      prio[p*PRIO_W+:PRIO_W] = {wait_reg[p] == WAIT_LIMIT, req_qos[p*`HL_QOS_W+:`HL_QOS_W]};
+      prio[p*PRIO_W+:PRIO_W] = {
+        promoted[p], req_qos[p*`HL_QOS_W+:`HL_QOS_W] & {`HL_QOS_W{!promoted[p]}}
+      };
       if (eligible[p] && prio[p*PRIO_W+:PRIO_W] > top_prio) begin
         top_prio = prio[p*PRIO_W+:PRIO_W];
       end
