@@ -48,6 +48,7 @@ module hl_bank_chk #(
     input logic wbq_credit,
     input logic [`HL_NUM_PORTS-1:0] eligible,
     input logic [(`HL_QOS_W+1)*`HL_NUM_PORTS-1:0] prio,
+    input logic [`HL_NUM_PORTS-1:0] port_top,
     input logic maint_go,
     input logic [`HL_NUM_PORTS-1:0] maint_hold,
     input logic [`HL_NUM_PORTS-1:0] probe_hit,
@@ -79,6 +80,37 @@ module hl_bank_chk #(
 
   a_qos_order :
   assert property (@(posedge clk) disable iff (!rst_n) qos_order);
+
+  // promoted ports tie whatever their AxQOS, and a promoted port among the candidates is
+  // passed by at most three grants before its own
+  localparam int PRIO_W = `HL_QOS_W + 1;
+  localparam logic [PRIO_W-1:0] PROMOTED_PRIO = {1'b1, {`HL_QOS_W{1'b0}}};
+  logic [`HL_NUM_PORTS-1:0] promoted;
+  logic [1:0] passed_reg[`HL_NUM_PORTS];
+  logic [`HL_NUM_PORTS-1:0] passed_over;
+  always_comb begin
+    for (int p = 0; p < `HL_NUM_PORTS; p++) begin
+      promoted[p] = prio[p*PRIO_W+PRIO_W-1];
+      passed_over[p] = port_top[p] && promoted[p] && |req_ready && !req_ready[p];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < `HL_NUM_PORTS; p++) begin
+      if (!rst_n || !promoted[p] || req_ready[p] || |req_ready && !port_top[p]) passed_reg[p] <= '0;
+      else if (passed_over[p]) passed_reg[p] <= passed_reg[p] + 1'b1;
+    end
+  end
+
+  for (genvar p = 0; p < `HL_NUM_PORTS; p++) begin : g_promoted
+    a_promoted_tie :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        promoted[p] |-> prio[p*PRIO_W+:PRIO_W] == PROMOTED_PRIO);
+
+    a_promoted_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        passed_over[p] |-> passed_reg[p] != 2'd3);
+  end
 
   // one operation per cycle from one source
   a_one_source :
@@ -256,6 +288,7 @@ bind hl_bank hl_bank_chk #(
     .wbq_credit(wbq_credit),
     .eligible(eligible),
     .prio(prio),
+    .port_top(u_adm.top),
     .maint_go(maint_go),
     .maint_hold(maint_hold),
     .probe_hit(probe_hit),
