@@ -1879,6 +1879,116 @@ task automatic test_qos();
          ));
 endtask
 
+// Misses of three QoS 15 ports keep bank 0's MSHRs full, so the bank admits a port request
+// only when an MSHR frees and every waiting port is promoted between two admissions. A QoS 0
+// port must still be admitted within three admissions of the others.
+localparam int QOS_MISS_LATENCY = 150;
+localparam int QOS_MISS_READS = 12;
+localparam int QOS_MISS_BOUND = QOS_WAIT_LIMIT + 5 * (QOS_MISS_LATENCY + 64) + HIT_LATENCY_LIMIT;
+
+task automatic qos_miss_stream(int port, ref bit stop);
+  txn t;
+  for (int i = 0; !stop; i++) begin
+    t = read_burst(port, 8'(i % 4), line_at(0, i % 16, 3000 + 1000 * port + i / 16), 0, 5,
+                   BURST_INCR);
+    t.qos = 4'd15;
+    wait_queue(port, 4);
+  end
+endtask
+
+task automatic test_qos_promoted();
+  txn t;
+  longint worst;
+  int late;
+  bit stop;
+  start();
+  mem_cfg[0].latency = QOS_MISS_LATENCY;
+  mem_cfg[1].latency = QOS_MISS_LATENCY;
+  stop  = 0;
+  worst = 0;
+  late  = 0;
+  fork
+    qos_miss_stream(1, stop);
+    qos_miss_stream(2, stop);
+    qos_miss_stream(3, stop);
+    begin
+      tick(400);
+      for (int i = 0; i < QOS_MISS_READS; i++) begin
+        t = read_burst(0, 8'h5, line_at(0, (i * 5) % 16, 2000 + i), 0, 5, BURST_INCR);
+        t.qos = 4'd0;
+        for (int c = 0; c < 8 * QOS_MISS_BOUND && !t.done; c++) tick(1);
+        if (!t.done) begin
+          late++;
+          worst = 8 * QOS_MISS_BOUND;
+          break;
+        end
+        if (t.first_time - t.issue_time > worst) worst = t.first_time - t.issue_time;
+        if (t.first_time - t.issue_time > QOS_MISS_BOUND) late++;
+      end
+      stop = 1;
+    end
+  join
+  wait_idle();
+  $display("MEASURE qos_promoted_read_cycles %0d bound %0d (%0d reads)", worst, QOS_MISS_BOUND,
+           QOS_MISS_READS);
+  if (late > 0)
+    fail($sformatf(
+         "%0d of %0d QoS 0 misses under three QoS 15 miss streams took longer than %0d cycles, worst %0d",
+         late,
+         QOS_MISS_READS,
+         QOS_MISS_BOUND,
+         worst
+         ));
+endtask
+
+// Two ports reading resident lines of one set in every cycle must not hold the fill of another
+// port's miss to that set without limit.
+localparam int SET_STREAM_CYCLES = 20000;
+localparam int SET_STREAM_BOUND = 2000;
+
+task automatic set_stream(int port, ref bit stop, ref int issued);
+  txn t;
+  for (int i = 0; !stop; i++) begin
+    t = read_burst(port, 8'(i % 8), line_at(0, 5, 4000 + i % 3) + 40'(32 * (i % 2)), 0, 5,
+                   BURST_INCR);
+    issued++;
+    wait_queue(port, 4);
+  end
+endtask
+
+task automatic test_set_stream_fill();
+  txn miss;
+  longint took;
+  int issued = 0;
+  int window_start;
+  int window_reads;
+  bit stop;
+  start();
+  for (int w = 0; w < 3; w++) read_line_sync(1, line_at(0, 5, 4000 + w));
+  port_cfg[1].max_reads = 32;
+  port_cfg[2].max_reads = 32;
+  stop = 0;
+  fork
+    set_stream(1, stop, issued);
+    set_stream(2, stop, issued);
+    begin
+      tick(300);
+      miss = read_burst(0, 8'h2, line_at(0, 5, 4100), 0, 5, BURST_INCR);
+      window_start = issued;
+      for (int c = 0; c < SET_STREAM_CYCLES && !miss.done; c++) tick(1);
+      window_reads = issued - window_start;
+      stop = 1;
+    end
+  join
+  wait_idle();
+  took = miss.first_time - miss.issue_time;
+  $display("MEASURE set_stream_miss_cycles %0d bound %0d, %0d stream reads issued meanwhile", took,
+           SET_STREAM_BOUND, window_reads);
+  if (took > SET_STREAM_BOUND)
+    fail($sformatf("a miss under a stream of hits to its set took %0d cycles, bound %0d", took,
+                   SET_STREAM_BOUND));
+endtask
+
 // A QoS 15 stream of single-beat reads can take the splitter in every cycle, because each
 // read frees its reorder-buffer line after one beat. QoS 0 writes on the same port must still
 // be placed within the splitter's wait limit per line.
@@ -2065,6 +2175,8 @@ endtask
 `HL_TB_TEST("noalloc-hazard", test_noalloc_hazard())
 `HL_TB_TEST("qos", test_qos())
 `HL_TB_TEST("qos-split", test_qos_split())
+`HL_TB_TEST("qos-promoted", test_qos_promoted())
+`HL_TB_TEST("set-stream-fill", test_set_stream_fill())
 `HL_TB_TEST("poison-macro", test_poison_macro())
 `HL_TB_TEST("poison-stream", test_poison_stream())
 `HL_TB_TEST("poison-younger", test_poison_younger())
