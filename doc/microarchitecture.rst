@@ -366,8 +366,9 @@ holds and the counts. When it admits, the port requests whose set lies in the
 fill's half are not granted in that cycle, and a port request of the other
 half needs room in the counts for itself and the fill. The mask and the
 choice of count are applied where the fill choice entered the port grant
-before, after the AxQOS maximum, so a port of the other half wins only when it
-has the highest priority among the eligible heads. The port choice therefore
+before, after the priority maximum (promotion bit above AxQOS), so a port of
+the other half wins only when it has the highest priority among the eligible
+heads, and the round robin moves only on a grant. The port choice therefore
 takes the fill choice at the same point as with one way.
 
 A fill that is held by the counts alone gives way to port requests for seven
@@ -495,11 +496,12 @@ Admission
 The operation way serves its sources in this order: poison and scrub
 operations, fills of sampled sets, maintenance operations, and port requests
 by AxQOS with round robin among equals and promotion after
-``QOS_WAIT_LIMIT`` cycles. A port's priority is its promotion bit above its
-AxQOS, and the AxQOS field of a promoted port reads as 0, so promoted ports tie
-and share the round robin. Ranking promoted ports by AxQOS would let ports of
-higher AxQOS, promoted again between the sparse admissions of a bank whose
-MSHRs are full, pass a promoted port of lower AxQOS without limit. The fill way takes every other fill as Fill way
+``QOS_WAIT_LIMIT`` cycles. Each port's wait count (``wait_reg``) counts every
+cycle in which the port has a request that is not granted, held cycles
+included, saturates at ``QOS_WAIT_LIMIT`` and promotes the port in the cycle
+after it reaches it. A port's priority is its promotion bit above its AxQOS,
+and the AxQOS field of a promoted port reads as 0, so promoted ports tie and
+share the one round-robin pointer of the port grant. The fill way takes every other fill as Fill way
 describes. A maintenance operation waits while the fill way admits, and an
 urgent one stops both ways' fills. An operation is
 admitted only when it can reserve every place it may fill, as listed below.
