@@ -498,8 +498,9 @@ operations, fills of sampled sets, maintenance operations, and port requests
 by AxQOS with round robin among equals and promotion after
 ``QOS_WAIT_LIMIT`` cycles. Each port's wait count (``wait_reg``) counts every
 cycle in which the port has a request that is not granted, held cycles
-included, saturates at ``QOS_WAIT_LIMIT`` and promotes the port in the cycle
-after it reaches it. A port's priority is its promotion bit above its AxQOS,
+included, clears on a grant or while the port has no request, and saturates
+at ``QOS_WAIT_LIMIT``. The port is promoted while its count equals
+``QOS_WAIT_LIMIT``. A port's priority is its promotion bit above its AxQOS,
 and the AxQOS field of a promoted port reads as 0, so promoted ports tie and
 share the one round-robin pointer of the port grant. The fill way takes every other fill as Fill way
 describes. A maintenance operation waits while the fill way admits, and an
