@@ -11,7 +11,8 @@ rows from V12, of which V12 is the fault that the change removes. The fill way o
 the tag pipeline was reviewed in the same way and gave the rows from F1, and the
 shorter MSHR life (an MSHR freed at the move of its line into the fill buffer,
 reads issued from the MSHR stage, registered write-back picks) gave the rows
-from M1. Rows T1 to T5 come from tests that failed.
+from M1. The order of promoted ports at a bank gave the rows from P1. Rows T1
+to T5 come from tests that failed.
 Each finding that held is below, with the case that fails, its severity, the fix
 or the reason for none, and the test or run that covers it. Test names are make
 targets (``make test-NAME``).
@@ -632,3 +633,75 @@ targets (``make test-NAME``).
      - Stated in the microarchitecture. The bank's own wait limit bounds the
        effect.
      - No test measures it
+   * - P1
+     - Two ports read resident lines of one set so that the bank admits a hit
+       to that set in every cycle. A fill is never admitted in the cycle after
+       an operation on its set, and its give-way count covers only cycles in
+       which the counts hold it, so a fill of that set, and every fill behind
+       it in the offer register, can wait as long as the stream lasts.
+     - high
+     - No change in this release. Listed as a known issue.
+     - ``top_set_stream_fill`` measures a miss to the set under two such
+       streams, but its streams issued 59 reads in the miss's 85 cycles, so
+       the case of one hit to the set in every cycle was not made
+   * - P2
+     - The wait of a port request at its bank is bounded in admissions of
+       other ports, not in cycles. Poison, scrub, sampled fills, maintenance,
+       the fill-half mask, the sample-queue hold and the reservation counts
+       all take cycles first, so no figure for ``L`` follows.
+     - high
+     - Not resolved. The interface states the response bound in ``L`` and
+       says that no bound is stated for ``L`` (rows B1 and B2).
+     - None
+   * - P3
+     - The limit of three admissions of other ports holds only while the
+       promoted port can be admitted in consecutive cycles. Grants made while
+       it is held move the one round-robin pointer, and other ports can be
+       promoted again in the meantime, so a port held between its admissible
+       cycles can be passed again.
+     - medium
+     - The interface states the limit over consecutive admissible cycles and
+       the microarchitecture states the shared pointer. Serving promoted ports
+       in promotion order was not done.
+     - ``hl_bank_chk`` (``a_promoted_wait``) in every top-level test, and
+       ``top_qos_promoted``: a QoS 0 miss under three QoS 15 miss streams at
+       2 MSHRs took 5,092 cycles with promoted ports ranked by AxQOS and 332
+       with the tie, against a test limit of 1,116
+   * - P4
+     - The wait count was not defined: which cycles count, when promotion
+       takes effect, and its reset.
+     - medium
+     - The microarchitecture (Admission) defines ``wait_reg``: every cycle
+       with a request not granted counts, held cycles included, a grant or no
+       request clears it, and the port is promoted while it equals
+       ``QOS_WAIT_LIMIT``.
+     - ``hl_bank_chk`` (``a_promoted_tie``, ``a_qos_order``)
+   * - P5
+     - In a bank whose MSHRs are full every port with a backlog passes the
+       limit, so the bank serves such ports round robin and AxQOS loses its
+       effect exactly under load. Before the change promoted ports kept their
+       AxQOS order, which starved the lower one.
+     - medium
+     - Kept. A larger ``QOS_WAIT_LIMIT`` keeps the AxQOS order for longer.
+       Per-AxQOS limits were not done. Listed as a known issue.
+     - No test measures the latency per AxQOS at saturation
+   * - P6
+     - The fill way text placed its mask after "the AxQOS maximum" and did
+       not say whether the pointer moves on a masked pick.
+     - low
+     - Reworded: the mask comes after the priority maximum, and the pointer
+       moves only on a grant.
+     - None
+   * - P7
+     - "Promoted" names the splitter's placement, the bank's state and a
+       replacement action, and one parameter sets a count of lost turns at
+       the splitter and a count of cycles at a bank.
+     - low
+     - Not changed. One parameter keeps the two limits of a port together.
+     - None
+   * - P8
+     - The rule was stated in the interface and again, with its history, in
+       the microarchitecture.
+     - low
+     - The microarchitecture keeps the implementation only.
+     - None
