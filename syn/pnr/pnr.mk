@@ -2,7 +2,7 @@ PNR_DIR := $(BUILD)/pnr
 PNR_SETTINGS := syn/pnr
 PNR_CORES ?= 3
 PNR_UNITS := hl_pwr hl_xbar_rsp hl_cmp hl_dcmp hl_pred hl_repl hl_port hl_mshr_fb hl_mshr_tgt hl_csr \
-	hl_tag hl_data hl_wb hl_bank_iq hl_bank_mnt hl_bank_adm hl_bank_err
+	hl_tag hl_data hl_wb hl_bank_iq hl_bank_mnt hl_bank_adm hl_bank_err hl_bank_mpq hl_bank_rsp hl_mshr
 
 # unit settings: file list, parameter overrides, core utilization and placement density
 PNR_LIST_hl_pred := rtl/hl_pred.f
@@ -13,9 +13,16 @@ PNR_PARAMS_hl_mshr_fb := FILL_ENTRIES=2
 PNR_PARAMS_hl_tag := NUM_SETS=256 NUM_WAYS=4
 PNR_PARAMS_hl_data := NUM_SETS=256 NUM_WAYS=4
 PNR_PARAMS_hl_wb := VB_ENTRIES=8 NUM_MSHRS=2
+# A response queue of 4 still takes the four pushes of one cycle, and the decompressor has no size.
+PNR_PARAMS_hl_bank_rsp := RSPQ_DEPTH=4
+PNR_PARAMS_hl_mshr := NUM_MSHRS=2 FILL_ENTRIES=2 NUM_TARGETS=4
+# the bank's data-operation queue (DOP_W of hl_bank)
+PNR_PARAMS_hl_bank_mpq := WIDTH=677 DEPTH=8 PUSHES=1 HEAD_REG=1
 # low utilization, so that the core edge holds the port pins (4,182 and 4,773 bits)
 PNR_UTILIZATION_hl_xbar_rsp := 10
 PNR_UTILIZATION_hl_bank_adm := 10
+# 4,540 port bits, spaced as on hl_mshr_fb
+PNR_UTILIZATION_hl_mshr := 30
 # wider channels between macros, because with a 2 um halo the router left violations at the macro edges
 PNR_UTILIZATION_hl_pred := 30
 PNR_HALO_hl_pred := 5 5
@@ -39,6 +46,7 @@ PNR_HOLD_REPAIR_hl_wb := 1
 PNR_HOLD_REPAIR_hl_bank_adm := 1
 PNR_HOLD_REPAIR_hl_repl := 1
 PNR_HOLD_REPAIR_hl_port := 1
+PNR_HOLD_REPAIR_hl_mshr := 1
 # Hold buffers on its evict registers also delay the long paths that meet there, so the repair keeps
 # some setup slack in hand, and some hold slack for the routed wires.
 PNR_HOLD_MARGIN_hl_repl := 5
