@@ -3891,6 +3891,12 @@ the clock insertion delay against a minimum input delay of 0. For
 ``hl_xbar_rsp`` the second repair added 12,330 hold buffers. ``hl_bank_adm``
 registers the write data and masks of all four ports (2,304 input bits)
 straight from its inputs, and was given the repair from its first layout.
+``hl_mshr`` was given it for the same reason. At 2 MSHRs its data buffers are
+flops written straight from ``mq_wdata``, ``ext_data`` and ``mem_rsp_data``.
+In its layout the stock step stopped at its limit after 14,822 buffers, and
+the second repair then found 2,769 endpoints that missed hold and added
+10,434 buffers. ``hl_mshr`` also gets 30% utilization, so that its 4,540 port
+bits are spaced on the core edge as those of ``hl_mshr_fb`` are at 40%.
 
 The macros of ``hl_tag`` and ``hl_pred`` are moved after macro placement by
 ``syn/pnr/macro_pin_access.tcl``, by at most 72 nm along x, so that an M3
@@ -3989,7 +3995,10 @@ a shared eight-core machine whose load average stood at 50 to 90 throughout,
 so the times show that load as much as the unit. The first, failed layouts of
 ``hl_tag`` and ``hl_pred`` took 1,633 s and 956 s, and ``hl_repl`` took 599 s
 in a first run with the settings it had before. Wall time was not recorded for
-the layouts of a955182.
+the layouts of a955182. ``hl_bank_mpq``, ``hl_bank_rsp`` and ``hl_mshr`` were
+laid out from 2f75077, two at once at a lowered priority and a load average of
+10 to 75, ``hl_bank_rsp`` with ``PNR_CORES=1`` and the other two with
+``PNR_CORES=2``.
 
 .. list-table::
    :header-rows: 1
@@ -4264,6 +4273,51 @@ the layouts of a955182.
      - 918e5d9
      - 581 s
      - ``make pnr-hl_bank_err``
+   * - ``hl_bank_mpq``
+     - ``WIDTH=677 DEPTH=8 PUSHES=1 HEAD_REG=1``
+     - 21,371
+     - 31,111
+     - 0
+     - 4,022
+     - 448.2
+     - 81.3
+     - 802.9
+     - 26.5
+     - 0
+     - equivalent
+     - 2f75077
+     - 166 s
+     - ``make pnr-hl_bank_mpq``
+   * - ``hl_bank_rsp``
+     - ``RSPQ_DEPTH=4``
+     - 33,833
+     - 52,644
+     - 0
+     - 6,695
+     - 160.2
+     - 46.3
+     - 389.9
+     - 15.0
+     - 0
+     - equivalent
+     - 2f75077
+     - 1,006 s
+     - ``make pnr-hl_bank_rsp``
+   * - ``hl_mshr``
+     - ``NUM_MSHRS=2 FILL_ENTRIES=2 NUM_TARGETS=4``
+     - 62,045
+     - 97,156
+     - 0
+     - 11,803
+     - 155.5
+     - 72.7
+     - 389.0
+     - 25.3
+     - 0
+     - equivalent (x free)
+     - 2f75077
+     - 992 s
+     - ``make pnr-hl_mshr``
 
 ``hl_data`` is 40,410 cells at its reduced size, just above the 40,000
 guide (38,952 before its stage 2 was split).
@@ -4288,6 +4342,30 @@ shows.
 second ``hl_repl``. A smaller size was not tried. Its stock hold repair
 stopped at its buffer limit after 12,623 buffers, and the routed layout still
 meets hold at both corners, by +0.0006 ps.
+
+``hl_bank_mpq`` is laid out at the size of the bank's data-operation queue,
+677 bits wide (``DOP_W`` of ``hl_bank``), 8 entries deep, with one push and a
+registered head. The other queues of this module sit inside laid-out units.
+
+``hl_bank_rsp`` is laid out with its decompressor, at a response queue of 4
+entries, the fewest that take the four pushes of one cycle. The decompressor
+has no size parameter and is 22,946 cells alone, and the unit is 64,644 cells
+at full size. The flow places a block only as a macro with its own LEF and
+Liberty views, which are not made for ``hl_dcmp``, so the decompressor was not
+left out as a box.
+
+``hl_mshr`` is laid out whole at 2 MSHRs and 2 fill entries, the fewest that
+its parameters allow, and at 4 targets, the size of the formal job ``mshr``.
+It is 62,045 cells there (61,754 at 2 targets and 62,317 at 8), above the
+40,000 guide, and its fill buffer alone is 37,114. Its own logic was not moved
+into a unit of its own, because ``tb_miss.sv``, ``hl_mshr_prove.sv``, the bind
+of ``hl_mshr_chk``, the operation log and the planted fault M002 name its
+registers and wires, so such a split would change those tests. The
+``mem_rd_mshr`` output meets setup by 1,045.1 ps at ``WC`` in this layout,
+read with OpenSTA from the routed netlist, constraints and parasitics of
+``make pnr-hl_mshr``. There ``read_id_reg`` is one bit with few loads, so the
+layout does not show the full-size path that the synthesis estimate of the
+block misses by 10.8 ps.
 
 Netlist simulation
 ------------------
@@ -4335,18 +4413,12 @@ The port now holds them at OKAY and low while that queue is empty.
 Not laid out
 ------------
 
-``hl_mshr`` is past 40,000 cells at every size tried (160,793 at full size,
-124,310 at 8 MSHRs and 16 targets, 71,541 at 4 MSHRs, 2 fill entries and 8
-targets), because its per-byte write buffer and line RAMs become flops at
-small sizes. It is laid out as its sub-units ``hl_mshr_fb`` and
-``hl_mshr_tgt``, so its own logic is not laid out. ``hl_bank`` contains the
-tag pipeline, the data array, the MSHRs, the predictor, an admission unit, an
-error unit and a response unit. It is laid out only through those units that
-the results table lists. ``hl_bank_adm`` contains the maintenance unit
-``hl_bank_mnt``, and ``hl_bank_err`` contains the internal operation queue
-``hl_bank_iq`` and a queue of ``hl_bank_mpq``. The response unit
-``hl_bank_rsp`` is 64,644 cells at full size, 22,946 of them in its
-decompressor, and is not laid out, nor is the bank's data-operation queue, nor
-the bank's own logic between its units. Nor is ``hl_top``, so paths between
-units are timed only against the port delays of each unit.
+``hl_bank`` contains the tag pipeline, the data array, the MSHRs, the
+predictor, an admission unit, an error unit, a response unit and the
+data-operation queue. It is laid out only through those units, and its own
+logic between them is not laid out. ``hl_bank_adm`` contains the maintenance
+unit ``hl_bank_mnt``, and ``hl_bank_err`` contains the internal operation
+queue ``hl_bank_iq`` and a queue of ``hl_bank_mpq``. Nor is ``hl_top`` laid
+out, so paths between units are timed only against the port delays of each
+unit.
 
