@@ -3996,9 +3996,11 @@ so the times show that load as much as the unit. The first, failed layouts of
 ``hl_tag`` and ``hl_pred`` took 1,633 s and 956 s, and ``hl_repl`` took 599 s
 in a first run with the settings it had before. Wall time was not recorded for
 the layouts of a955182. ``hl_bank_mpq``, ``hl_bank_rsp`` and ``hl_mshr`` were
-laid out from 2f75077, two at once at a lowered priority and a load average of
-10 to 75, ``hl_bank_rsp`` with ``PNR_CORES=1`` and the other two with
-``PNR_CORES=2``.
+laid out from 2f75077 at a lowered priority and a load average of 10 to 75.
+``hl_bank_mpq`` ran with ``PNR_CORES=2`` beside ``hl_bank_rsp`` with
+``PNR_CORES=1``. ``hl_mshr`` ran with ``PNR_CORES=2`` beside ``hl_bank_rsp``
+(992 s), and again alone with the default of three cores, with the same
+figures. The table gives the second time.
 
 .. list-table::
    :header-rows: 1
@@ -4316,7 +4318,7 @@ laid out from 2f75077, two at once at a lowered priority and a load average of
      - 0
      - equivalent (x free)
      - 2f75077
-     - 992 s
+     - 837 s
      - ``make pnr-hl_mshr``
 
 ``hl_data`` is 40,410 cells at its reduced size, just above the 40,000

@@ -232,9 +232,11 @@ standard cells and macros. Wall time is that of the whole target, from
 synthesis to the equivalence proof, with three layouts at once at a lowered
 priority on a shared eight-core machine at a load average of 50 to 90, so it
 shows the load as much as the unit. It was not recorded for the layouts of
-a955182. The layouts of 2f75077 ran two at once, the response unit on one core
-(`PNR_CORES=1`) and the others on two (`PNR_CORES=2`), at a load average of 10
-to 75. `doc/verification.rst` (Layout) gives the synthesis cell counts and
+a955182. The data-operation queue and the response unit of 2f75077 ran at
+once, the queue on two cores (`PNR_CORES=2`) and the response unit on one
+(`PNR_CORES=1`), at a load average of 10 to 75. The MSHR unit gave the same
+figures on two cores beside them and again alone on three, whose time is
+given. `doc/verification.rst` (Layout) gives the synthesis cell counts and
 the settings.
 
 | Unit | Size | Cells | Macros | Area (um2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | RTL | Wall time | Make target |
@@ -258,7 +260,7 @@ the settings.
 | `hl_bank_err` | full | 14,834 | 0 | 1,916 | 234.7 / 75.5 | 695.6 / 22.5 | 0 | 918e5d9 | 9 min 41 s | `make pnr-hl_bank_err` |
 | `hl_bank_mpq` | `WIDTH=677 DEPTH=8 PUSHES=1 HEAD_REG=1` | 31,111 | 0 | 4,022 | 448.2 / 81.3 | 802.9 / 26.5 | 0 | 2f75077 | 2 min 46 s | `make pnr-hl_bank_mpq` |
 | `hl_bank_rsp` | `RSPQ_DEPTH=4` | 52,644 | 0 | 6,695 | 160.2 / 46.3 | 389.9 / 15.0 | 0 | 2f75077 | 16 min 46 s | `make pnr-hl_bank_rsp` |
-| `hl_mshr` | `NUM_MSHRS=2 FILL_ENTRIES=2 NUM_TARGETS=4` | 97,156 | 0 | 11,803 | 155.5 / 72.7 | 389.0 / 25.3 | 0 | 2f75077 | 16 min 32 s | `make pnr-hl_mshr` |
+| `hl_mshr` | `NUM_MSHRS=2 FILL_ENTRIES=2 NUM_TARGETS=4` | 97,156 | 0 | 11,803 | 155.5 / 72.7 | 389.0 / 25.3 | 0 | 2f75077 | 13 min 57 s | `make pnr-hl_mshr` |
 
 Planted faults (`make mutants`): the table holds 80 drawn rows. Of the 65 that
 still apply, 50 are killed by their tests, 12 survivors are proven equivalent
