@@ -3999,7 +3999,7 @@ the layouts of a955182. ``hl_bank_mpq``, ``hl_bank_rsp`` and ``hl_mshr`` were
 laid out from 2f75077 at a lowered priority and a load average of 10 to 75.
 ``hl_bank_mpq`` ran with ``PNR_CORES=2`` beside ``hl_bank_rsp`` with
 ``PNR_CORES=1``. ``hl_mshr`` ran with ``PNR_CORES=2`` beside ``hl_bank_rsp``
-(992 s), and again alone with the default of three cores, with the same
+(992 s), and again with the default of three cores and no other layout running, with the same
 figures. The table gives the second time.
 
 .. list-table::

@@ -235,7 +235,7 @@ shows the load as much as the unit. It was not recorded for the layouts of
 a955182. The data-operation queue and the response unit of 2f75077 ran at
 once, the queue on two cores (`PNR_CORES=2`) and the response unit on one
 (`PNR_CORES=1`), at a load average of 10 to 75. The MSHR unit gave the same
-figures on two cores beside them and again alone on three, whose time is
+figures on two cores beside the response unit and again on three with no other layout running, whose time is
 given. `doc/verification.rst` (Layout) gives the synthesis cell counts and
 the settings.
 
