@@ -14,6 +14,7 @@ ROOT = os.path.realpath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.environ.get("MUTANT_TABLE", os.path.join(ROOT, "dv/mutants/table.tsv"))
 PROOFS = os.environ.get("PROOF_TABLE", os.path.join(ROOT, "dv/mutants/proofs/proofs.tsv"))
 PROOF_RTL = os.path.join(ROOT, "dv/mutants/proofs")
+CUT_RTL = os.path.join(PROOF_RTL, "cut")
 OUT = os.environ.get("MUTANT_OUT", os.path.join(ROOT, "build/mutants"))
 TIMEOUT = int(os.environ.get("PROOF_TIMEOUT", "600"))
 
@@ -65,6 +66,29 @@ def source_files():
         os.path.join(PROOF_RTL, name) for name in os.listdir(PROOF_RTL) if name.endswith(".v")
     )
     return files
+
+
+# RAM wrappers of the cut engine, whose inputs are compared and whose read_data is shared
+def cut_modules():
+    modules = {}
+    for name in sorted(os.listdir(CUT_RTL)):
+        with open(os.path.join(CUT_RTL, name)) as handle:
+            text = handle.read()
+        inputs = re.findall(r"^\s*\(\* keep \*\) input wire (?:\[[^\]]*\] )?(\w+)", text, re.M)
+        modules[module_of(os.path.join(CUT_RTL, name))] = {
+            "file": os.path.join(CUT_RTL, name),
+            "inputs": inputs,
+        }
+    return modules
+
+
+def cut_source_files(modules):
+    replaced = {os.path.basename(item["file"]) for item in modules.values()}
+    with open(os.path.join(ROOT, "rtl/macros.f")) as handle:
+        macros = {os.path.join(ROOT, name.strip()) for name in handle if name.strip()}
+    files = [f for f in source_files() if f not in macros and not (
+        os.path.dirname(f) == os.path.join(ROOT, "rtl") and os.path.basename(f) in replaced)]
+    return files + [item["file"] for item in modules.values()]
 
 
 def rename(text, names):
@@ -126,7 +150,8 @@ def prove(row_id, table, proofs):
     row_module = module_of(path)
     renamed = [row_module] + chain
     copies = {row_module: "\n".join(lines)}
-    sources = source_files()
+    cuts = cut_modules() if engine == "cut" else {}
+    sources = cut_source_files(cuts) if cuts else source_files()
     for name in chain:
         holder = [f for f in sources if module_of(f) == name]
         if len(holder) != 1:
@@ -181,6 +206,13 @@ def prove(row_id, table, proofs):
             size = int(cell["parameters"]["SIZE"], 2)
             offset = int(cell["parameters"]["OFFSET"], 2)
             registers[name] = list(range(offset, offset + size))
+    instances = []
+    for name in design["netnames"]:
+        found = re.fullmatch(r"(.+)\.cut_(\w+)", name)
+        if found and found.group(2) in cuts:
+            instances.append((found.group(1), cuts[found.group(2)]))
+    if cuts and not instances:
+        raise SystemExit(f"{row_id}: no RAM to cut in {top}")
     for name in free:
         if name not in registers:
             raise SystemExit(f"{row_id}: free register {name} is not a register of {top}")
@@ -237,18 +269,23 @@ def prove(row_id, table, proofs):
     with open(os.path.join(work, "hl_miter.sv"), "w") as handle:
         handle.write("\n".join(text) + "\n")
 
-    engines = {"pdr": "abc pdr", "induction": "smtbmc yices", "shared": "smtbmc yices"}
+    engines = {"pdr": "abc pdr", "induction": "smtbmc yices", "shared": "smtbmc yices",
+               "cut": "smtbmc yices"}
     if engine not in engines:
         raise SystemExit(f"{row_id}: unknown engine {engine}")
     all_files = sources + gate_files + [os.path.join(work, "hl_miter.sv")]
     if engine == "shared":
         passed = prove_shared(work, include, top, params, sources, gate_files, renamed,
                               clocks == "gated")
+    elif engine == "cut":
+        passed = prove_cut(work, include, top, params, sources, gate_files, renamed, instances,
+                           free, invariant)
     else:
         passed = prove_miter(work, include, clocks, engines[engine], depth, all_files)
     kind = f"{engine}, {engines[engine]}, depth {depth}"
+    cut = f", {len(instances)} RAMs cut" if instances else ""
     print(f"{row_id} {'proven' if passed else 'not proven'} ({top}, {kind}, "
-          f"{len(registers)} registers, {work})")
+          f"{len(registers)} registers{cut}, {work})")
     return passed
 
 
@@ -276,6 +313,250 @@ def prove_miter(work, include, clocks, engine, depth, all_files):
     # the cover run fails when the assumptions leave no trace past the first cycle
     cover = [multiclock, "mode cover", "depth 2", "", "[engines]", "smtbmc yices"]
     return sby_run(work, "prove", prove, script) and sby_run(work, "cover", cover, script)
+
+
+# The copy of one side of the cut engine: the read data of each cut RAM becomes an input, clock
+# gates become enables, and every register becomes an input (.q) and outputs of its next value
+# (.d) and of its clock gate enable (.e).
+def open_copy(source, target, name, reads):
+    with open(source) as handle:
+        design = json.load(handle)
+    module = design["modules"][name]
+    cells = module["cells"]
+    ports = module["ports"]
+    nets = module["netnames"]
+    clk = ports["clk"]["bits"][0]
+    last = max([bit for net in nets.values() for bit in net["bits"] if isinstance(bit, int)]
+               + [bit for cell in cells.values() for bits in cell["connections"].values()
+                  for bit in bits if isinstance(bit, int)])
+
+    def buffer(cell_name, bits):
+        nonlocal last
+        out = list(range(last + 1, last + 1 + len(bits)))
+        last += len(bits)
+        cells[cell_name] = {
+            "hide_name": 1,
+            "type": "$pos",
+            "parameters": {"A_SIGNED": "0", "A_WIDTH": f"{len(bits):b}",
+                           "Y_WIDTH": f"{len(bits):b}"},
+            "attributes": {},
+            "port_directions": {"A": "input", "Y": "output"},
+            "connections": {"A": bits, "Y": out},
+        }
+        return out
+
+    # a port on the read data's own bits drives every alias of them, which expose -input does not
+    for read in reads:
+        ports[read] = {"direction": "input", "bits": nets[read]["bits"]}
+
+    # A clock gate (a latch open while clk is low, and an AND with clk) becomes the enable of the
+    # registers it clocks, so that one step is one clock cycle. The latch passes the enable of
+    # the cycle to the rising edge that ends it, which is what the enable gives. The latch input
+    # is a select on clk, whose low side is the enable.
+    drivers = {}
+    for cell_name, cell in cells.items():
+        for port, bits in cell["connections"].items():
+            if cell["port_directions"].get(port) == "output":
+                for bit in bits:
+                    drivers[bit] = cell
+    enables = {}
+    for cell_name, cell in list(cells.items()):
+        if cell["type"] != "$dlatch":
+            continue
+        latch = cell["connections"]
+        if latch["EN"] != [clk] or int(cell["parameters"]["EN_POLARITY"], 2) != 0:
+            raise SystemExit(f"{cell_name}: a latch that is not a clock gate latch")
+        if len(latch["Q"]) != 1:
+            raise SystemExit(f"{cell_name}: a clock gate latch wider than one bit")
+        enable = latch["D"][0]
+        select = drivers.get(enable)
+        if select and select["type"] == "$mux" and select["connections"]["S"] == [clk]:
+            enable = select["connections"]["A"][0]
+        enables[latch["Q"][0]] = enable
+        del cells[cell_name]
+        cells[cell_name] = {
+            "hide_name": 1, "type": "$pos", "attributes": {},
+            "parameters": {"A_SIGNED": "0", "A_WIDTH": "1", "Y_WIDTH": "1"},
+            "port_directions": {"A": "input", "Y": "output"},
+            "connections": {"A": [enable], "Y": latch["Q"]},
+        }
+    gated = {}
+    for cell in cells.values():
+        if cell["type"] not in ("$and", "$logic_and") or len(cell["connections"]["Y"]) != 1:
+            continue
+        inputs = cell["connections"]["A"] + cell["connections"]["B"]
+        others = [bit for bit in inputs if bit != clk]
+        if clk in inputs and len(others) == 1 and others[0] in enables:
+            gated[cell["connections"]["Y"][0]] = enables[others[0]]
+
+    # registers
+    names = {}
+    for net_name, net in sorted(nets.items(), key=lambda item: (
+            item[1].get("hide_name", 0), item[0].count("."), item[0])):
+        for index, bit in enumerate(net["bits"]):
+            names.setdefault(bit, (net_name, index, net))
+    for cell_name, cell in list(cells.items()):
+        connections = cell["connections"]
+        if "CLK" not in connections:
+            continue
+        if cell["type"] != "$dff":
+            raise SystemExit(f"{cell_name}: a register of type {cell['type']} after dffunmap")
+        if int(cell["parameters"]["CLK_POLARITY"], 2) != 1:
+            raise SystemExit(f"{cell_name}: clocked on the falling edge")
+        clock = connections["CLK"]
+        if clock != [clk] and (len(clock) != 1 or clock[0] not in gated):
+            raise SystemExit(f"{cell_name}: a clock other than clk or a clock gate of it")
+        q = connections["Q"]
+        net_name, index, net = names[q[0]]
+        base = net_name if net["bits"] == q else \
+            f"{net_name}[{index + net.get('offset', 0)}+:{len(q)}]"
+        if base + ".q" in ports:
+            raise SystemExit(f"{cell_name}: two registers named {base}")
+        del cells[cell_name]
+        ports[base + ".q"] = {"direction": "input", "bits": q}
+        ports[base + ".d"] = {"direction": "output",
+                              "bits": buffer(f"{cell_name}$d", connections["D"])}
+        if clock != [clk]:
+            ports[base + ".e"] = {"direction": "output",
+                                  "bits": buffer(f"{cell_name}$e", [gated[clock[0]]])}
+    for cell_name, cell in cells.items():
+        if re.search(r"ff|mem|latch|^\$_?sr|anyinit", cell["type"], re.I):
+            raise SystemExit(f"{cell_name}: state of type {cell['type']} left after the cut")
+    with open(target, "w") as handle:
+        json.dump(design, handle)
+
+
+# The cut engine works as the shared engine, with three changes. The read data of each RAM
+# wrapper is a shared input and every input of the wrapper (clock, enables, addresses, write
+# data, sleep) is compared. This is sound, because two RAMs that start with the same contents
+# and see the same port activity hold the same contents and return the same read data.
+# A clock gate is compared by its enable. A free register keeps a value of its own in each
+# copy, and the invariant is assumed of the present values and asserted of the next ones. The
+# invariant must hold wherever the two copies are equal, which the start task checks, so it
+# holds from any common start, reset included.
+def prove_cut(work, include, top, params, sources, gate_files, renamed, instances, free,
+              invariant):
+    gate_top = top + "_mutant" if top in renamed else top
+    modules = {}
+    for copy, files, module in (("gold", sources, top), ("gate", sources + gate_files, gate_top)):
+        script = [
+            f"read_slang {include} --top {module} {slang_params(params)} " + " ".join(files),
+            f"prep -top {module}",
+            "flatten",
+        ]
+        for path, ram in instances:
+            pattern = re.sub(r"[][]", "?", path)
+            script += [f"expose w:{pattern}.{port}" for port in ram["inputs"]]
+        script += ["memory_map", "opt_clean", "dffunmap", f"write_json {copy}_read.json"]
+        if run(["yosys", "-q", "-p", "; ".join(script)], work, copy + "_read.log") != 0:
+            return False
+        open_copy(os.path.join(work, copy + "_read.json"), os.path.join(work, copy + "_open.json"),
+                  module, [path + ".read_data" for path, _ in instances])
+        script = [
+            f"read_json {copy}_open.json",
+            "check -assert",
+            "opt_clean",
+            f"rename {module} {copy}_open",
+            f"write_rtlil {copy}_open.il",
+        ]
+        if run(["yosys", "-q", "-p", "; ".join(script)], work, copy + "_open.log") != 0:
+            return False
+        with open(os.path.join(work, copy + "_open.json")) as handle:
+            modules[copy] = json.load(handle)["modules"][module]
+
+    ports = {name: (port["direction"], len(port["bits"]))
+             for name, port in modules["gold"]["ports"].items()}
+    if ports != {name: (port["direction"], len(port["bits"]))
+                 for name, port in modules["gate"]["ports"].items()}:
+        raise SystemExit("the two copies have different ports after the cut")
+    signals = {port: f"s{index}" for index, port in enumerate(sorted(ports))}
+
+    # the input that holds a register
+    def register(name):
+        nets = modules["gold"]["netnames"]
+        if name not in nets:
+            raise SystemExit(f"register {name} not found after the cut")
+        for port, item in modules["gold"]["ports"].items():
+            if port.endswith(".q") and item["bits"] == nets[name]["bits"]:
+                return port[:-2]
+        raise SystemExit(f"register {name} is not one input after the cut")
+
+    free_registers = {register(name) for name in free}
+
+    def present(copy, base):
+        return (copy if base in free_registers else "") + signals[base + ".q"]
+
+    def following(copy, base):
+        value = copy + signals[base + ".d"]
+        if base + ".e" in ports:
+            value = f"({copy}{signals[base + '.e']} ? {value} : {present(copy, base)})"
+        return value
+
+    def side(expression, value):
+        return re.sub(r"\b(gold|gate)\.([A-Za-z_][\w.]*)",
+                      lambda found: value(found.group(1), register(found.group(2))), expression)
+
+    def escaped(name):
+        return name if re.fullmatch(r"[A-Za-z_]\w*", name) else "\\" + name + " "
+
+    declarations = []
+    for port, (direction, width) in sorted(ports.items()):
+        if direction == "input":
+            free_port = port.endswith(".q") and port[:-2] in free_registers
+            for copy in ("gold", "gate") if free_port else ("",):
+                declarations.append(f"    input wire [{width - 1}:0] {copy}{signals[port]}")
+    header = ",\n".join(declarations) + "\n);"
+
+    # the invariant holds wherever the two copies are equal
+    start = side(invariant, lambda copy, base: present("gold", base)) \
+        if invariant != "-" else "1'b1"
+    with open(os.path.join(work, "hl_start.sv"), "w") as handle:
+        handle.write(f"module hl_start (\n{header}\n  always @* assert ({start});\nendmodule\n")
+
+    text = ["module hl_step (", header]
+    for port, (direction, width) in sorted(ports.items()):
+        if direction == "output":
+            text.append(f"  wire [{width - 1}:0] gold{signals[port]};")
+            text.append(f"  wire [{width - 1}:0] gate{signals[port]};")
+    for copy in ("gold", "gate"):
+        connections = []
+        for port, (direction, width) in sorted(ports.items()):
+            if direction == "output":
+                connections.append(f".{escaped(port)}({copy}{signals[port]})")
+            elif port.endswith(".q") and port[:-2] in free_registers:
+                connections.append(f".{escaped(port)}({copy}{signals[port]})")
+            else:
+                connections.append(f".{escaped(port)}({signals[port]})")
+        text.append(f"  {copy}_open {copy} (\n    " + ",\n    ".join(connections) + "\n  );")
+    text.append("  always @* begin")
+    if invariant != "-":
+        text.append(f"    assume ({side(invariant, present)});")
+    for port, (direction, width) in sorted(ports.items()):
+        if direction == "output" and port[:-2] not in free_registers:
+            text.append(f"    assert (gold{signals[port]} == gate{signals[port]});")
+    if invariant != "-":
+        text.append(f"    assert ({side(invariant, following)});")
+    text.append("  end")
+    text.append("endmodule")
+    with open(os.path.join(work, "hl_step.sv"), "w") as handle:
+        handle.write("\n".join(text) + "\n")
+
+    options = ["mode prove", "depth 1", "", "[engines]", "smtbmc yices"]
+    start_script = [f"read_verilog -sv -formal {os.path.join(work, 'hl_start.sv')}",
+                    "prep -top hl_start"]
+    # the opt after setundef folds the comparisons of logic that the two copies share
+    step_script = [
+        f"read_rtlil {os.path.join(work, 'gold_open.il')}",
+        f"read_rtlil {os.path.join(work, 'gate_open.il')}",
+        f"read_verilog -sv -formal {os.path.join(work, 'hl_step.sv')}",
+        "prep -top hl_step",
+        "flatten",
+        "opt -keepdc",
+        "setundef -anyseq",
+        "opt",
+    ]
+    return (sby_run(work, "start", options, start_script)
+            and sby_run(work, "prove", options, step_script))
 
 
 # registers and memories of both copies become shared inputs, and one state and
