@@ -544,16 +544,21 @@ def prove_cut(work, include, top, params, sources, gate_files, renamed, instance
     options = ["mode prove", "depth 1", "", "[engines]", "smtbmc yices"]
     start_script = [f"read_verilog -sv -formal {os.path.join(work, 'hl_start.sv')}",
                     "prep -top hl_start"]
-    # the opt after setundef folds the comparisons of logic that the two copies share
+    # logic that the two copies share merges, and opt_expr then folds its comparisons, once
+    # setundef has left no unknown value
     step_script = [
         f"read_rtlil {os.path.join(work, 'gold_open.il')}",
         f"read_rtlil {os.path.join(work, 'gate_open.il')}",
         f"read_verilog -sv -formal {os.path.join(work, 'hl_step.sv')}",
-        "prep -top hl_step",
+        "hierarchy -top hl_step",
+        "proc",
         "flatten",
-        "opt -keepdc",
+        "opt_merge",
+        "opt_clean",
         "setundef -anyseq",
-        "opt",
+        "opt_expr",
+        "opt_merge",
+        "opt_clean",
     ]
     return (sby_run(work, "start", options, start_script)
             and sby_run(work, "prove", options, step_script))
