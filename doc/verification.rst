@@ -2928,7 +2928,7 @@ seconds (600). The proofs are independent, so ``make -j2 mutant-proofs`` runs
 two at once. The runner runs the proof of a listed row that survives its
 test.
 
-Two engines are used:
+Three engines are used:
 
 * ``shared``: the registers and memories of the design module and of its
   faulty copy become one set of shared inputs, and the proof shows that one
@@ -2941,14 +2941,28 @@ Two engines are used:
   every register outside the row's free list is asserted equal, and the
   invariant is asserted with them, and k-induction proves the assertions. A
   cover run then checks that the assumptions leave a trace.
+* ``cut``: as ``shared``, for a module with RAMs or a changed reset value.
+  Each RAM wrapper (``hl_ram_sp``, ``hl_ram_1r1w``) is replaced by a stub from
+  ``dv/mutants/proofs/cut/``. Its read data is one free input to both copies,
+  and every input of the wrapper (clock, enables, addresses, write data and
+  sleep) is asserted equal. This is sound, because two RAMs that start with
+  the same contents and see the same port activity hold the same contents and
+  return the same read data. A clock gate becomes the enable of the registers
+  it clocks, and the enable is compared with the next state. A register of the
+  free list keeps a value of its own in each copy. The invariant is assumed of
+  the present values and asserted of the next ones, and a start task checks
+  that it holds wherever the two copies are equal, so it holds from any common
+  start and through every reset. The engine stops on state it cannot share,
+  such as a latch that is not a clock gate.
 
-Unknown values become free inputs in both engines, so a read past the end of a
+Unknown values become free inputs in every engine, so a read past the end of a
 vector proves the row for any value it may take. The shared engine reads the
 design with the Verilog reader of Yosys, because the SystemVerilog reader turns
 the variables of a function called in a clocked block into registers that drive
 the nets of real registers (``advance`` in ``hl_bank_mpq``). The induction
-engine needs the SystemVerilog reader for its references into both copies, so
-both engines stop when the read design has a net with two drivers.
+engine needs the SystemVerilog reader for its references into both copies, and
+the cut engine uses it too, so every engine stops when the read design has a
+net with two drivers.
 
 .. list-table:: Proven rows
    :header-rows: 1
@@ -2962,6 +2976,12 @@ both engines stop when the read design has a net with two drivers.
      - shared
      - the default and the extra turn of the loop are overwritten or fall
        outside ``next_still`` at any number of ways
+   * - M024
+     - ``hl_port``, 2 reorder lines, 2 write lines
+     - cut, ``split_left_reg`` free
+     - ``split_left_reg`` is read only while ``split_active_reg`` is set, which
+       reset clears and only a cycle that also loads ``split_left_reg`` sets,
+       at any size
    * - M029
      - ``hl_port_wr``, 2 write lines
      - shared
@@ -2979,6 +2999,12 @@ both engines stop when the read design has a net with two drivers.
      - ``hl_pred_hist``, 2 entries
      - shared
      - the extra turn reads and writes past the last entry at any count
+   * - M048
+     - ``hl_pred``, 2 sets, 2 ways, its five RAMs cut
+     - cut, ``issue_ready_reg`` free
+     - ``issue_ready_reg`` differs only while ``phase_reg`` is low and the
+       reset sweep runs, so it starts no issue and adds nothing to the clock
+       enable, which the sweep holds on. Neither depends on the size
    * - M049
      - ``hl_pwr_duel``, 1,024 sets
      - shared
@@ -3012,12 +3038,21 @@ module together with the modules that drive or read the difference in
 differing stage register comes with an empty stage, an idle generator, no
 register selected for a write and an idle power sequencer.
 
+The invariant of M048 lets the two values of ``issue_ready_reg`` differ only
+while ``phase_reg`` is low and ``init_busy_reg`` is set, and that of M024 lets
+``split_left_reg`` differ only while ``split_active_reg`` is low. Both rows
+change a reset value and were first tried with the induction engine, which
+keeps the RAMs. The predictor's history RAM maps onto ten 64x256 macros at
+every size, so building that model alone took over 8 minutes, and the
+induction step on ``hl_port`` was stopped after 600 s. The cut engine was
+written for them.
+
 Results
 -------
 
 ``make mutants`` in the ``.ci/run`` of 8c8f240 on eight cores and of 3916698 on two,
-ran every row and gave the verdicts of the table: 50 killed, 12 proven, 1
-waived and 2 listed survivors. Before that, the 11 proven rows and the rows
+ran every row and gave 50 killed, 12 proven, 1 waived (M024) and 2 listed
+survivors (M048, M075). Before that, the 11 proven rows and the rows
 from M073 on were run through
 ``dv/mutants/run.sh`` on this release's design, three at a time, and each
 proven row passed its test and then its proof. The copy of M074 passed
@@ -3028,6 +3063,16 @@ rows of the MSHR files were run again (``dv/mutants/run.sh
 dv/mutants/table.tsv M002 M008 M009``). M002 and M008 were killed by
 ``miss_unit`` at their new lines, and M009 stays ``line-gone``.
 
+The cut engine came after those runs. M024 and M048 were then run again
+(``dv/mutants/run.sh dv/mutants/table.tsv M024 M048`` with ``MUTANT_JOBS=1`` on
+a shared machine). Each copy passed its test and then its proof, in 148 s for
+M024 and 38 s for M048, so both rows are ``proven`` and no row is waived. The
+verdicts of the other rows are those of the CI runs above. ``make mutants`` was
+not run in full after this change. ``make -j1 mutant-proofs`` proved all 14
+listed rows in 16 min 23 s on the same machine, under a load of 60 to 90
+processes on eight cores. M024 ran there before the merge step of the cut
+engine was made lighter, and the runner's run above used the final form.
+
 .. list-table:: Row verdicts
    :header-rows: 1
 
@@ -3036,11 +3081,11 @@ dv/mutants/table.tsv M002 M008 M009``). M002 and M008 were killed by
    * - ``killed``
      - 50
    * - ``proven``
-     - 12
+     - 14
    * - ``waived``
-     - 1 (M024)
+     - 0
    * - ``survived-known``
-     - 2 (M048, M075)
+     - 1 (M075)
    * - ``line-gone``
      - 11
    * - ``no-build``
@@ -3048,15 +3093,17 @@ dv/mutants/table.tsv M002 M008 M009``). M002 and M008 were killed by
    * - total
      - 80
 
-M024 and M048 change a reset value. Their miters did not finish, because
-``hl_port`` and ``hl_pred`` are large at every size, and the shared-state engine
-does not apply to a reset value. M075 makes the fill way write its RRPV row
-back after a decision that places nothing, with the values it read, which no
-test can see. The shared-state engine cannot take it either, because the row
-written equals the stored one only through the forwarding of the whole tag
-pipeline, and no miter of ``hl_tag`` was written. The reasons are given in
-``dv/mutants/waivers.tsv`` and ``dv/mutants/known.tsv``. M048 and M075 count
-as survivors of the target.
+M075 makes the fill way write its RRPV row back after a decision that places
+nothing, with the values it read, which no test can see. No engine takes it.
+The copy adds a write to the RRPV RAM, so the cut engine, which compares the
+port activity of every RAM, cannot prove it. The shared engine cannot either,
+because the row written equals the stored one only through the forwarding of
+the whole tag pipeline. The cut engine was run on ``hl_tag`` (2 sets, 4 ways)
+and stopped while reading it, because the SystemVerilog reader makes latches
+of the victim-list block of ``hl_tag_mnt.v``. The shared engine was not run. A miter of ``hl_tag`` would also need
+the admission rules of the bank, under which the two ways never write the same
+half in one cycle, and none was written. The reason is given in
+``dv/mutants/known.tsv``, and M075 counts as a survivor of the target.
 
 M062 (a range command of one superblock dropped) and M072 (a power-up from
 every way off skipped) survived the first run, because ``csr_unit`` made

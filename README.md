@@ -249,9 +249,10 @@ the settings.
 | `hl_bank_err` | full | 14,834 | 0 | 1,916 | 234.7 / 75.5 | 695.6 / 22.5 | 0 | 918e5d9 | 9 min 41 s | `make pnr-hl_bank_err` |
 
 Planted faults (`make mutants`): the table holds 80 drawn rows. Of the 65 that
-still apply, 50 are killed by their tests, 12 survivors are proven equivalent
-to the design by SymbiYosys miters (`make mutant-proofs`), 1 is waived with a
-written reason and 2 survive as known issues. Eleven rows are `line-gone`
+still apply, 50 are killed by their tests, 14 survivors are proven equivalent
+to the design by SymbiYosys miters (`make mutant-proofs`), none is waived and
+1 survives as a known issue. M024 and M048 were proven after the last full
+run, by `dv/mutants/run.sh` on those two rows. Eleven rows are `line-gone`
 because their lines left the design (M006 and M009 with the fill way and the
 move stage of this release), and four are `no-build` because their faults did
 not build when drawn. The fill way (`hl_tag_fill`) has five rows that build,
@@ -303,7 +304,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Aging follows evictions only | A set ages only when a fill evicts, and adds nothing while any of its lines is at RRPV 7, so a way of four recently hit lines stays resident while cheaper candidates exist. This follows from the placement rules, and the model agrees. |
 | Hits under misses at the target exactly | `make test-top_hit_under_miss` measures 1.000 hits per cycle per bank against a target of 1.0, so one lost cycle fails it. A hit that follows an operation on its own set keeps its MSHR reservation until its decision. |
 | Error injection under traffic | In `top_err_random_1` to `_3` each injection is armed while its bank takes no request, and its first read is made while its set and the sets of earlier uncorrectable data errors take none, so that the log entry can be checked. Other banks keep their four-port load. Reads of a superblock with an uncorrectable data error may answer SLVERR on any of its four lines, because the testbench does not know the ways. The model checks the poison of such a line only when the line is refilled. `top_err_load` arms sixteen injections under four-port load with no bank or set held, and the model finds the write that took each flip from the errors, scrubs and poison operations that follow. It allows SLVERR anywhere in a bank after an uncorrectable injection there, leaves reads of a bank unchecked for 1,500 cycles after an uncorrectable tag injection, checks the error log by type, set, way and macro but not its order, and does not see the banks' queues. In its run (`+seed=6`) no poisoned line was refilled, so the poison of refills under load is not checked. With one more static process in the testbench, which changes every random sequence, the same seed gave a run that passed in the simulator but failed in the model at a data scrub that no located fault owed (bank 0, way 0, the set of line `0x03c000002`, cycle 11,424). The model of the release before this change failed the same way on that log. The cause was not traced, and the testbench was kept without that process. |
-| Planted faults not settled | M048 survives `pred_unit` and is equivalent by reading, but its proof did not finish, because the predictor's history RAM is ten 64x256 macros at every size. M024 is waived because its proof on `hl_port` did not finish within 600 s. Both change a reset value, which the shared-state proof of the other survivors cannot take. M075 survives `top_fill_pair` and is equivalent by reading (the fill way writes back an unchanged RRPV row after a decision that places nothing), but no miter of the tag pipeline was written for it. `make mutants` in the `.ci/run` of 8c8f240 ran every row on this release's design with these verdicts. |
+| Planted faults not settled | M075 survives `top_fill_pair` and is equivalent by reading (the fill way writes back an unchanged RRPV row after a decision that places nothing), but it is not proven, so it counts as a survivor of the target. The copy adds a write to the RRPV RAM, so the cut engine of `dv/mutants/miter.py`, which compares RAM port activity, cannot prove it (run on `hl_tag`, it stopped while reading the design, at latches that the SystemVerilog reader makes in `hl_tag_mnt.v`), and a miter of the whole tag pipeline under the admission rules of the bank was not written. M024 and M048, which change a reset value, are proven by the cut engine, which shares the read data of every RAM between the two copies and compares their RAM ports. Their proofs took 148 s and 38 s in `dv/mutants/run.sh dv/mutants/table.tsv M024 M048` on a shared machine, and `make -j1 mutant-proofs` proved all 14 listed rows there in 16 min 23 s (M024 with an earlier, slower merge step). `make mutants` was not run in full after that change. |
 | Predictor limits | The 16-bit partial tag lets lines that differ only in higher tag bits share a history entry, `CTRL.PRED_EN` must change only while the banks are idle, and traffic concentrated on one sampled set is held at admission while the sample queue is full. The dueling tests run with `PRED_EN` clear, so the predictor and dueling together are covered by `top_pred_modes`, `top_pred_reset` and the random runs only. The sampler rate is checked at 16 sets only. |
 | Reference model limits | The model does not check read data, response codes or latency, and checks the error counters only where a test logs an `errcnt` record (the `top_err_random_*` tests and `top_err_load`). The scoreboard checks read data and responses. The testbench logs a register write when its APB task returns, a few cycles after the register changed, so tests change `CTRL` and `SIG_SRC` only while no request is in flight. A missing counter write is found 256 cycles after its sample, and writes still queued at the end of a log are counted, not failed, except in `top_pred_sample_queue`. Whether a miss after an MSHR that leaves without a fill joined it or took a new MSHR is read from the `join` field of the log, which the logger bound into the MSHR stage adds. A log without that field keeps both outcomes after the memory read, and the model then accepts a fill that matches either miss. A miss logged before the R handshake of its line's memory read must join. |
 | Admission counts formed in their cycle | Port-request holds are registered one cycle ahead from each bank queue's head, second entry and entering line, but the reservation counts (response places, MSHRs, read targets, error records, data operations, internal-queue places) are still formed in the admission cycle. Registering them exactly needs next-cycle values from the response, MSHR, error and internal-queue units, and a cautious form could cost admission cycles while `top_hit_under_miss` is exactly at its target. The registered holds are cautious in two cases, a fill-buffer entry that leaves after its write-back and a non-read in cycle 4 that makes no tag write, each holding for one extra cycle, and that cost is not measured. The entering-line view runs from a port's burst splitter through `hl_top` into the bank's next-cycle compares and is timed only within each unit. |
