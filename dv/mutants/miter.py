@@ -278,6 +278,8 @@ def prove(row_id, table, proofs):
         passed = prove_shared(work, include, top, params, sources, gate_files, renamed,
                               clocks == "gated")
     elif engine == "cut":
+        if depth != "1":
+            raise SystemExit(f"{row_id}: the cut engine checks one step, so its depth is 1")
         passed = prove_cut(work, include, top, params, sources, gate_files, renamed, instances,
                            free, invariant)
     else:
