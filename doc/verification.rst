@@ -2953,7 +2953,9 @@ Three engines are used:
   the present values and asserted of the next ones, and a start task checks
   that it holds wherever the two copies are equal, so it holds from any common
   start and through every reset. The engine stops on state it cannot share,
-  such as a latch that is not a clock gate.
+  such as a latch that is not a clock gate. It checks one step, so its rows
+  give depth 1, and it finds clock gates itself, whatever the clocking column
+  says.
 
 Unknown values become free inputs in every engine, so a read past the end of a
 vector proves the row for any value it may take. The shared engine reads the
