@@ -4035,8 +4035,10 @@ a955182. The first layout of ``hl_port`` at 509c3e8, without the second hold
 repair, missed hold by 134.6 ps at WC and 117.4 ps at BC with every net routed
 and no DRC violation, and the second passed in 270 s on a lightly loaded
 machine. ``hl_cmp`` and ``hl_dcmp`` gave the same figures as in their layouts
-of a6d4d58. The hold slacks of ``hl_tag`` are +0.0006 ps and those of
-``hl_bank_adm`` +0.0003 ps at both corners.
+of a6d4d58. The hold slacks of ``hl_tag`` are +0.0006 ps at both corners.
+``hl_bank_adm`` was laid out again from d95b207 after promoted ports came to
+share its round robin, and its hold slack rounds to 0.000 ps at both corners
+in the report.
 
 Wall time is that of ``make pnr-UNIT`` from synthesis to the equivalence
 verdict. The layouts of 918e5d9 ran three at once, at a lowered priority, on
@@ -4296,18 +4298,18 @@ figures. The table gives the second time.
      - ``make pnr-hl_bank_mnt``
    * - ``hl_bank_adm``
      - full
-     - 13,427
-     - 43,702
+     - 13,495
+     - 46,399
      - 0
-     - 4,806
-     - 64.1
+     - 5,016
+     - 58.3
      - 0.0
-     - 618.6
+     - 614.1
      - 0.0
      - 0
      - equivalent
-     - 918e5d9
-     - 845 s
+     - d95b207
+     - 681 s
      - ``make pnr-hl_bank_adm``
    * - ``hl_bank_err``
      - full

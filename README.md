@@ -256,7 +256,7 @@ the settings.
 | `hl_wb` | `VB_ENTRIES=8 NUM_MSHRS=2` | 94,623 | 18 | 14,772 | 40.2 / 15.0 | 393.8 / 11.5 | 0 | 918e5d9 | 48 min 57 s | `make pnr-hl_wb` |
 | `hl_bank_iq` | full | 10,109 | 0 | 1,328 | 354.0 / 70.3 | 755.2 / 19.0 | 0 | 918e5d9 | 6 min 59 s | `make pnr-hl_bank_iq` |
 | `hl_bank_mnt` | full | 1,722 | 0 | 203 | 770.3 / 34.7 | 953.5 / 11.0 | 0 | a955182 | not recorded | `make pnr-hl_bank_mnt` |
-| `hl_bank_adm` | full | 43,702 | 0 | 4,806 | 64.1 / 0.0003 | 618.6 / 0.0003 | 0 | 918e5d9 | 14 min 5 s | `make pnr-hl_bank_adm` |
+| `hl_bank_adm` | full | 46,399 | 0 | 5,016 | 58.3 / 0.000 | 614.1 / 0.000 | 0 | d95b207 | 11 min 21 s | `make pnr-hl_bank_adm` |
 | `hl_bank_err` | full | 14,834 | 0 | 1,916 | 234.7 / 75.5 | 695.6 / 22.5 | 0 | 918e5d9 | 9 min 41 s | `make pnr-hl_bank_err` |
 | `hl_bank_mpq` | `WIDTH=677 DEPTH=8 PUSHES=1 HEAD_REG=1` | 31,111 | 0 | 4,022 | 448.2 / 81.3 | 802.9 / 26.5 | 0 | 2f75077 | 2 min 46 s | `make pnr-hl_bank_mpq` |
 | `hl_bank_rsp` | `RSPQ_DEPTH=4` | 52,644 | 0 | 6,695 | 160.2 / 46.3 | 389.9 / 15.0 | 0 | 2f75077 | 16 min 46 s | `make pnr-hl_bank_rsp` |
@@ -301,7 +301,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Compressed optimal checked in mode 0 only | `make milp` and `milp_short` compare the hardware with the superblock-homogeneous optimal on runs with `CTRL` 0x0C alone, at 16 and 4 sets, on the sets with the most accesses and hits of each run. `make milp` took 33 minutes with three jobs at the lowest priority beside a CI run, and `milp_short` 2.5 minutes at 46, above the aims of about 30 and 2 minutes. |
 | Both dueling hit-rate comparisons are ties | On the half-cache loop with a scan, mode 0 with the predictor and plain SRRIP each hit every loop access once compression is off (40.00% at the full size, 49.90% at 16 sets), so the check can fail but does not show the predictor doing better. At the full size compression now turns off at the second decision of each bank, because the first pass of the loop gives two epochs without a read hit. |
 | Timing misses the clock by 10.8 ps in the synthesis tool's estimate (`make synth`) | On commit ae31522 the estimate misses by 10.8 ps on the MSHR unit's `mem_rd_mshr` output, and the write-back unit's `wb_busy` path and the fill buffer's class register meet it by only 0.4 and 0.5 ps. The 5.0 ps miss of 918e5d9 on the data-operation queue's head was removed by a registered head, which was the second attempt at the estimate in this release, and no third change was made. The netlist report before buffering shows -381.2 ps on the write-back unit's victim-entry search and -354.4 ps on the aging of the operation way's scorer (Measured results). Synthesized alone (`make synth TOP=hl_mshr`) the MSHR unit shows -250.4 ps before buffering on its MSHR-stage compares from the `mq_line_addr` input. In the layout of `hl_mshr` at 2 MSHRs (`make pnr-hl_mshr`) the `mem_rd_mshr` output meets setup by 1,045.1 ps at WC, as OpenSTA reads the routed netlist with its parasitics, but there `read_id_reg` is one bit with few loads, so that layout does not show the full-size path, and the RTL of that path was not changed. The block has not been laid out whole, so neither figure is a sign-off figure. The reservation counts of admission are still formed in the admission cycle (Admission counts formed in their cycle). The predictor's new charge path into the capacity compare is timed within the predictor's own layout (`make pnr-hl_pred`). The wait limit of the port's splitter came after the run and was synthesized only within the port's layout. |
-| Layout covers units, not the block | `hl_top` and the bank's own logic between its units are not laid out, so paths between units are timed only against each unit's port delays. Every other unit is laid out on its own. Ten units were laid out from 918e5d9, the slave port from 509c3e8, six units from a955182 and three from 2f75077, and the RTL of the six of a955182 has not changed since. `hl_mshr` is laid out whole at its smallest size, which is still 62,045 cells. Its own logic was not moved into a unit of its own, because the unit test `miss_unit`, the formal proof `mshr`, the MSHR checker, the operation log and the planted fault M002 read its registers and wires by name, so such a split would change those tests. `hl_tag` is 52,047 cells, `hl_bank_rsp` 33,833 (with its decompressor), `hl_wb` 45,288 and `hl_data` 40,410 at their reduced sizes, and all but `hl_bank_rsp` are above the 40,000 at which a layout is split. `hl_tag` was not tried at a smaller size. Ten units pass the equivalence check only with the unknown constants of their RTL left free. The minimum input delay of 0 in the constraints counts against the whole clock tree. `hl_xbar_rsp`, `hl_wb`, `hl_bank_adm`, `hl_repl`, `hl_port` and `hl_mshr` need a second hold repair, and `hl_tag` and `hl_bank_adm` meet hold by under 0.001 ps. The 128 by 64 register files of `hl_tag` and `hl_pred` route cleanly only when they are moved onto the M3 and M5 track grids, and without the move the router left 334 and 392 violations at their pin edges. |
+| Layout covers units, not the block | `hl_top` and the bank's own logic between its units are not laid out, so paths between units are timed only against each unit's port delays. Every other unit is laid out on its own. Nine units were laid out from 918e5d9, the slave port from 509c3e8, six units from a955182, three from 2f75077 and `hl_bank_adm` again from d95b207, and the RTL of the six of a955182 has not changed since. `hl_mshr` is laid out whole at its smallest size, which is still 62,045 cells. Its own logic was not moved into a unit of its own, because the unit test `miss_unit`, the formal proof `mshr`, the MSHR checker, the operation log and the planted fault M002 read its registers and wires by name, so such a split would change those tests. `hl_tag` is 52,047 cells, `hl_bank_rsp` 33,833 (with its decompressor), `hl_wb` 45,288 and `hl_data` 40,410 at their reduced sizes, and all but `hl_bank_rsp` are above the 40,000 at which a layout is split. `hl_tag` was not tried at a smaller size. Ten units pass the equivalence check only with the unknown constants of their RTL left free. The minimum input delay of 0 in the constraints counts against the whole clock tree. `hl_xbar_rsp`, `hl_wb`, `hl_bank_adm`, `hl_repl`, `hl_port` and `hl_mshr` need a second hold repair, and `hl_tag` and `hl_bank_adm` meet hold by under 0.001 ps. The 128 by 64 register files of `hl_tag` and `hl_pred` route cleanly only when they are moved onto the M3 and M5 track grids, and without the move the router left 334 and 392 violations at their pin edges. |
 | Netlist checks at the reduced size only | `make gate-synth` and `make gate` were run on this release's RTL (commit 918e5d9, with the fill way and the shorter MSHR life). The netlist of the whole block at 2 sets, 4 ways and 2 MSHRs (1,885,045 cells, 124 SRAM macros) leaves reset from unknown state with every control output known (`make gate-reset`), and passes `top_smoke` with 18,799 bytes of read data checked (`make gate-smoke`). The smoke test leaves out the test groups, and the reference model does not run on the netlist. No other test runs on a netlist, and none at the full size. |
 | Formal proofs bounded | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16, which reaches the first three fills after reset, a fill of the fill way beside an operation of the other half and the decision of a fill that evicts a dirty line, but not a third line placed in one way. Two attempts at their induction failed to finish. Thirteen helper invariants written against the pipeline with one way held to depth 16, but the induction step did not finish within 15 minutes. A second set of thirteen, written for both ways of the pipeline, held to depth 12, but the induction step did not finish within an hour at depth 8 or within 50 minutes at depth 6, and abc pdr gave no result in 50 minutes (`doc/verification.rst`, Depths), so neither set was kept. A depth of 18, which would reach a third line placed in one way, did not finish in 40 minutes on a loaded machine. The tag proof starts its reset sweep without the RAM wake-up wait, and its wrapper takes a missed line off its list of outstanding misses when the fill is admitted rather than decided, which allows more than a bank does. Property 5 is bounded at depth 8, and the steps of the response bound at depth 19, which is below the bound itself. The write-back wrapper's own wait limit fails (`FORMAL_KNOWN`, `wb_bound`), because a compressed victim waits for the one decompressor behind others. Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. On a heavily loaded machine a job can reach its time limit. |
 | Response bound as specified | The interface states the bound a port gives, `T_R` and `T_W` in `ROB_LINES`, `WR_LINES`, the bank answer time `L` and the longest burst `P` (Latency and bandwidth), worked out by reasoning from the port RTL and not proved. `a_response_bound` checks it wherever its conditions hold in a top-level test, with the `L` and `P` seen since the port was last idle. In the runs listed in `doc/verification.rst` (Simulation) no burst took more than 6.5% of its bound, which takes every wait at its worst at once. The formal job `port_bound` checks the steps of the sum at small sizes to depth 19 only, which is below the bound itself (`doc/verification.rst`, Formal proofs). The bound of a port is large (with bursts of two beats `17L + 4195` cycles for a read at the default sizes), because each of the other reorder-buffer lines can stream once, through the round-robin line arbiter, ahead of every line of a burst. With mixed AxQOS no bound is stated (design review Q1). The port's splitter now places a line that has lost `QOS_WAIT_LIMIT` turns to the other direction ahead of it, which `top_qos_split` checks with QoS 0 writes under a QoS 15 stream of single-beat reads (the test failed before the limit was added), but the stated bound was not derived again for that case. |
