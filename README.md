@@ -316,6 +316,8 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | One double-bit error poisons every victim of a fill | A victim read that finds an uncorrectable error in any macro it enables marks all the lines it reads as poisoned in the write-back. |
 | Narrow memory mix | Of the 256 combinations of line kinds in a superblock, the memory contents mix gives 52, with at most two 16 B lines and one zero line, so tests build full 16 B ways with full-line writes. |
 | Aging follows evictions only | A set ages only when a fill evicts, and adds nothing while any of its lines is at RRPV 7, so a way of four recently hit lines stays resident while cheaper candidates exist. This follows from the placement rules, and the model agrees. |
+| AxQOS under saturation | A port that has waited `QOS_WAIT_LIMIT` cycles at a bank is promoted, and promoted ports now share the bank's round robin whatever their AxQOS. Ranked by AxQOS, as before, they let three QoS 15 miss streams hold a QoS 0 miss for 5,092 cycles at 2 MSHRs, against 332 with the tie (`make test-top_qos_promoted`, test limit 1,116). In a bank whose MSHRs are full every port with a backlog is promoted, so AxQOS then has no effect there. A port that is held between its admissible cycles can be passed again, because grants made meanwhile move the one round-robin pointer (design review P3 and P5). |
+| A stream of hits to one set and its fills | A fill is never admitted in the cycle after an operation on its set, and its give-way count covers only cycles in which the reservation counts hold it, so a stream that makes the bank admit a hit to one set in every cycle could hold that set's fill, and the fills behind it, as long as it lasts (design review P1, found by reading). `make test-top_set_stream_fill` runs two ports' hit streams to one set against a miss to it, which took 85 cycles, but its streams issued 59 reads in that time, so the case of one admission to the set in every cycle was not made. |
 | Hits under misses at the target exactly | `make test-top_hit_under_miss` measures 1.000 hits per cycle per bank against a target of 1.0, so one lost cycle fails it. A hit that follows an operation on its own set keeps its MSHR reservation until its decision. |
 | Error injection under traffic | In `top_err_random_1` to `_3` each injection is armed while its bank takes no request, and its first read is made while its set and the sets of earlier uncorrectable data errors take none, so that the log entry can be checked. Other banks keep their four-port load. Reads of a superblock with an uncorrectable data error may answer SLVERR on any of its four lines, because the testbench does not know the ways. The model checks the poison of such a line only when the line is refilled. `top_err_load` arms sixteen injections under four-port load with no bank or set held, and the model finds the write that took each flip from the errors, scrubs and poison operations that follow. It allows SLVERR anywhere in a bank after an uncorrectable injection there, leaves reads of a bank unchecked for 1,500 cycles after an uncorrectable tag injection, checks the error log by type, set, way and macro but not its order, and does not see the banks' queues. In its run (`+seed=6`) no poisoned line was refilled, so the poison of refills under load is not checked. With one more static process in the testbench, which changes every random sequence, the same seed gave a run that passed in the simulator but failed in the model at a data scrub that no located fault owed (bank 0, way 0, the set of line `0x03c000002`, cycle 11,424). The model of the release before this change failed the same way on that log. The cause was not traced, and the testbench was kept without that process. |
 | Planted faults not settled | M075 survives `top_fill_pair` and is equivalent by reading (the fill way writes back an unchanged RRPV row after a decision that places nothing), but it is not proven, so it counts as a survivor of the target. The copy adds a write to the RRPV RAM, so the cut engine of `dv/mutants/miter.py`, which compares RAM port activity, cannot prove it (run on `hl_tag`, it stopped while reading the design, at latches that the SystemVerilog reader makes in `hl_tag_mnt.v`), and a miter of the whole tag pipeline under the admission rules of the bank was not written. M024 and M048, which change a reset value, are proven by the cut engine, which shares the read data of every RAM between the two copies and compares their RAM ports. Their proofs took 148 s and 38 s in `dv/mutants/run.sh dv/mutants/table.tsv M024 M048` on a shared machine, and `make -j1 mutant-proofs` proved all 14 listed rows there in 16 min 23 s (M024 with an earlier, slower merge step). `make mutants` was not run in full after that change. |
