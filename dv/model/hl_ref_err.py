@@ -80,6 +80,8 @@ class Tally:
         # (op, bank, line, way): scrub_data or poison records owed and seen
         self.owed = collections.Counter()
         self.seen = collections.Counter()
+        # (bank, line, way): macros of the data scrubs owed, in the order they are admitted
+        self.scrub_macros = collections.defaultdict(collections.deque)
 
     def count(self, bits, number):
         if bits == 1:
@@ -177,6 +179,9 @@ class ErrorReplay(Tally):
         self.history[bank_id].clear()
         self.tag_error_open = {key: ways for key, ways in self.tag_error_open.items()
                                if key[0] != bank_id}
+        self.scrub_macros = collections.defaultdict(
+            collections.deque, {key: macros for key, macros in self.scrub_macros.items()
+                                if key[0] != bank_id})
         for tally in self.hypotheses():
             tally.corrected = tally.uncorrectable = 0
 
@@ -314,6 +319,8 @@ class ErrorReplay(Tally):
         self.events += hypothesis.events
         self.owed += hypothesis.owed
         self.seen += hypothesis.seen
+        for key, macros in hypothesis.scrub_macros.items():
+            self.scrub_macros[key].extend(macros)
         if hypothesis.fault is not None:
             self.data_faults[(injection.bank_id, hypothesis.line_addr)] = hypothesis.fault
 
@@ -431,6 +438,8 @@ class ErrorReplay(Tally):
         result = record["result"]
         if self.loaded:
             self.note_op(bank, record)
+        elif op == "scrub_data":
+            self.scrubbed(self, bank, record)
         if op == "poison":
             self.poison_record(self, bank, record)
             return
@@ -471,16 +480,41 @@ class ErrorReplay(Tally):
         key = (record["op"], bank.bank_id, record["line"], record["way"])
         if self.owed[key] > self.seen[key]:
             self.seen[key] += 1
+            self.scrubbed(self, bank, record)
             return
         for injection in self.pending(bank.bank_id, "data"):
             matches = [h for h in injection.hypotheses if h.owed[key] > h.seen[key]]
             if matches:
                 for hypothesis in matches:
                     hypothesis.seen[key] += 1
+                    self.scrubbed(hypothesis, bank, record)
                 self.keep(injection, matches, "explains it")
                 return
         raise self.mismatch("%s of line 0x%09x in way %d, which no error found there owes"
                             % (record["op"], record["line"], record["way"]))
+
+    def scrubbed(self, tally, bank, record):
+        # A corrected macro stays in error until a data scrub of it passes the tag pipeline, so
+        # every finder decided before that finds it again and owes a scrub of its own.
+        if record["op"] != "scrub_data":
+            return
+        macros = tally.scrub_macros.get((bank.bank_id, record["line"], record["way"]))
+        if not macros:
+            return
+        macro = macros.popleft()
+        if isinstance(tally, Hypothesis):
+            fault = tally.fault if tally.line_addr == record["line"] else None
+        else:
+            fault = self.data_faults.get((bank.bank_id, record["line"]))
+        if fault is None or fault.bits != 1 or fault.way != record["way"]:
+            return
+        fault.macros.discard(macro)
+        if fault.macros:
+            return
+        if isinstance(tally, Hypothesis):
+            tally.fault = None
+        else:
+            del self.data_faults[(bank.bank_id, record["line"])]
 
     def tag_scrub(self, bank, record):
         set_index = (record["line"] >> 2 >> 2) & (self.model.num_sets - 1)
@@ -616,6 +650,8 @@ class ErrorReplay(Tally):
         if owes and macros:
             if fault.bits == 1:
                 tally.owed[("scrub_data", bank.bank_id, record["line"], fault.way)] += len(macros)
+                tally.scrub_macros[(bank.bank_id, record["line"], fault.way)].extend(
+                    sorted(macros))
             else:
                 tally.owed[("poison", bank.bank_id, record["line"], fault.way)] += 1
 
@@ -629,9 +665,8 @@ class ErrorReplay(Tally):
         if op == "read":
             if record["result"] == "hit" and record["line"] == line_addr:
                 self.found(tally, bank, fault, record, fault.macros, True)
-                if fault.bits == 1:
-                    return False
-                self.poison_way(tally, bank, fault)
+                if fault.bits == 2:
+                    self.poison_way(tally, bank, fault)
         elif op == "write":
             if record["result"] == "hit" and record["line"] == line_addr:
                 return self.write_hit(tally, bank, fault, record)

@@ -105,9 +105,23 @@ class ErrorCase(LogCase):
         wmask = 0xFF | (0xFFFF << 16)
         text = (one_wide_line() + fault(30, SB_A, "data", 1) +
                 write(40, SB_A, "hit", wide_line(2), wmask, 0, 0, 0, 0) +
-                read(50, SB_A, "hit", 0, 0, 0) + read(60, SB_A, "hit", 0, 0, 0))
+                read(50, SB_A, "hit", 0, 0, 0) +
+                "".join(internal(52 + i, "scrub_data", SB_A, 0) for i in range(3)) +
+                read(60, SB_A, "hit", 0, 0, 0))
         self.replay(text + errcnt(70, 3, 0))
         self.mismatch(text + errcnt(70, 4, 0), "model counts 3 and 0")
+
+    def test_corrected_until_scrubbed(self):
+        # The second read is decided before the scrubs of the first and finds all four macros
+        # again. The third comes after the scrubs of macros 0 and 1 and finds 2 and 3.
+        scrubs = [internal(70 + i, "scrub_data", SB_A, 0) for i in range(2)]
+        scrubs += [internal(75 + i, "scrub_data", SB_A, 0) for i in range(8)]
+        text = (one_wide_line() + fault(30, SB_A, "data", 1) + read(60, SB_A, "hit", 0, 0, 0) +
+                read(62, SB_A, "hit", 0, 0, 0) + "".join(scrubs[:2]) +
+                read(73, SB_A, "hit", 0, 0, 0) + "".join(scrubs[2:]) +
+                read(90, SB_A, "hit", 0, 0, 0))
+        self.replay(text + errcnt(100, 10, 0))
+        self.mismatch(text + errcnt(100, 4, 0), "model counts 10 and 0")
 
     def test_extraction_poisons_the_way(self):
         text = (two_small_lines() + fault(50, SB_A, "data", 2) +
@@ -200,6 +214,19 @@ class InjectionCase(LogCase):
         model = self.replay(text + errcnt(100, 4, 0))
         self.assertEqual(model.stats["injections_located"], 1)
         self.mismatch(text + errcnt(100, 3, 0), "counters read 3 corrected")
+
+    def test_two_reads_before_the_scrubs(self):
+        # both reads find the four macros, so eight scrubs are owed and the fifth is not extra
+        text = (write(10, SB_A, "miss", wide_line(1)) + inject(15, "data", 1) +
+                fill(20, SB_A, 0, 0, 0) + read(60, SB_A, "hit", 0, 0, 0) +
+                read(64, SB_A, "hit", 0, 0, 0))
+        scrubs = "".join(internal(73 + i, "scrub_data", SB_A, 0) for i in range(8))
+        model = self.replay(text + scrubs + read(90, SB_A, "hit", 0, 0, 0) + errcnt(100, 8, 0))
+        self.assertEqual(model.stats["injections_located"], 1)
+        self.mismatch(text + scrubs[:scrubs.index("op cycle=77")] + errcnt(100, 8, 0),
+                      "8 scrub_data operations owed")
+        self.mismatch(text + scrubs + internal(81, "scrub_data", SB_A, 0),
+                      "no error found there owes")
 
     def test_poison_operation_owed(self):
         text = (write(10, SB_A, "miss", wide_line(1)) + inject(15, "data", 2) +
