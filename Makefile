@@ -73,7 +73,7 @@ $(addprefix $(RESULTS)/,$(addsuffix .result,$(TOP_VERILATOR_TESTS))): | top-veri
 LONG_TESTS := top_err_random_2 top_err_random_3 top_err_inv_range top_pwr_drain_backlog \
 	top_random_2 top_random_3 top_random_4 top_stress_2 top_cmp_random_2 top_mnt_use_case_2 \
 	top_fill_rate top_miss_bw_32 top_miss_bw_dirty work_incompressible_short work_buffers_short \
-	top_mnt_rate
+	top_mnt_rate top_err_load_2
 LONG_TESTS += $(addsuffix _verilator,$(LONG_TESTS))
 FIRST_TESTS := $(TOP_VERILATOR_TESTS) top_err_random_1 top_err_load top_err_inv_set_way \
 	csr_unit_verilator tag_unit_verilator miss_unit_verilator top_backpressure

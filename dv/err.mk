@@ -1,4 +1,5 @@
-ERR_TESTS := top_err_random_1 top_err_random_2 top_err_random_3 top_err_inv_range top_err_inv_set_way top_err_power top_cmp_ecc_4x_extract top_err_load
+ERR_TESTS := top_err_random_1 top_err_random_2 top_err_random_3 top_err_inv_range top_err_inv_set_way top_err_power top_cmp_ecc_4x_extract top_err_load \
+	top_err_load_2
 
 TESTS += $(ERR_TESTS)
 
@@ -28,3 +29,9 @@ test-top_cmp_ecc_4x_extract:
 
 test-top_err_load:
 	@$(call top_test,top_err_load,$(TOP_SMALL),err-load,16,4,$(TOP_MIX_SIM) +kind_writes=50 +seed=6,$(TOP_MIX_MODEL))
+
+# The simulator seed, not +seed, picks the sequence of err-load, so this run keeps seed 3. In it
+# two reads of one line find a corrected injection before the scrubs of the first.
+test-top_err_load_2: override SEED := 3
+test-top_err_load_2:
+	@$(call top_test,top_err_load_2,$(TOP_SMALL),err-load,16,4,$(TOP_MIX_SIM) +kind_writes=50,$(TOP_MIX_MODEL))
