@@ -216,7 +216,7 @@ class InjectionCase(LogCase):
         self.mismatch(text + errcnt(100, 3, 0), "counters read 3 corrected")
 
     def test_two_reads_before_the_scrubs(self):
-        # both reads find the four macros, so eight scrubs are owed and the fifth is not extra
+        # both reads find the four macros before the first scrub, so eight scrubs are owed
         text = (write(10, SB_A, "miss", wide_line(1)) + inject(15, "data", 1) +
                 fill(20, SB_A, 0, 0, 0) + read(60, SB_A, "hit", 0, 0, 0) +
                 read(64, SB_A, "hit", 0, 0, 0))
