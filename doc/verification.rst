@@ -395,9 +395,18 @@ mismatch. The model then counts the errors that later records find:
   hit of the line, a write hit that extracts it without covering the whole
   line, a write in place on the macros it covers in part, a dirty victim and a
   maintenance write-back of the line,
-* a corrected data fault, a macro written whole, an extraction, an eviction, a
-  drop or the invalidation of the way removes the fault, and an uncorrectable
-  fault found by a write in place blocks the whole write.
+* a macro written whole, an extraction, an eviction, a drop or the
+  invalidation of the way removes the fault, and an uncorrectable fault found
+  by a write in place blocks the whole write,
+* a corrected macro stays in error until a ``scrub_data`` record of its line
+  and way rewrites it, so a record decided before that finds it again. The
+  scrubs owed by one finder remove its macros lowest first, in the order of
+  the finders. A write in place corrects the macros it covers in part.
+
+A maintenance write-back removes a corrected fault too, although its read
+queues no scrub and the macro keeps its error while the line stays resident.
+Whether a test reads such a line again was not checked, and the model was not
+changed for it.
 
 An uncorrectable data fault that a read hit, an extraction or a write in
 place finds marks every data line of its way. A marked line is poisoned by the
@@ -462,25 +471,50 @@ summary adds ``injections``, ``injections_located``, ``hypotheses``,
 ``log_entries``, ``log_overflows``, ``owed_checks`` and
 ``tag_error_repeats``.
 
+``+seed`` does not change the sequence of ``top_err_load`` in the simulator,
+whose runs with ``+seed`` 1, 2 and 3 wrote the same log as with 6. The
+simulator seed (``SEED`` of make) does. With simulator seeds 2 to 7, seed 3
+failed in the model at a data scrub that no located fault owed (bank 2, way 1,
+line ``0x03c000368``, cycle 17,233). The ``inject`` record of the bank 2 data
+injection is at cycle 16,791 and its ``INJ_CTRL`` write returned at cycle
+16,794. The fill of that line at cycle 16,845, the first data write of the
+bank after the arm, took the flip into its four macros. Read hits of the line
+at cycles 17,216 and 17,220 both found the four corrected errors before the
+first scrub at cycle 17,229, so eight scrubs followed, and the counters read
+at the end agree with a count of eight. The model had removed a corrected
+fault at its first read. With the rule above the log passes, and
+``top_err_load_2`` runs that case with ``SEED`` held at 3 (``LONG_TESTS``).
+The runs at seeds 2 and 4 to 7 passed in the simulator and gave the same model
+summary before and after the change. With the changed model ``top_err_load``,
+``top_err_load_2``, ``top_err_random_1``, ``top_err_power``,
+``top_cmp_ecc_4x_extract`` passed in the simulator, ``refmodel_unit`` passed,
+and the logs of 13 tests with faults, injections or scrubs from an earlier CI
+run of the same design and testbench gave the same summaries as before. The
+Verilator forms were not run. The earlier failure with one more static process
+gave the same mismatch, but its testbench was not run again, so its cause is
+not confirmed.
+
 ``dv/model/test_ref_err.py`` builds small logs in the test. They cover an
 uncorrectable data fault counted at every read hit, corrected faults in the
-macros of a 64 B line read in part by a write in place, an extraction that
-poisons its way and a sibling refill without its poison, a sibling that leaves
-the way before the poison operation and is left out of it, a partial write in
-place that keeps the poison, a full-line write that clears it, uncorrectable
-and corrected tag faults, a tag error with no fault, a counter write, a flip of
-unknown place found by a read and its scrubs, a missing poison operation, a
-sibling of unknown fault place that leaves the way before the poison operation,
-a scrub or the counters choosing between two fills, log entries by set, way and
-macro, a log entry choosing between two fills, an uncorrectable tag error
-reported twice before its scrub, a corrected tag error resolved by its scrub,
-and an MSHR of an empty mask joined while its read is out, joined or replaced
-by ``join`` after its read, taking either outcome in a log without ``join``,
-and one whose read failed. The failed-read cases cover a write merged before
-the failure and after it, whole and partial, which must give a dirty poisoned
-fill, a read that joins after it and ends without a fill, a write that takes a
-new MSHR after the R, a new MSHR refused before the R, both outcomes in a log
-without ``join``, and an empty mask that keeps the line unfilled.
+macros of a 64 B line read in part by a write in place, corrected faults found
+again by reads before their scrubs, an extraction that poisons its way and a
+sibling refill without its poison, a sibling that leaves the way before the
+poison operation and is left out of it, a partial write in place that keeps
+the poison, a full-line write that clears it, uncorrectable and corrected tag
+faults, a tag error with no fault, a counter write, a flip of unknown place
+found by a read and its scrubs, two reads of such a flip before its eight
+scrubs, a missing poison operation, a sibling of unknown fault place that
+leaves the way before the poison operation, a scrub or the counters choosing
+between two fills, log entries by set, way and macro, a log entry choosing
+between two fills, an uncorrectable tag error reported twice before its scrub,
+a corrected tag error resolved by its scrub, and an MSHR of an empty mask
+joined while its read is out, joined or replaced by ``join`` after its read,
+taking either outcome in a log without ``join``, and one whose read failed.
+The failed-read cases cover a write merged before the failure and after it,
+whole and partial, which must give a dirty poisoned fill, a read that joins
+after it and ends without a fill, a write that takes a new MSHR after the R, a
+new MSHR refused before the R, both outcomes in a log without ``join``, and an
+empty mask that keeps the line unfilled.
 
 Compressed placement
 --------------------
@@ -3781,17 +3815,17 @@ leaves out the compression, error and power forms, so the figure is not one of
 CI
 --
 
-CI runs ``make lint test elab coverage formal mutants`` and must end within
-an hour on a two-core machine. ``make test`` leaves out the runs of
+CI runs ``make lint test elab coverage formal mutants`` and must end within an
+hour on a two-core machine. ``make test`` leaves out the runs of
 ``LONG_TESTS`` in the Makefile, which ``make test-long`` runs: the second and
-third seeds of the error injection runs, the range invalidate under traffic,
-the drain backlog power-down, further seeds of the random runs, the reported
-fill-rate and miss-bandwidth runs and two workload short forms. Every feature
-keeps at least one fixed-seed random run in CI. The runs start longest first,
-beginning with the Verilator build of the top-level testbench, so that two
-cores do not end on one long run. The unit tests are built for Verilator
-without C++ optimization, which halved their build time (``csr_unit_verilator``
-took 77 s of CPU against 150 s).
+third seeds of the error injection runs, the second of the error load run, the
+range invalidate under traffic, the drain backlog power-down, further seeds of
+the random runs, the reported fill-rate and miss-bandwidth runs and two
+workload short forms. Every feature keeps at least one fixed-seed random run
+in CI. The runs start longest first, beginning with the Verilator build of the
+top-level testbench, so that two cores do not end on one long run. The unit
+tests are built for Verilator without C++ optimization, which halved their
+build time (``csr_unit_verilator`` took 77 s of CPU against 150 s).
 
 Every run writes its wall and CPU seconds to ``build/tests/NAME.time``, and
 ``make test`` prints their sums. On the test set before this split, measured on
@@ -3812,7 +3846,7 @@ run before and ``top_join_held_mshr``, ``top_pred_train_up``,
 groups, and ``top_mshr_error_empty_mask_write`` and ``top_pwr_mask_race``,
 which were added with their tests. The build times above were measured with
 the 14 tests before these two. With eight or more jobs it runs every form
-outside ``LONG_TESTS`` (108 of the 124 in this tree) from the five builds of
+outside ``LONG_TESTS`` (109 of the 126 in this tree) from the five builds of
 ``VERILATOR_SCOPE=all``. The Verilator
 forms of ``LONG_TESTS`` are long tests too, and ``make test-long`` runs them
 on eight or more jobs.

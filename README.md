@@ -291,7 +291,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Formal proofs bounded | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16, which reaches the first three fills after reset, a fill of the fill way beside an operation of the other half and the decision of a fill that evicts a dirty line, but not a third line placed in one way. Two attempts at their induction failed to finish. Thirteen helper invariants written against the pipeline with one way held to depth 16, but the induction step did not finish within 15 minutes. A second set of thirteen, written for both ways of the pipeline, held to depth 12, but the induction step did not finish within an hour at depth 8 or within 50 minutes at depth 6, and abc pdr gave no result in 50 minutes (`doc/verification.rst`, Depths), so neither set was kept. A depth of 18, which would reach a third line placed in one way, did not finish in 40 minutes on a loaded machine. The tag proof starts its reset sweep without the RAM wake-up wait, and its wrapper takes a missed line off its list of outstanding misses when the fill is admitted rather than decided, which allows more than a bank does. Property 5 is bounded at depth 8, and the steps of the response bound at depth 19, which is below the bound itself. The write-back wrapper's own wait limit fails (`FORMAL_KNOWN`, `wb_bound`), because a compressed victim waits for the one decompressor behind others. Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. On a heavily loaded machine a job can reach its time limit. |
 | Response bound as specified | The interface states the bound a port gives, `T_R` and `T_W` in `ROB_LINES`, `WR_LINES`, the bank answer time `L` and the longest burst `P` (Latency and bandwidth), worked out by reasoning from the port RTL and not proved. `a_response_bound` checks it wherever its conditions hold in a top-level test, with the `L` and `P` seen since the port was last idle. In the runs listed in `doc/verification.rst` (Simulation) no burst took more than 6.5% of its bound, which takes every wait at its worst at once. The formal job `port_bound` checks the steps of the sum at small sizes to depth 19 only, which is below the bound itself (`doc/verification.rst`, Formal proofs). The bound of a port is large (with bursts of two beats `17L + 4195` cycles for a read at the default sizes), because each of the other reorder-buffer lines can stream once, through the round-robin line arbiter, ahead of every line of a burst. With mixed AxQOS no bound is stated (design review Q1). The port's splitter now places a line that has lost `QOS_WAIT_LIMIT` turns to the other direction ahead of it, which `top_qos_split` checks with QoS 0 writes under a QoS 15 stream of single-beat reads (the test failed before the limit was added), but the stated bound was not derived again for that case. |
 | Coverage and cover bins | `make coverage` in CI merges the Verilator runs of `make test`. In the `.ci/run` of 8c8f240 on eight cores, which ran 109 top-level and 13 unit Verilator forms with the shared cover instances, it gave 99.7% of lines and 99.1% of branches with all 133 cover bins hit. `make coverage-all` on this release's design, which merged all 135 Verilator forms, gave 99.7% of lines and 99.1% of branches, with 130 of 133 cover bins hit. In that run Verilator counted the tag pipeline's cover points and the predictor's counter bins for bank 0 alone, because it writes the counts of one instance for every instance of a covergroup declared in a module. Each of those groups now has one shared instance, whose counts equal the operation log of `top_mnt_ecc_verilator`, and the 135 forms were not run again with it. Of the three bins not hit, a fill with four victim lines and a maintenance operation that meets a tag error appear in the operation logs of the same run, and `cg_commands.cp_power_mask.within_64` (a partition-mask write during a power-down) is made by `top_pwr_mask_race`, which came after that run and whose Verilator form alone hit it in each of its 10 rounds (`doc/verification.rst`, Cover bins). |
-| Verilator forms | With eight or more jobs `make test` runs every top-level form outside `LONG_TESTS` (109 of the 125 forms), with fewer it runs 16. In a run of every form of `make test VERILATOR_SCOPE=all TEST_SET=all` on 918e5d9, all 135 top-level and unit forms ran to their end. 134 passed, and `top_mshr_error_full_write_verilator` failed in the reference model, which the failed-read rule of this release has since brought to the RTL's outcome. That test, `top_mshr_error_empty_mask`, and the newer `top_mshr_error_empty_mask_write` and `top_pwr_mask_race` passed in Verilator on the merged design, and `top_qos_split` runs in Verilator only in `make test` with eight or more jobs. The simulator forms of that run were not run, so no form was compared with its simulator run. |
+| Verilator forms | With eight or more jobs `make test` runs every top-level form outside `LONG_TESTS` (109 of the 126 forms), with fewer it runs 16. In a run of every form of `make test VERILATOR_SCOPE=all TEST_SET=all` on 918e5d9, all 135 top-level and unit forms ran to their end. 134 passed, and `top_mshr_error_full_write_verilator` failed in the reference model, which the failed-read rule of this release has since brought to the RTL's outcome. That test, `top_mshr_error_empty_mask`, and the newer `top_mshr_error_empty_mask_write` and `top_pwr_mask_race` passed in Verilator on the merged design, and `top_qos_split` runs in Verilator only in `make test` with eight or more jobs. The simulator forms of that run were not run, so no form was compared with its simulator run. |
 | Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible. Poison and scrub operations outrank it, an operation short of victim-buffer credits or queue room waits, and `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
 | Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. An invalidate with traffic to its scope (`top_err_inv_range`, `top_err_inv_set_way`) is checked by settling the scope from reads after completion and comparing with the reference model, and the reads made while it runs are checked only against every value their bytes have held. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
 | RAM wake-up time | The 16 cycles (`HL_RAM_WAKE_CYCLES`) are the model's figure, because the ASAP7 macros have no sleep pin and state no wake-up time. The wrappers and the power unit take the same define, and nothing checks that they agree. In Verilator the lost words are a seeded pattern, and reads of them are not checked. |
@@ -302,10 +302,10 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Narrow memory mix | Of the 256 combinations of line kinds in a superblock, the memory contents mix gives 52, with at most two 16 B lines and one zero line, so tests build full 16 B ways with full-line writes. |
 | Aging follows evictions only | A set ages only when a fill evicts, and adds nothing while any of its lines is at RRPV 7, so a way of four recently hit lines stays resident while cheaper candidates exist. This follows from the placement rules, and the model agrees. |
 | Hits under misses at the target exactly | `make test-top_hit_under_miss` measures 1.000 hits per cycle per bank against a target of 1.0, so one lost cycle fails it. A hit that follows an operation on its own set keeps its MSHR reservation until its decision. |
-| Error injection under traffic | In `top_err_random_1` to `_3` each injection is armed while its bank takes no request, and its first read is made while its set and the sets of earlier uncorrectable data errors take none, so that the log entry can be checked. Other banks keep their four-port load. Reads of a superblock with an uncorrectable data error may answer SLVERR on any of its four lines, because the testbench does not know the ways. The model checks the poison of such a line only when the line is refilled. `top_err_load` arms sixteen injections under four-port load with no bank or set held, and the model finds the write that took each flip from the errors, scrubs and poison operations that follow. It allows SLVERR anywhere in a bank after an uncorrectable injection there, leaves reads of a bank unchecked for 1,500 cycles after an uncorrectable tag injection, checks the error log by type, set, way and macro but not its order, and does not see the banks' queues. In its run (`+seed=6`) no poisoned line was refilled, so the poison of refills under load is not checked. With one more static process in the testbench, which changes every random sequence, the same seed gave a run that passed in the simulator but failed in the model at a data scrub that no located fault owed (bank 0, way 0, the set of line `0x03c000002`, cycle 11,424). The model of the release before this change failed the same way on that log. The cause was not traced, and the testbench was kept without that process. |
+| Error injection under traffic | In `top_err_random_1` to `_3` each injection is armed while its bank takes no request, and its first read is made while its set and the sets of earlier uncorrectable data errors take none, so that the log entry can be checked. Other banks keep their four-port load. Reads of a superblock with an uncorrectable data error may answer SLVERR on any of its four lines, because the testbench does not know the ways. The model checks the poison of such a line only when the line is refilled. `top_err_load` arms sixteen injections under four-port load with no bank or set held, and the model finds the write that took each flip from the errors, scrubs and poison operations that follow. It allows SLVERR anywhere in a bank after an uncorrectable injection there, leaves reads of a bank unchecked for 1,500 cycles after an uncorrectable tag injection, checks the error log by type, set, way and macro but not its order, and does not see the banks' queues. Its `+seed` plusarg does not change the run in the simulator, where only the simulator seed (`SEED` of make) picks the sequence. Of simulator seeds 2 to 7, seed 3 failed in the model at a data scrub that no located fault owed, because two read hits of a line found its corrected injection before the scrubs of the first had rewritten it, and the model had removed the fault at the first read. The model now keeps a corrected macro in error until its scrub passes, and `top_err_load_2` runs seed 3 in `LONG_TESTS`. Both runs pass in the simulator (`make test-top_err_load`, `make test-top_err_load_2`), and the Verilator form of `top_err_load_2`, whose sequence differs, was not run (`doc/verification.rst`, Errors). In the run of `top_err_load` no poisoned line was refilled, and at seed 4, outside the suite, one was. An earlier failure of the same kind, with one more static process in the testbench, was not run again, so its cause is not confirmed. A maintenance write-back still removes a corrected fault in the model, although the macro keeps its error while the line stays resident. |
 | Planted faults not settled | M048 survives `pred_unit` and is equivalent by reading, but its proof did not finish, because the predictor's history RAM is ten 64x256 macros at every size. M024 is waived because its proof on `hl_port` did not finish within 600 s. Both change a reset value, which the shared-state proof of the other survivors cannot take. M075 survives `top_fill_pair` and is equivalent by reading (the fill way writes back an unchanged RRPV row after a decision that places nothing), but no miter of the tag pipeline was written for it. `make mutants` in the `.ci/run` of 8c8f240 ran every row on this release's design with these verdicts. |
 | Predictor limits | The 16-bit partial tag lets lines that differ only in higher tag bits share a history entry, `CTRL.PRED_EN` must change only while the banks are idle, and traffic concentrated on one sampled set is held at admission while the sample queue is full. The dueling tests run with `PRED_EN` clear, so the predictor and dueling together are covered by `top_pred_modes`, `top_pred_reset` and the random runs only. The sampler rate is checked at 16 sets only. |
-| Reference model limits | The model does not check read data, response codes or latency, and checks the error counters only where a test logs an `errcnt` record (the `top_err_random_*` tests and `top_err_load`). The scoreboard checks read data and responses. The testbench logs a register write when its APB task returns, a few cycles after the register changed, so tests change `CTRL` and `SIG_SRC` only while no request is in flight. A missing counter write is found 256 cycles after its sample, and writes still queued at the end of a log are counted, not failed, except in `top_pred_sample_queue`. Whether a miss after an MSHR that leaves without a fill joined it or took a new MSHR is read from the `join` field of the log, which the logger bound into the MSHR stage adds. A log without that field keeps both outcomes after the memory read, and the model then accepts a fill that matches either miss. A miss logged before the R handshake of its line's memory read must join. |
+| Reference model limits | The model does not check read data, response codes or latency, and checks the error counters only where a test logs an `errcnt` record (the `top_err_random_*` and `top_err_load*` tests). The scoreboard checks read data and responses. The testbench logs a register write when its APB task returns, a few cycles after the register changed, so tests change `CTRL` and `SIG_SRC` only while no request is in flight. A missing counter write is found 256 cycles after its sample, and writes still queued at the end of a log are counted, not failed, except in `top_pred_sample_queue`. Whether a miss after an MSHR that leaves without a fill joined it or took a new MSHR is read from the `join` field of the log, which the logger bound into the MSHR stage adds. A log without that field keeps both outcomes after the memory read, and the model then accepts a fill that matches either miss. A miss logged before the R handshake of its line's memory read must join. |
 | Admission counts formed in their cycle | Port-request holds are registered one cycle ahead from each bank queue's head, second entry and entering line, but the reservation counts (response places, MSHRs, read targets, error records, data operations, internal-queue places) are still formed in the admission cycle. Registering them exactly needs next-cycle values from the response, MSHR, error and internal-queue units, and a cautious form could cost admission cycles while `top_hit_under_miss` is exactly at its target. The registered holds are cautious in two cases, a fill-buffer entry that leaves after its write-back and a non-read in cycle 4 that makes no tag write, each holding for one extra cycle, and that cost is not measured. The entering-line view runs from a port's burst splitter through `hl_top` into the bank's next-cycle compares and is timed only within each unit. |
 | Error injection with a cancelled late write | `data_unit` never arms an injection while a late write is cancelled by an uncorrectable error in the same cycle, so the rule that the flip then goes to a later write is checked by reading only. |
 | Poison in the reference model | A poison record poisons every line of its set and way that waits for it. A line placed by a fill between two failing reads of one way and extracted between their two poison records would wrongly be expected to refill poisoned. No test makes that case. |
@@ -314,7 +314,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | A full-line write to a line whose memory read failed | The interface (Misses to one line) now gives the rule of the RTL. A write that joins an MSHR whose memory read has failed, before the MSHR has left, makes the line a dirty poisoned fill, and for a miss that passes the tag pipeline after the R handshake, joining or taking a new MSHR is free. The reference model follows that rule, so `top_mshr_error_full_write` passes and is no longer in `KNOWN_FAIL` (design review T4). The model cannot see `m_axi_wuser`, so the poisoned write-back of a line whose miss had an empty mask is checked by the testbench alone, in `top_mshr_error_empty_mask` and `top_mshr_error_empty_mask_write` (design review M7). In the simulator run of the second, 5 of 13 full-line writes pushed around the R joined and were written back poisoned, and 8 of 13 partial writes took a new MSHR and read memory again, so both outcomes of the free case occurred. |
 | Recorded sequences | A `+replay` of a recorded sequence repeats the cycles of the recording only with every channel always ready and without memory errors, as `top_mnt_load` runs. |
 | CI time | `.ci/run` on a clean clone with an empty HOME passed on commit 3916698 limited to two cores (`taskset -c 0,1`) on an otherwise idle machine in 51 min 41 s (153 passed, 0 failed, among them 16 top-level Verilator forms; coverage 99.2% of lines and 97.4% of branches with 99 of 133 cover bins hit; planted faults 50 killed, 12 proven, 1 waived, 2 listed survivors), within the limit of an hour on two cores. On eight cores it passed on commit 8c8f240 in 45 min 0 s (246 passed, 0 failed, with 109 top-level Verilator forms; coverage 99.7% and 99.1% with all 133 bins hit), above the aim of half an hour, because with eight or more jobs `make test` also runs every top-level Verilator form outside `LONG_TESTS`. The commits between the two runs, and after them, change documents only. |
-| Test run times | Several maintenance and error tests take 60 to 300 s of CPU each, above the aim of about a minute per test. The longest runs are in `make test-long` (`LONG_TESTS`), outside CI: `top_err_random_2` and `_3`, `top_err_inv_range`, `top_pwr_drain_backlog`, further seeds of the random runs, `top_fill_rate`, two miss-bandwidth runs and two workload short forms. CI keeps one fixed-seed random run of every feature. |
+| Test run times | Several maintenance and error tests take 60 to 300 s of CPU each, above the aim of about a minute per test. The longest runs are in `make test-long` (`LONG_TESTS`), outside CI: `top_err_random_2` and `_3`, `top_err_load_2`, `top_err_inv_range`, `top_pwr_drain_backlog`, further seeds of the random runs, `top_fill_rate`, two miss-bandwidth runs and two workload short forms. CI keeps one fixed-seed random run of every feature. |
 | Unit sizes and repeated fill stages | `hl_bank` is 1,029 lines and `hl_tag` 951, almost all declarations and named connections of their sub-units. `hl_tag_fill`, the fill way, repeats the fill stages of the operation way in `hl_tag` (the instance of `hl_repl` and its wiring, the cycle-3 mask and the fill decision registers) instead of sharing one module with it, which the duplicate finder lists as 25 runs of six or more lines. |
 | Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
 | SRAM macro behaviour | The simulation models hold read data until the next read and return old data on a register-file read of the address being written. The Liberty files do not state either. |
