@@ -1907,16 +1907,27 @@ victim is decompressed when it is chosen for the master port. The unit's
 ``hl_dcmp`` holds one line at a time, so while a line is in it or waits for the
 W channel, other compressed victims wait and uncompressed ones still leave.
 
-Each bank of the pair keeps its next write-back in a pick register, chosen by
-round robin one cycle ahead among the entries that may leave. Such an entry is
-loaded, or has its victim data arriving in that cycle, and is not yet issued.
-No older entry holds a write-back of its line, issued or not (the older entry
-leaves at its B), and it is not compressed while the decompressor works on a
-line that it has not finished. The choice leaves out the entry now in the pick
-register, which may be issued in the same cycle. The pick register also holds
-whether its entry is compressed. A pick that is not issued is kept, unless it
-is compressed and the decompressor works on an unfinished line, in which case
-it is replaced.
+Compressed victims take the decompressor in the order in which their data
+arrived, and of two arriving in one cycle the victim of local bank 0 goes
+first. A queue of slot numbers (``hl_bank_mpq``, ``2 * VB_ENTRIES`` deep, with
+its head in a register) holds that order. A slot enters it with its victim
+data and leaves it when it is issued, so the queue never fills. Only the slot
+at the head may be chosen among the compressed entries, and it is chosen ahead
+of the round robin of its bank, whose pointer then stays where it is.
+
+Each bank of the pair keeps its next write-back in a pick register, chosen one
+cycle ahead among the entries that may leave. Such an entry is loaded, or has
+its victim data arriving in that cycle, and is not yet issued. No older entry
+holds a write-back of its line, issued or not (the older entry leaves at its
+B). A compressed entry must also be the head of the decompressor queue, or
+arrive while the queue is empty and no victim of bank 0 enters it in that
+cycle, and the decompressor must not be working on a line that it has not
+finished. The head of the queue takes the pick when it may leave, and the
+other entries are chosen by round robin. The choice leaves out the entry now
+in the pick register, which may be issued in the same cycle. The pick register
+also holds whether its entry is compressed. A pick that is not issued is kept,
+unless it is compressed and the decompressor works on an unfinished line, in
+which case it is replaced.
 
 The issue takes the pick of one bank, by round robin between the banks, when
 the output stage has room, and never takes a compressed pick while the
@@ -1927,7 +1938,21 @@ is registered from the values of the next cycle, so the busy register does not
 reach the issue, and the arbitration over the entries ends at the pick
 registers. A victim whose data arrives in cycle t is issued in cycle t + 1 at
 the earliest, as with a choice made in the issue cycle, and the unit still
-issues one write-back per cycle.
+issues one write-back per cycle. A compressed victim that arrives behind others
+in the queue is issued in cycle t + 2 at the earliest.
+
+The wait of a compressed victim is bounded as follows when the master port
+takes every AW and W in the cycle in which it is offered. A compressed line
+issued in cycle s keeps the decompressor busy in cycles s + 1 to s + 10 and
+has its AW offered in cycle s + 11. The head of the queue is issued at most 5
+cycles after it is ready, that is loaded, not waiting for an older write of
+its line, and with the decompressor idle or finished. A victim has at most
+``2 * VB_ENTRIES - 1`` compressed lines ahead of it, counting the one in the
+decompressor, so its AW is offered at most ``30 * VB_ENTRIES + 1`` cycles
+(481 at the full size) after its data arrives. Every line in that order that
+waits for the B of an older write of its line adds the wait for that B and 2
+cycles. Uncompressed victims are chosen by round robin and do not wait for the
+decompressor.
 
 Each write-back unit has ``2 * VB_ENTRIES`` (32) victim-buffer entries, and
 entry e of local bank k is slot ``VB_ENTRIES * k + e``, as in the low bits of
