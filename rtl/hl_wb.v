@@ -136,6 +136,7 @@ module hl_wb #(
   reg [ENTRIES-1:0] comp_reg;
   reg dcmp_busy_reg;
   reg dcmp_done_reg;
+  reg [ENTRIES-1:0] dcmp_turn;
 
   wire [1:0] wbq_fire = wbq_valid & wbq_ready;
   integer j;
@@ -202,11 +203,12 @@ module hl_wb #(
       end
     end
 
-    // A compressed entry waits while the decompressor works on another line. It may be picked
-    // once that line is done, so that it can be issued in the cycle after the line leaves.
+    // A compressed entry waits for its turn at the head of the decompressor queue and while the
+    // decompressor works on another line. It may be picked once that line is done, so that it
+    // can be issued in the cycle after the line leaves.
     for (u = 0; u < ENTRIES; u = u + 1)
     eligible[u] = valid_reg[u] && loaded_reg[u] && !issued_reg[u] && !pred_valid_reg[u]
-        && !(comp_reg[u] && dcmp_busy_reg && !dcmp_done_reg);
+        && !(comp_reg[u] && (dcmp_busy_reg && !dcmp_done_reg || !dcmp_turn[u]));
   end
 
   // a queued line entering in this cycle holds a read of it too
@@ -227,6 +229,42 @@ module hl_wb #(
   // victim data in allocation order
   wire [ENTRY_W-1:0] data_id[0:1];
   wire [VB_W-1:0] vb_rdata[0:1];
+
+  // compressed victims in the order of their data, bank 0 first within a cycle
+  wire [1:0] data_comp;
+  wire [1:0] dcmp_push = vic_data_valid & data_comp;
+  wire dcmp_pop;
+  wire [ENTRY_W:0] dcmp_head;
+  wire dcmp_order_empty;
+  wire [$clog2(ENTRIES+1)-1:0] unused_dcmp_count;
+  wire unused_dcmp_overflow;
+
+  assign data_comp[0] = vic_data_class[0+:`HL_CLASS_W] == `HL_CLASS_32 ||
+      vic_data_class[0+:`HL_CLASS_W] == `HL_CLASS_16;
+  assign data_comp[1] = vic_data_class[`HL_CLASS_W+:`HL_CLASS_W] == `HL_CLASS_32 ||
+      vic_data_class[`HL_CLASS_W+:`HL_CLASS_W] == `HL_CLASS_16;
+
+  hl_bank_mpq #(
+      .WIDTH(ENTRY_W + 1),
+      .DEPTH(ENTRIES),
+      .PUSHES(2),
+      .HEAD_REG(1)
+  ) u_dcmp_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(dcmp_push),
+      .push_data({1'b1, data_id[1], 1'b0, data_id[0]}),
+      .pop(dcmp_pop),
+      .head(dcmp_head),
+      .empty(dcmp_order_empty),
+      .count(unused_dcmp_count),
+      .overflow(unused_dcmp_overflow)
+  );
+
+  always @* begin
+    for (u = 0; u < ENTRIES; u = u + 1)
+    dcmp_turn[u] = !dcmp_order_empty && dcmp_head == u[ENTRY_W:0];
+  end
 
   // write issue
   // The entry choice loads one pick register per bank a cycle ahead of the issue. A pick is
@@ -294,12 +332,15 @@ module hl_wb #(
 
       // the entry in the pick register may be issued now, so the choice leaves it out
       wire [VB_ENTRIES-1:0] picked = {{(VB_ENTRIES - 1) {1'b0}}, pick_valid_reg} << pick_reg;
-      // a victim whose data arrives now may be picked at once, which saves the pick a cycle
-      wire [`HL_CLASS_W-1:0] arriving_class = vic_data_class[g*`HL_CLASS_W+:`HL_CLASS_W];
-      wire arriving_comp = arriving_class == `HL_CLASS_32 || arriving_class == `HL_CLASS_16;
+
+      // A compressed victim whose data arrives now may be picked at once when the decompressor
+      // queue is empty and no victim of bank 0 enters it in the same cycle, because it is then
+      // the next head.
+      wire arriving_comp = data_comp[g];
+      wire arriving_turn = dcmp_order_empty && (g == 0 || !dcmp_push[0]);
       wire arriving_ok = vic_data_valid[g] && valid_reg[g*VB_ENTRIES+data_id[g]]
           && !issued_reg[g*VB_ENTRIES+data_id[g]] && !pred_valid_reg[g*VB_ENTRIES+data_id[g]]
-          && !(arriving_comp && dcmp_busy_reg && !dcmp_done_reg);
+          && !(arriving_comp && (dcmp_busy_reg && !dcmp_done_reg || !arriving_turn));
       reg [VB_ENTRIES-1:0] arriving;
       reg [VB_ENTRIES-1:0] comp_now;
       integer e;
@@ -311,13 +352,19 @@ module hl_wb #(
       end
       wire [VB_ENTRIES-1:0] choice = (eligible[g*VB_ENTRIES+:VB_ENTRIES] | arriving) & ~picked;
 
+      // The head of the decompressor queue takes the pick ahead of the round robin, which then
+      // holds its place, so that each compressed line waits for at most one pick of its bank.
+      wire head_first = |(choice & comp_now);
+      wire [ENTRY_W-1:0] head_entry = arriving_ok && arriving_comp ? data_id[g] :
+          dcmp_head[ENTRY_W-1:0];
+
       hl_arb_rr #(
           .N(VB_ENTRIES)
       ) u_entry_arb (
           .clk(clk),
           .rst_n(rst_n),
-          .request(choice),
-          .advance(!keep[g]),
+          .request(choice & ~comp_now),
+          .advance(!keep[g] && !head_first),
           .grant(entry_grant[g])
       );
 
@@ -326,7 +373,7 @@ module hl_wb #(
           && !(pick_comp_reg && dcmp_busy_reg && !dcmp_done_reg);
 
       wire pick_valid_next = keep[g] ? pick_valid_reg : |choice;
-      wire pick_comp_next = keep[g] ? pick_comp_reg : |(entry_grant[g] & comp_now);
+      wire pick_comp_next = keep[g] ? pick_comp_reg : head_first;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -338,7 +385,7 @@ module hl_wb #(
           pick_valid_reg <= pick_valid_next;
           pick_comp_reg <= pick_comp_next;
           usable_reg <= pick_valid_next && !(pick_comp_next && dcmp_busy_next);
-          if (!keep[g]) pick_reg <= pick_entry[g];
+          if (!keep[g]) pick_reg <= head_first ? head_entry : pick_entry[g];
         end
       end
 
@@ -394,6 +441,7 @@ module hl_wb #(
   wire [1:0] pending = {1'b0, read_raw} + {1'b0, hold_valid_reg};
   wire dcmp_slot = out_free && dcmp_done_reg;
   assign dcmp_busy_next = select && select_comp || dcmp_busy_reg && !dcmp_slot;
+  assign dcmp_pop = select && select_comp;
   wire drain_slot = out_free && !dcmp_done_reg && pending != 2'd0;
   assign select = |usable && (pending == 2'd0 || (drain_slot && pending == 2'd1));
 
@@ -580,11 +628,7 @@ module hl_wb #(
         end
         if (vic_data_valid[k]) begin
           loaded_reg[{k[0], data_id[k]}] <= 1'b1;
-          comp_reg[{
-            k[0], data_id[k]
-          }] <= vic_data_class[k*`HL_CLASS_W+:`HL_CLASS_W] ==
-          `HL_CLASS_32
-          || vic_data_class[k*`HL_CLASS_W+:`HL_CLASS_W] == `HL_CLASS_16;
+          comp_reg[{k[0], data_id[k]}]   <= data_comp[k];
         end
         if (wbq_fire[k]) begin
           valid_reg[{k[0], wbq_id[k]}]  <= 1'b1;
