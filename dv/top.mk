@@ -36,7 +36,7 @@ TOP_TESTS := top_regs top_reset top_first_access top_bursts top_order top_partia
 	top_hit_under_miss top_cmp_grow top_cmp_zero top_cmp_modes top_cmp_evict_race top_cmp_ecc_4x \
 	top_cmp_poison_extract top_cmp_victim_wuser top_cmp_exact_class top_cmp_rate top_cmp_random_1 \
 	top_cmp_random_2 top_cmp_stress top_cmp_reset_traffic top_cmp_mem_error top_cmp_hit_latency \
-	top_hit_macros top_cmp_extract_race top_cmp_victim_hazard top_cmp_smoke
+	top_hit_macros top_cmp_extract_race top_cmp_victim_hazard top_cmp_victim_order top_cmp_smoke
 
 TESTS += $(TOP_TESTS)
 
@@ -208,6 +208,9 @@ test-top_cmp_extract_race:
 
 test-top_cmp_victim_hazard:
 	@$(call top_test,top_cmp_victim_hazard,$(TOP_SMALL),cmp-victim-hazard,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
+
+test-top_cmp_victim_order:
+	@$(call top_test,top_cmp_victim_order,$(TOP_SMALL),cmp-victim-order,16,4,$(TOP_MIX_SIM),$(TOP_MIX_MODEL))
 
 test-top_cmp_smoke:
 	@$(call top_test,top_cmp_smoke,$(TOP_FULL),smoke,1024,16,$(TOP_MIX_SIM) +kind_writes=50,$(TOP_MIX_MODEL))

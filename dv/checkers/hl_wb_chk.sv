@@ -70,7 +70,11 @@ module hl_wb_chk #(
     input logic [1:0] usable,
     input logic [1:0] pick_valid,
     input logic [1:0] pick_comp,
-    input logic [ENTRY_W-1:0] pick[2]
+    input logic [ENTRY_W-1:0] pick[2],
+    input logic [2*VB_ENTRIES-1:0] loaded,
+    input logic [2*VB_ENTRIES-1:0] pred_valid,
+    input logic [ENTRY_W:0] dcmp_head,
+    input logic dcmp_order_empty
 );
 
   localparam ENTRIES = 2 * VB_ENTRIES;
@@ -126,6 +130,104 @@ module hl_wb_chk #(
   a_one_compressed_line :
   assert property (@(posedge clk) disable iff (!rst_n) select && select_comp |-> !dcmp_busy)
   else $error("compressed victim issued while the decompressor is busy");
+
+  // decompressor order and wait
+  // A wait is timed only while the master port has taken every AW and W at once and no head of
+  // the queue has waited for an older write of its line, because the bound holds only then.
+  localparam int DCMP_WAIT_LIMIT = 30 * VB_ENTRIES - 10;
+  logic [2*VB_ENTRIES-1:0] loaded_last;
+  longint unsigned cycle;
+  longint unsigned arrival_reg[ENTRIES];
+  longint unsigned arrival[ENTRIES];
+  int dcmp_wait_reg[ENTRIES];
+  int dcmp_wait[ENTRIES];
+  logic [ENTRIES-1:0] wait_clean_reg;
+  logic [ENTRIES-1:0] wait_clean;
+  logic [ENTRIES-1:0] arriving;
+  logic [ENTRIES-1:0] comp_waiting;
+  logic dcmp_overtaken;
+  logic port_stall;
+  logic head_held;
+
+  assign port_stall = m_axi_awvalid && !m_axi_awready || m_axi_wvalid && !m_axi_wready;
+  assign head_held  = !dcmp_order_empty && pred_valid[dcmp_head];
+
+  // a victim may be issued in the cycle in which its loaded bit rises
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      arriving[e] = loaded[e] && !loaded_last[e];
+      arrival[e] = arriving[e] ? 2 * cycle + longint'(e / VB_ENTRIES) : arrival_reg[e];
+      dcmp_wait[e] = arriving[e] ? 0 : dcmp_wait_reg[e];
+      wait_clean[e] = arriving[e] || wait_clean_reg[e];
+    end
+  end
+
+  always_comb begin
+    dcmp_overtaken = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      comp_waiting[e] = valid[e] && loaded[e] && comp[e] && !issued[e];
+      if (select && select_comp && e != int'(select_slot) && comp_waiting[e] &&
+          arrival[e] < arrival[select_slot])
+        dcmp_overtaken = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      loaded_last <= '0;
+      wait_clean_reg <= '0;
+    end else begin
+      cycle <= cycle + 1;
+      loaded_last <= loaded;
+      for (int e = 0; e < ENTRIES; e++) begin
+        arrival_reg[e] <= arrival[e];
+        dcmp_wait_reg[e] <= comp_waiting[e] ? dcmp_wait[e] + 1 : dcmp_wait[e];
+        wait_clean_reg[e] <= wait_clean[e] && !(comp_waiting[e] && (port_stall || head_held));
+      end
+    end
+  end
+
+  int dcmp_issued;
+  int dcmp_timed;
+  int dcmp_wait_max;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dcmp_issued <= 0;
+      dcmp_timed <= 0;
+      dcmp_wait_max <= 0;
+    end else if (select && select_comp) begin
+      dcmp_issued <= dcmp_issued + 1;
+      if (wait_clean[select_slot]) begin
+        dcmp_timed <= dcmp_timed + 1;
+        if (dcmp_wait[select_slot] > dcmp_wait_max) dcmp_wait_max <= dcmp_wait[select_slot];
+      end
+    end
+  end
+
+  final
+    if (dcmp_issued > 0)
+      $display(
+          "decompressor wait %m: %0d compressed victims, %0d timed, at most %0d of %0d cycles",
+          dcmp_issued,
+          dcmp_timed,
+          dcmp_wait_max,
+          DCMP_WAIT_LIMIT
+      );
+
+  a_dcmp_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    select && select_comp |-> !dcmp_order_empty && dcmp_head == select_slot)
+  else $error("compressed victim issued that is not the head of the decompressor queue");
+
+  a_dcmp_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !dcmp_overtaken)
+  else $error("compressed victim issued ahead of one whose data arrived earlier");
+
+  a_dcmp_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    select && select_comp && wait_clean[select_slot] |-> dcmp_wait[select_slot] <= DCMP_WAIT_LIMIT)
+  else $error("compressed victim waited %0d cycles for the decompressor", dcmp_wait[select_slot]);
 
   // lines with a write on the master port awaiting its B, by write ID
   logic [ENTRIES-1:0] write_open;
@@ -489,5 +591,9 @@ bind hl_wb hl_wb_chk #(
     .usable(usable),
     .pick_valid({g_bank[1].pick_valid_reg, g_bank[0].pick_valid_reg}),
     .pick_comp(pick_comp),
-    .pick(pick)
+    .pick(pick),
+    .loaded(loaded_reg),
+    .pred_valid(pred_valid_reg),
+    .dcmp_head(dcmp_head),
+    .dcmp_order_empty(dcmp_order_empty)
 );

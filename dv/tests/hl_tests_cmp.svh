@@ -900,6 +900,77 @@ task automatic test_cmp_victim_hazard();
   final_readback();
 endtask
 
+// Four compressed dirty victims of each of six fills in the two banks of one write-back unit,
+// evicted together, so that victims keep arriving behind those that wait for the decompressor.
+// The bound checker of the unit times every wait.
+localparam int VICTIM_ORDER_SETS = 3;
+localparam int VICTIM_ORDER_DEPTH = 8;
+int victim_order_depth;
+bit victim_order_watch;
+
+always @(posedge clk) begin
+  if (victim_order_watch && int'(u_dut.g_master[0].u_wb.u_dcmp_order.count) > victim_order_depth)
+    victim_order_depth <= int'(u_dut.g_master[0].u_wb.u_dcmp_order.count);
+end
+
+task automatic test_cmp_victim_order();
+  addr_t lines[2][VICTIM_ORDER_SETS][4];
+  line_t written[2][VICTIM_ORDER_SETS][4];
+  txn reads[$];
+  int record;
+  cmp_start();
+  for (int bank = 0; bank < 2; bank++) begin
+    for (int set = 0; set < VICTIM_ORDER_SETS; set++) begin
+      superblock_lines(bank, 1 + set, four_4x_superblock(bank, 1 + set, 19000), lines[bank][set]);
+      for (int i = 0; i < 4; i++) begin
+        written[bank][set][i] = kind_data($urandom, KIND_4X);
+        write_line_data_sync(i % PORTS, lines[bank][set][i], written[bank][set][i]);
+      end
+    end
+  end
+  wait_fills();
+
+  // the partition mask holds port 0 to way 0, which holds each superblock written above
+  reg_write(REG_PART_MASK, 32'h1);
+  victim_order_depth = 0;
+  victim_order_watch = 1;
+  for (int set = 0; set < VICTIM_ORDER_SETS; set++)
+    for (int bank = 0; bank < 2; bank++)
+      reads.push_back(read_line(0, line_at(bank, 1 + set, EVICT_TAGS + 10 * set + bank, 0)));
+  foreach (reads[i]) wait_txn(reads[i]);
+  wait_fills();
+  tick(1000);
+  victim_order_watch = 0;
+  reg_write(REG_PART_MASK, 32'hffff);
+
+  for (int bank = 0; bank < 2; bank++) begin
+    for (int set = 0; set < VICTIM_ORDER_SETS; set++) begin
+      for (int i = 0; i < 4; i++) begin
+        record = written_back(lines[bank][set][i]);
+        if (count_write_backs(lines[bank][set][i][39:6]) != 1)
+          fail($sformatf(
+               "4x line %010h written back %0d times, expected once",
+               lines[bank][set][i],
+               count_write_backs(
+                   lines[bank][set][i][39:6]
+               )
+               ));
+        else if (mem_write_log[record].data != written[bank][set][i])
+          fail($sformatf("4x line %010h written back with other data", lines[bank][set][i]));
+      end
+    end
+  end
+  $display("victim order: at most %0d compressed victims waited for the decompressor",
+           victim_order_depth);
+  if (victim_order_depth < VICTIM_ORDER_DEPTH)
+    fail($sformatf(
+         "at most %0d compressed victims waited for the decompressor, expected %0d",
+         victim_order_depth,
+         VICTIM_ORDER_DEPTH
+         ));
+  final_readback();
+endtask
+
 // random traffic with memory errors on the mix
 task automatic test_cmp_mem_error();
   int count;
@@ -1060,6 +1131,7 @@ endtask
 `HL_TB_TEST("cmp-rate", test_cmp_rate())
 `HL_TB_TEST("cmp-extract-race", test_cmp_extract_race())
 `HL_TB_TEST("cmp-victim-hazard", test_cmp_victim_hazard())
+`HL_TB_TEST("cmp-victim-order", test_cmp_victim_order())
 `HL_TB_TEST("cmp-mem-error", test_cmp_mem_error())
 `HL_TB_TEST("cmp-hit-latency", test_cmp_hit_latency())
 `HL_TB_TEST("hit-macros", test_hit_macros())
