@@ -3,9 +3,7 @@ FORMAL_JOBS := tag port_bound tag_cover port wb wb_bound port_cover wb_cover msh
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_PARALLEL ?= 2
 
-# a compressed victim can be passed over for the decompressor without limit, so the
-# write-back wrapper's wait limit fails (README, known issues)
-FORMAL_KNOWN := wb_bound
+FORMAL_KNOWN :=
 
 .PHONY: formal
 

@@ -4,7 +4,7 @@ module hl_wb_prove #(
     parameter VB_ENTRIES = 4,
     parameter LINE_LOW_W = 4,
     parameter B_LIMIT = 4,
-    parameter LEAVE_LIMIT = 24
+    parameter PASS_LIMIT = 10
 ) (
     input wire clk,
     input wire rst_n,
@@ -187,15 +187,9 @@ module hl_wb_prove #(
   wire watch_out = aw_fire && m_axi_awaddr[`HL_ADDR_W-1:`HL_OFFSET_W] == watch_line;
 
   reg [3:0] watch_held_reg;
-  reg [7:0] watch_wait_reg;
   always @(posedge clk) begin
-    if (!rst_n) begin
-      watch_held_reg <= 4'd0;
-      watch_wait_reg <= 8'd0;
-    end else begin
-      watch_held_reg <= watch_held_reg + watch_in - watch_out;
-      watch_wait_reg <= (watch_held_reg == 0 || watch_out) ? 8'd0 : watch_wait_reg + 1'b1;
-    end
+    if (!rst_n) watch_held_reg <= 4'd0;
+    else watch_held_reg <= watch_held_reg + watch_in - watch_out;
   end
 
 `ifdef COVER
@@ -293,6 +287,13 @@ module hl_wb_prove #(
         sent_reg[{dut.b_bank_reg, dut.b_entry_reg}] && !open_reg[{dut.b_bank_reg, dut.b_entry_reg}];
   end
 
+  // cycles of one line in the decompressor
+  reg [7:0] pass_reg;
+  always @(posedge clk) begin
+    if (!rst_n) pass_reg <= 8'd0;
+    else pass_reg <= dut.dcmp_busy_reg ? pass_reg + 1'b1 : 8'd0;
+  end
+
   reg drain_reg;
   reg [LINE_LOW_W-1:0] watch_low_reg;
   always @(posedge clk) begin
@@ -334,7 +335,7 @@ module hl_wb_prove #(
       c_writeback_decompressed : cover (watch_out && out_decompressed_reg);
     end
 `elsif WRITEBACK_BOUND
-    if (rst_n && started_reg && drain) a_writeback_bound : assert (watch_wait_reg < LEAVE_LIMIT);
+    if (rst_n && started_reg && drain) a_dcmp_pass : assert (pass_reg <= PASS_LIMIT);
 `else
     if (rst_n && started_reg) begin
       a_writeback_once : assert (!(watch_out && watch_held_reg == 0));

@@ -1,7 +1,7 @@
 [options]
 mode bmc
 timeout 300
-depth 27
+depth 24
 
 [engines]
 abc bmc3
