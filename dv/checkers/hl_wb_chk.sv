@@ -134,7 +134,7 @@ module hl_wb_chk #(
   // decompressor order and wait
   // A wait is timed only while the master port has taken every AW and W at once and no head of
   // the queue has waited for an older write of its line, because the bound holds only then.
-  localparam int DCMP_WAIT_LIMIT = 30 * VB_ENTRIES - 10;
+  localparam int DCMP_WAIT_LIMIT = 30 * VB_ENTRIES - 11;
   logic [2*VB_ENTRIES-1:0] loaded_last;
   longint unsigned cycle;
   longint unsigned arrival_reg[ENTRIES];
