@@ -11,7 +11,8 @@ rows from V12, of which V12 is the fault that the change removes. The fill way o
 the tag pipeline was reviewed in the same way and gave the rows from F1, and the
 shorter MSHR life (an MSHR freed at the move of its line into the fill buffer,
 reads issued from the MSHR stage, registered write-back picks) gave the rows
-from M1. Rows T1 to T5 come from tests that failed.
+from M1. Rows T1 to T5 come from tests that failed, and T6 from a proof that
+failed.
 Each finding that held is below, with the case that fails, its severity, the fix
 or the reason for none, and the test or run that covers it. Test names are make
 targets (``make test-NAME``).
@@ -563,6 +564,19 @@ targets (``make test-NAME``).
        write as candidates. The RTL is unchanged.
      - ``top_err_load``, which failed this way after the change of the
        predictor's sampler charge altered its sequence
+   * - T6
+     - Several compressed dirty victims wait for the one decompressor of a
+       write-back unit. When it frees, the pick registers chose among them by
+       round robin, so a victim could lose its turn every time to compressed
+       victims that arrived later, and a dirty line could wait without limit.
+       The formal job ``wb_bound`` showed this on the unit before its pick
+       registers, and the RTL with pick registers was read for it.
+     - high
+     - Compressed victims take the decompressor in the order in which their
+       data arrived, through a queue of slot numbers, and the
+       microarchitecture states the wait bound.
+     - ``top_cmp_victim_order``, and ``a_dcmp_head``, ``a_dcmp_order`` and
+       ``a_dcmp_wait`` of ``hl_wb_chk`` in every top-level test
    * - Q1
      - The response bound of a port (Latency and bandwidth) still requires one
        AxQOS, while the requirements ask for a stated bound. With the wait

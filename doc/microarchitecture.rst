@@ -1954,6 +1954,14 @@ waits for the B of an older write of its line adds the wait for that B and 2
 cycles. Uncompressed victims are chosen by round robin and do not wait for the
 decompressor.
 
+Synthesized alone (``make synth TOP=hl_wb``), the unit at its full size shows a
+worst slack of -101.6 ps in the netlist report before buffering, on the search
+for free victim-buffer entries into ``line_reg``. The synthesis tool's
+placement-aware estimate shows +4 ps, from ``valid_reg`` through the hazard
+search into ``mem_rd_ready``, in 13,011 um2. The unit without the decompressor
+queue (commit 2f75077), synthesized the same way, gave -111.4 ps into
+``tail_reg``, +60 ps on the same estimate path and 12,895 um2.
+
 Each write-back unit has ``2 * VB_ENTRIES`` (32) victim-buffer entries, and
 entry e of local bank k is slot ``VB_ENTRIES * k + e``, as in the low bits of
 ``m_axi_awid``. A whole-line write-back from the fill buffer takes an entry as

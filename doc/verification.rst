@@ -1666,8 +1666,8 @@ without a verdict counts as undecided. The cover names are read from the
 wrapper, so a cover that the log does not report as reached counts as
 unreached. A job named in ``FORMAL_KNOWN`` (``dv/formal.mk``) is a listed
 known issue: its failure is printed with that mark and does not fail the
-target, but an undecided or missing result of that job still fails it. One job
-is listed, ``wb_bound``, the wait limit of a write-back (see Properties).
+target, but an undecided or missing result of that job still fails it. No job
+is listed at present.
 
 Every job runs at 2 sets, 4 ways and 2 MSHRs per bank, on a wrapper
 (``hl_*_prove.sv``) that drives the unit from free inputs, holds the
@@ -1698,8 +1698,8 @@ CI runs the target.
      - ``wb``, ``wb_bound``
      - ``hl_wb``, 4 victim-buffer entries per bank
      - smtbmc yices, k-induction, and abc bmc3 for ``wb_bound``
-     - proved, induction depth 3, and the wait limit failed in step 26
-       (known issue)
+     - proved, induction depth 3, and the decompressor pass bounded to
+       depth 24
    * - 4, no two MSHRs own one line
      - ``mshr``
      - ``hl_mshr``, 2 fill-buffer entries, 4 read targets
@@ -1732,7 +1732,10 @@ time and passed with ``wb_bound`` marked. The jobs took 248 s (``tag``), 213 s
 85 took 22 min 40 s and failed, because ``tag`` reached its 900 s limit without
 a verdict. There ``port_bound`` took 529 s, of which building the model took
 265 s of wall time for 17 s of processor time. The time limit of
-``port_bound`` is 900 s.
+``port_bound`` is 900 s. These runs had the earlier ``wb_bound`` job. The
+present one, at depth 24, took 71 s of wall time and 11 s of processor time
+when run alone at a load average of about 85, and ``make formal`` as a whole
+was not run with it.
 
 Covers
 ------
@@ -1853,19 +1856,33 @@ Without ``a_stages_apart`` the induction fails on ``a_stages_fresh``.
 
 With the master port ready, B answered at most 4 cycles after its AW and
 victim data sent in the cycles after the allocation, the ``wb_bound`` job
-asserts that a waiting line has its AW within ``LEAVE_LIMIT`` (24) cycles
-(``a_writeback_bound``). The limit is the wrapper's own, because the
-specification states no time for a write-back. The job fails in step 26. In
-its trace the watched line is a compressed victim allocated in step 1. Another
-compressed victim holds the one decompressor from step 6 to step 16, so the
-watched line is selected in step 16 and its AW cannot leave before step 27.
-Two compressed victims in a row, which leave one at a time through the
-decompressor, take longer than the limit. On the unit before its pick
-registers, a copy with a limit of 48 cycles failed in step 50: the round-robin
-pointers of the entry and bank choices advanced on 64 B victims while the
-decompressor was busy, so each time it freed a compressed line that arrived
-later won, and no finite limit was shown. The job still fails on the present
-unit, whose trace was not analysed again. It is listed in ``FORMAL_KNOWN``.
+asserts that a compressed line keeps the decompressor busy for at most
+``PASS_LIMIT`` (10) cycles (``a_dcmp_pass``), which is one step of the wait
+bound of a compressed victim (Harstad-LLC microarchitecture, Victims). The
+order of the decompressor and the whole wait are checked in simulation by
+``hl_wb_chk`` (Checkers), not by this job. At 4 entries per bank the wait bound
+is 121 cycles, so a bounded run would have to go deeper than that. Two further
+assertions were tried in the job and taken out again, because the solvers did
+not get far enough at load averages of 50 to 85. That a compressed issue takes
+the head of the decompressor queue held to step 7, and step 8 did not finish in
+about 3 minutes with abc bmc3 or with yices. That the head is issued within 5
+cycles once it is ready held to step 19 after about 2.5 minutes, and step 20
+did not finish in 3 more.
+
+An earlier form of the job asserted that a watched line has its AW within 24
+cycles of its allocation, a limit of the wrapper's own, and failed in step 26.
+Its trace on the unit with pick registers shows no starvation. The watched
+line is the fourth victim of a fill in local bank 1 and is compressed, and
+the third, also compressed, holds the decompressor from its issue in step 6
+until step 16, so the watched line is issued in step 17 and its AW cannot leave
+before step 28. Two compressed victims in a row need more than that limit. On
+the unit before its pick registers, a copy with a limit of 48 cycles failed in
+step 50, because the round-robin pointers of the entry and bank choices
+advanced on 64 B victims while the decompressor was busy, so each time it
+freed a compressed line that arrived later won. The pick registers kept that
+choice by round robin, so a waiting compressed victim could still lose its
+turn every time the decompressor freed. This was found by reading the RTL and
+was not shown by a trace. The queue of the decompressor order removes it.
 
 The MSHR job asserts that the two MSHRs never hold one line while both are
 valid. The property holds by induction, because a miss allocates only when no
@@ -1970,8 +1987,9 @@ nothing after it.
   one ID end in step 7 at the earliest (``c_reads_in_order``), the last step
   of the depth, and two writes of one ID in step 8 (``c_writes_in_order``),
   one step past it. A run at depth 9 did not finish within 300 s.
-* ``wb_bound``, 27 cycles: the wait limit can fail in step 26 at the
-  earliest.
+* ``wb_bound``, 24 cycles: a victim allocated in step 1 has its data in
+  step 2 and is issued in step 3 at the earliest, so the decompressor is busy
+  from step 4 and the pass limit can fail in step 15 at the earliest.
 * ``port_bound``, 19 cycles: a split step or a W gap too long fails by step
   12 or 16 at the earliest, and the drain of a read or write accepted in
   step 1 by step 15 or 18, so every step of the sum can fail within the
@@ -2422,6 +2440,32 @@ all pass. The Verilator forms of the top-level tests were not run. A copy of
 the checker in which ``a_waiting_entries`` fails whenever more than one entry
 waits and ``a_stages_apart`` whenever two stages are busy failed ``miss_unit``
 on both, so the assertions are evaluated.
+
+``hl_wb_chk`` also checks the order and the wait of the decompressor of the
+write-back unit. ``a_dcmp_head`` requires that a compressed issue takes the
+head of the decompressor queue. ``a_dcmp_order`` keeps its own order of
+arrival and requires that no compressed victim is issued while one that
+arrived earlier waits. ``a_dcmp_wait`` times each compressed victim from the
+cycle after its data arrives, in which its data is stored, to its issue and
+requires at most ``30 * VB_ENTRIES - 11`` cycles, which is the bound of the
+microarchitecture less that cycle and the 11 cycles from issue to AW. A wait is timed only while the master
+port takes every AW and W at once and no head of the queue waits for an older
+write of its line, and other waits are counted but not timed. At the end of a
+run the checker prints the number of compressed victims, the number timed and
+the longest timed wait.
+
+``top_cmp_victim_order`` writes four compressed lines into way 0 of three sets
+in each bank of one pair, then holds port 0 to way 0 and reads a line of each
+set, so six fills evict four compressed dirty victims each into one
+write-back unit while earlier ones wait for the decompressor. It requires
+every line to be written back once with its data and at least 8 victims
+waiting at once. In one run (``make test-top_cmp_victim_order``)
+22 waited at once, all 24 were timed, and the longest wait was 239 cycles
+against the limit of 469.
+With a copy of the checker and the test bound to the unit without the
+decompressor queue (commit 2f75077), where ``a_dcmp_head`` and the depth
+check were left out, ``a_dcmp_order`` failed on 18 of the 24 compressed
+issues, and the longest timed wait was 243 cycles, within the limit.
 
 ``hl_mshr_chk`` also checks the pick register of the move stage.
 ``a_pick_complete`` requires that a picked MSHR has complete data, is not in
