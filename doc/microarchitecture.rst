@@ -1938,8 +1938,7 @@ is registered from the values of the next cycle, so the busy register does not
 reach the issue, and the arbitration over the entries ends at the pick
 registers. A victim whose data arrives in cycle t is issued in cycle t + 1 at
 the earliest, as with a choice made in the issue cycle, and the unit still
-issues one write-back per cycle. A compressed victim that arrives behind others
-in the queue is issued in cycle t + 2 at the earliest.
+issues one write-back per cycle.
 
 The wait of a compressed victim is bounded as follows when the master port
 takes every AW and W in the cycle in which it is offered. A compressed line

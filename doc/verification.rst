@@ -1767,7 +1767,7 @@ a bounded job of depth N checks steps 0 to N-1.
    * - ``c_writeback``
      - ``wb_cover``, 16
      - the AW of the watched line leaves the master port
-     - 4
+     - 5
    * - ``c_writeback_decompressed``
      - ``wb_cover``, 16
      - the same for a compressed victim through the decompressor
