@@ -2467,6 +2467,16 @@ decompressor queue (commit 2f75077), where ``a_dcmp_head`` and the depth
 check were left out, ``a_dcmp_order`` failed on 18 of the 24 compressed
 issues, and the longest timed wait was 243 cycles, within the limit.
 
+With the decompressor queue and these checks, ``top_cmp_victim_order``,
+``top_cmp_victim_hazard``, ``top_cmp_victim_wuser``,
+``top_mshr_wb_same_line``, ``top_mshr_wb_compressed``, ``top_miss_bw_dirty``,
+``top_random_1``, ``top_smoke``, ``top_cmp_smoke``, ``top_cmp_random_1``,
+``top_cmp_stress``, ``miss_unit``, ``miss_unit_verilator`` and
+``top_cmp_victim_order_verilator`` passed in one run each, the last with a
+longest wait of 238 cycles. ``top_miss_bw_dirty`` gave the same 74.5 and 18.8 B per cycle as
+before, because its victims are not compressed. No other test and no other
+Verilator form was run on the change.
+
 ``hl_mshr_chk`` also checks the pick register of the move stage.
 ``a_pick_complete`` requires that a picked MSHR has complete data, is not in
 the move stage and stands one-hot in the register at its own number, and
