@@ -11,8 +11,9 @@ rows from V12, of which V12 is the fault that the change removes. The fill way o
 the tag pipeline was reviewed in the same way and gave the rows from F1, and the
 shorter MSHR life (an MSHR freed at the move of its line into the fill buffer,
 reads issued from the MSHR stage, registered write-back picks) gave the rows
-from M1. The order of promoted ports at a bank gave the rows from P1. Rows T1
-to T5 come from tests that failed.
+from M1. The order of promoted ports at a bank gave the rows from P1, and the
+order of compressed victims at the write-back decompressor the rows from W1.
+Rows T1 to T5 come from tests that failed, and T6 from a proof that failed.
 Each finding that held is below, with the case that fails, its severity, the fix
 or the reason for none, and the test or run that covers it. Test names are make
 targets (``make test-NAME``).
@@ -564,6 +565,19 @@ targets (``make test-NAME``).
        write as candidates. The RTL is unchanged.
      - ``top_err_load``, which failed this way after the change of the
        predictor's sampler charge altered its sequence
+   * - T6
+     - Several compressed dirty victims wait for the one decompressor of a
+       write-back unit. When it frees, the pick registers chose among them by
+       round robin, so a victim could lose its turn every time to compressed
+       victims that arrived later, and a dirty line could wait without limit.
+       The formal job ``wb_bound`` showed this on the unit before its pick
+       registers, and the RTL with pick registers was read for it.
+     - high
+     - Compressed victims take the decompressor in the order in which their
+       data arrived, through a queue of slot numbers, and the
+       microarchitecture states the wait bound.
+     - ``top_cmp_victim_order``, and ``a_dcmp_head``, ``a_dcmp_order`` and
+       ``a_dcmp_wait`` of ``hl_wb_chk`` in every top-level test
    * - Q1
      - The response bound of a port (Latency and bandwidth) still requires one
        AxQOS, while the requirements ask for a stated bound. With the wait
@@ -705,3 +719,75 @@ targets (``make test-NAME``).
      - low
      - The microarchitecture keeps the implementation only.
      - None
+   * - W1
+     - The head of the decompressor order may leave only when no older entry
+       holds a write-back of its line. While it waits for that write's B, no
+       other compressed victim of either bank of the pair is chosen, so they
+       wait a memory write round trip behind it, and the victim buffer can
+       fill and hold fills and misses of the pair.
+     - high
+     - Not changed. The wait ends at that B, so it is bounded by the memory's
+       write latency, which the stated bound leaves out. Listed as a known
+       issue. Entering the order when a victim becomes eligible was not done.
+     - ``hl_wb_chk`` does not time the wait while a head waits for a B. No
+       test makes two write-backs of one compressed line in flight
+   * - W2
+     - The stated bound needs the decompressed line to take the output stage
+       ahead of new uncompressed issues, which the text does not state.
+     - medium
+     - By reading, the issue selects only while no decompressed line is
+       pending, so the decompressed line leaves in the first cycle the port
+       takes it. Not stated in the microarchitecture.
+     - ``wb_bound`` proves ``a_dcmp_pass`` (at most 10 busy cycles per line
+       while the port takes every AW and W) to depth 24
+   * - W3
+     - The steps of the bound are not all derived: the decompressor's
+       latency in the write-back unit, the 5-cycle path from ready to issue
+       and the start of a B wait. Counting ready from s + 11 instead of s + 10
+       gives 16 cycles a line and 512 at the full size instead of 481.
+     - medium
+     - Not resolved. The checker's limit of ``30 * VB_ENTRIES - 11`` cycles
+       from the storing of the data to the issue held in every run.
+     - ``top_cmp_victim_order``: 24 compressed dirty victims from six fills,
+       longest wait 239 of 469 cycles (238 in Verilator)
+   * - W4
+     - One decompressor used for one line at a time gives one compressed
+       write-back every 11 to 15 cycles per bank pair, far below the master
+       port's rate, and sweeps and range cleans drain at that rate.
+     - medium
+     - Not changed in this release, already listed (Victims leave the
+       write-back unit one compressed line at a time). The rate is not
+       measured.
+     - None
+   * - W5
+     - Whether a poisoned compressed victim enters the order, and whether a
+       slot can stay in the queue after its entry is freed, was not stated.
+       A stale head would block every compressed victim.
+     - medium
+     - By reading, every victim whose data arrives with class 32 or 16 enters
+       the order, poisoned or not, and a slot leaves it only at its issue.
+       Not stated in the microarchitecture.
+     - ``hl_wb_chk`` (``a_dcmp_head``: a compressed issue is the head) in
+       every top-level test
+   * - W6
+     - Freedom from deadlock rests on the allocation order and the arrival
+       order of one line's victims agreeing, which is not stated.
+     - low
+     - Not stated. A line maps to one bank, whose victim data returns in
+       allocation order.
+     - None
+   * - W7
+     - "The head takes the pick when it may leave" reads against "a pick that
+       is not issued is kept" when the pick holds an uncompressed entry, and
+       the bank-0 rule for two arrivals in one cycle can be misread.
+     - low
+     - Not changed.
+     - None
+   * - W8
+     - The end-to-end bound depends on the memory and on other lines' B
+       waits, so it cannot be checked as one property.
+     - low
+     - Checked as local properties: the head rule, the arrival order and a
+       wait limit while no head waits for a B. The end-to-end bound is not
+       proved (a bounded run would need more than 121 steps).
+     - ``hl_wb_chk`` (``a_dcmp_head``, ``a_dcmp_order``, ``a_dcmp_wait``)
