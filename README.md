@@ -314,7 +314,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | RAM wake-up time | The 16 cycles (`HL_RAM_WAKE_CYCLES`) are the model's figure, because the ASAP7 macros have no sleep pin and state no wake-up time. The wrappers and the power unit take the same define, and nothing checks that they agree. In Verilator the lost words are a seeded pattern, and reads of them are not checked. |
 | Internal operation queues under tag errors | Reads, fills and maintenance operations wait once the tag scrub queue holds three entries, and tag scrubs go before poison operations. Neither the wait nor its cost in throughput is measured. |
 | Power-down bound and data errors | `a_drain_bound` allows one cycle per data macro error that a bank reports from the first drain cycle (the most of any bank), and counts the errors of later operations too, so it is looser than the interface's `C + 64 + E` in that case. In `top_pwr_drain_errors` the error is found at least 9 cycles before the sweep completes, because a waiting sweep operation holds the reads of its set, so the allowance was never needed in a run. |
-| Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another, and each holds the decompressor for 10 cycles after its issue. The write-back rate with compressed victims is not measured. Compressed victims take the decompressor in the order of their data, and with the master port ready a victim's AW leaves at most `30 * VB_ENTRIES + 1` cycles (481 at the full size) after its data, plus the wait for any older write of a line in that order (`doc/microarchitecture.rst`, Victims). That bound is checked in simulation by `hl_wb_chk` in every top-level test, but not proved, because a bounded proof would have to run deeper than the bound. In `make test-top_cmp_victim_order` 24 compressed victims of six fills waited up to 239 cycles against the checker's limit of 469 for the issue. |
+| Victims leave the write-back unit one compressed line at a time | `hl_wb` has one decompressor per bank pair, so a fill that evicts several compressed dirty lines sends them one after another, and each holds the decompressor for 10 cycles after its issue. The write-back rate with compressed victims is not measured. Compressed victims take the decompressor in the order of their data, and with the master port ready a victim's AW leaves at most `30 * VB_ENTRIES + 1` cycles (481 at the full size) after its data, plus the wait for any older write of a line in that order (`doc/microarchitecture.rst`, Victims). That bound is checked in simulation by `hl_wb_chk` in every top-level test, but not proved, because a bounded proof would have to run deeper than the bound. In `make test-top_cmp_victim_order` 24 compressed victims of six fills waited up to 239 cycles against the checker's limit of 469 for the issue. A head of that order that waits for the B of an older write of its line holds every compressed victim of the bank pair behind it for that round trip, and the checker does not time the wait then (design review W1 to W3, where the derivation of the bound is also questioned: counted from s + 11 it would be 512 cycles). |
 | One double-bit error poisons every victim of a fill | A victim read that finds an uncorrectable error in any macro it enables marks all the lines it reads as poisoned in the write-back. |
 | Narrow memory mix | Of the 256 combinations of line kinds in a superblock, the memory contents mix gives 52, with at most two 16 B lines and one zero line, so tests build full 16 B ways with full-line writes. |
 | Aging follows evictions only | A set ages only when a fill evicts, and adds nothing while any of its lines is at RRPV 7, so a way of four recently hit lines stays resident while cheaper candidates exist. This follows from the placement rules, and the model agrees. |
