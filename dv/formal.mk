@@ -19,3 +19,54 @@ $(FORMAL_OUT)/%.done: dv/formal/%.sby
 	@start=$$(date +%s); \
 	(cd dv/formal && sby -f -d $(abspath $(FORMAL_OUT))/$* $*.sby) > $(FORMAL_OUT)/$*.log 2>&1; \
 	echo "$* $$(( $$(date +%s) - start )) s" > $@; cat $@
+
+# the tag proof past the depth of make formal, and its induction, both outside CI
+FORMAL_DEEP_JOBS := tag_deep tag_deep_cover
+FORMAL_DEEP_OUT := $(BUILD)/formal-deep
+FORMAL_INDUCT_JOBS := tag_induct tag_induct_bmc
+FORMAL_INDUCT_OUT := $(BUILD)/formal-induct
+
+.PHONY: formal-deep formal-induct
+
+# a job passes only on its own PASS line, so a time-out or a missing log fails the target
+formal-deep:
+	@rm -rf $(FORMAL_DEEP_OUT) && mkdir -p $(FORMAL_DEEP_OUT)
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(addprefix $(FORMAL_DEEP_OUT)/,$(addsuffix .done,$(FORMAL_DEEP_JOBS))) || true
+	@status=0; \
+	for job in $(FORMAL_DEEP_JOBS); do \
+	  verdict=$$(grep -o 'DONE ([A-Z]*' $(FORMAL_DEEP_OUT)/$$job/logfile.txt 2>/dev/null | tail -1 | cut -c7-); \
+	  depth=$$(sed -n 's/^depth *//p' dv/formal/$$job.sby); \
+	  echo "$$job $${verdict:-missing} at depth $$depth"; \
+	  [ "$$verdict" = PASS ] || status=1; \
+	done; \
+	for name in $$(sed -n 's/^ *\([cd]_[a-z0-9_]*\) *: *cover.*/\1/p' dv/formal/hl_tag_prove.sv); do \
+	  step=$$(sed -n "s/.*Reached cover statement in step \([0-9]*\) at [a-z_]*: $$name$$/\1/p" \
+	    $(FORMAL_DEEP_OUT)/tag_deep_cover/logfile.txt 2>/dev/null | head -1); \
+	  echo "$$name $${step:+reached in step $$step}$${step:-unreached}"; \
+	  [ -n "$$step" ] || status=1; \
+	done; \
+	exit $$status
+
+# the invariants of the induction bounded from reset, and the induction itself
+formal-induct:
+	@rm -rf $(FORMAL_INDUCT_OUT) && mkdir -p $(FORMAL_INDUCT_OUT)
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(addprefix $(FORMAL_INDUCT_OUT)/,$(addsuffix .done,$(FORMAL_INDUCT_JOBS))) || true
+	@status=0; \
+	for job in $(FORMAL_INDUCT_JOBS); do \
+	  verdict=$$(grep -o 'DONE ([A-Z]*' $(FORMAL_INDUCT_OUT)/$$job/logfile.txt 2>/dev/null | tail -1 | cut -c7-); \
+	  echo "$$job $${verdict:-missing}"; \
+	  [ "$$verdict" = PASS ] || status=1; \
+	done; \
+	exit $$status
+
+define formal_job
+@start=$$(date +%s); \
+(cd dv/formal && sby -f -d $(abspath $(@D))/$* $*.sby) > $(@D)/$*.log 2>&1; \
+echo "$* $$(( $$(date +%s) - start )) s" > $@; cat $@
+endef
+
+$(FORMAL_DEEP_OUT)/%.done: dv/formal/%.sby
+	$(formal_job)
+
+$(FORMAL_INDUCT_OUT)/%.done: dv/formal/%.sby
+	$(formal_job)
