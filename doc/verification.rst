@@ -1761,6 +1761,10 @@ a bounded job of depth N checks steps 0 to N-1.
      - ``tag_cover``, 18
      - a 16 B way holds three data lines of its superblock after a decision
      - 17
+   * - ``d_four_siblings``
+     - ``tag_deep_cover``, 20
+     - the same with four data lines
+     - 19
    * - ``c_writeback``
      - ``wb_cover``, 16
      - the AW of the watched line leaves the master port
@@ -1796,8 +1800,10 @@ The ``tag_cover`` job admits reads and fills only, and holds the partition
 masks, ``zero_en``, the predictor's RRPV values and the dueling choice at
 their first values. Every trace under these assumptions is also a trace of
 the ``tag`` job's inputs, and the narrower inputs let the solver reach step 17
-in the time the target allows. A 16 B way with four lines needs a fourth fill
-and is not covered.
+in the time the target allows. A 16 B way with four lines needs a fourth fill.
+It is covered by ``d_four_siblings``, which only the ``tag_deep_cover`` job of
+``make formal-deep`` compiles (with ``DEEP`` defined). ``make formal`` reads
+only the covers named ``c_*``, and ``make formal-deep`` reads both kinds.
 
 Properties
 ----------
@@ -1810,6 +1816,71 @@ slot below the slot count of the way's class, no two lines share a slot and no
 line is both valid and zero. Within the job's operations every tag write comes
 from such a decision or from the clearing after reset, so the rules cover
 every set state the RAM can hold in the bounded runs.
+
+The ``tag_induct`` job (``make formal-induct``, outside CI) states the same
+two rules for one set chosen by the solver and then held (``watch_set``), on
+the wrapper compiled with ``INDUCT`` defined. After every decision of the
+watched set, in either way of the pipeline, it asserts both rules. The solver
+may choose either set, so a proof of the job gives both rules for every
+decision. The invariants below are stated only about the watched set, which
+keeps the state they constrain to one set of tag entries, its write queue and
+the lines listed for it.
+
+The latest state of a way of the watched set is its RAM word, replaced by
+each queued write of that way from the oldest, then by a cycle-5 write of
+either way of the pipeline. A line is held by a way when the way's tag is the
+line's tag and the line is valid or zero there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Statement
+   * - ``a_idle``
+     - until the reset sweep has ended, no operation is in either way, both
+       write queues are empty, no cycle-5 write or miss is pending and the
+       wrapper lists no line
+   * - ``a_ram_clean``
+     - every RAM word of the watched set is a SECDED codeword without error
+       once the sweep has passed the set
+   * - ``a_queue``
+     - a write queue holds at most its depth and only entries of its own
+       set. Its entries and the tag writers of cycles 1 to 5 of its half are
+       at most one more than the depth, and while a lookup of its half is in
+       cycle 1, its entries and the writers of cycles 2 to 5 are at most the
+       depth
+   * - ``a_reads``
+     - a lookup of the watched set in cycle 2 holds the RAM words of the set
+       as they are now
+   * - ``a_views``
+     - a lookup of the watched set in cycle 3 or 4 sees exactly the latest
+       state, and in cycle 4 finds no uncorrectable way
+   * - ``a_flights``
+     - the wrapper's record of operations in flight matches the stage
+       registers of both ways, the two ways never hold one half in one
+       stage, no operation of a fill's set is one stage ahead of it, and a
+       cycle-5 write comes from a valid stage
+   * - ``a_latest_once``, ``a_latest_fits``
+     - the latest state meets properties 1 and 2
+   * - ``a_pending_absent``
+     - a listed line of the watched set is held by no way of the latest
+       state, except in the cycle of its own fill's tag write
+   * - ``a_pending_apart``
+     - no two listed lines are the same
+   * - ``a_fill_pending``
+     - every fill in flight is of a listed line that has moved, and every line
+       in flight or listed is of bank 0
+   * - ``a_fill_alone``
+     - a fill in flight is the only operation of its line in either way
+   * - ``a_miss_absent``
+     - a miss of the watched set that allocates leaves its line held by no
+       way of the latest state
+
+The job runs smtbmc with yices at an induction depth of 3, and its base case
+passes. The ``tag_induct_bmc`` job checks the same invariants and rules from
+reset with abc bmc3, and it passed at depth 16, so the invariants hold in every
+trace of the first 16 cycles. The induction step did not finish (Depths), so
+``make formal-induct`` fails and properties 1 and 2 remain bounded.
 
 The write-back job follows one line chosen by the solver. It counts the
 entries of that line taken in as victims (``vic_alloc_*``) or as queued lines
@@ -1964,7 +2035,20 @@ nothing after it.
   covers the first three fills after reset together with the reads around
   them. It reaches the decision of a fill that evicts a dirty line (cycle 15,
   ``c_dirty_eviction`` sees its victims in step 16), but not a third line
-  placed in one way (``c_three_siblings``, step 17).
+  placed in one way (``c_three_siblings``, step 17). Fills of one set are
+  decided at least two cycles apart, because no fill follows an operation on
+  its set in the next cycle, so a fourth line in one way needs step 19
+  (``d_four_siblings``).
+* ``tag_deep`` (``make formal-deep``), 18 cycles: the same job, which reaches
+  a third line placed in one way (step 17) but not a fourth (step 19). It was
+  run once at depth 20 under ``nice -n 10`` at load averages of 50 to 90 on
+  the 8-core machine. Abc bmc3 passed frames 0 to 17 after 2,213 s of
+  processor time and 41 min 29 s of wall time, and had not finished frame 18
+  when it was stopped 90 s later. The job states depth 18, which covers the
+  frames that passed. ``make formal-deep`` as committed was not run as a
+  whole. Its cover job ``tag_deep_cover`` reached ``d_four_siblings`` in step
+  19 in 13 min 21 s of wall time (387 s of processor time), in a run at depth
+  22 that ended once every cover was reached.
 * ``port``, 8 cycles: a burst accepted in cycle 1 can return its first R beat
   in cycle 6, so only the first bursts after reset are covered. Two reads of
   one ID end in step 7 at the earliest (``c_reads_in_order``), the last step
@@ -2036,17 +2120,43 @@ invariants reached its 50-minute limit without a result. The runs were made at l
 formal``, so the wrapper and its jobs were left as they were and the
 invariants were not kept.
 
-Note that the ``tag`` wrapper takes a line off its list of outstanding misses
-when the fill is admitted. A read of the same line admitted just before the
-fill then misses and lists the line again, and a second fill of it can be
-admitted once the first has left the wrapper's five-cycle window, which a bank
-never does, because it holds the read while the line waits in its fill buffer.
-Such a trace needs more than 16 cycles, so a deeper run of the job could fail
-on it. This was found by reading and was not shown by a trace.
+A third attempt followed one set (``tag_induct``, see Properties). It first
+followed one line and one way of that set, with invariants about that line
+alone and the watched way compared in full. Its induction step failed four
+times, after 2, 6, 3 and 11 minutes of wall time, each time from a state that
+the invariants left open and no trace from reset reaches:
 
-The ``tag`` job stays at depth 16. A run at depth 18, which would reach a
-third line placed in one way, needed 983 s for the first 16 steps under that
-load and did not finish step 16 within its 40-minute limit.
+* a fill at its tag write whose line was not listed cleared the first slot of
+  the list, which held the watched line. The wrapper now clears only a slot
+  whose line matches.
+* a fill of a line outside bank 0 wrote a tag and line index equal to those
+  of the watched line, because the tag leaves out bits 2 and 3 of the line
+  address, which the bank number fixes for the lines of one bank.
+* two fills of one line were in flight, and the first to finish took the line
+  off the list while the second still needed it.
+* a write hit ORs the entries of every way that holds its line
+  (``hl_tag_decide``), so a line held twice corrupts the way written, and the
+  watched way depends on property 1 for every line of its set.
+
+The first three led to ``a_fill_pending`` and ``a_fill_alone`` for every
+line, and the fourth to invariants about the whole watched set, which the
+table of Properties gives. With them the base case passed and the induction
+step did not finish within the job's 30-minute limit. The induction runs took
+51 minutes of wall time in all, and ``tag_induct_bmc`` took 48 min 26 s of
+wall time and 1,584 s of processor time, at load averages of 40 to 90 on the
+8-core machine. Abc pdr was not tried on this wrapper.
+
+The ``tag`` wrapper keeps a missed line on its list until its fill's tag
+write in cycle 5, as the bank keeps its fill-buffer entry, and lets a line
+move from an MSHR into the fill buffer in any cycle (Cuts and assumptions).
+An earlier wrapper took the line off when the fill was admitted, so a read
+admitted just before the fill could list the line again and a second fill of
+it could follow, which a bank never does. That weakness was found by reading
+and was never shown by a trace. With the present list the ``tag`` job passes
+at depth 16 and ``c_three_siblings`` is still reached in step 17. Run alone
+at a load average of about 60, the ``tag`` job took 424 s of wall time and
+199 s of processor time, and ``tag_cover`` 297 s and 169 s. ``make formal``
+as a whole was not run again.
 
 Cuts and assumptions
 --------------------
@@ -2101,12 +2211,21 @@ Cuts and assumptions
        is in cycles 0 to 4
      - the bank admits so, and the line window keeps tags colliding
    * - ``tag``
-     - a fill is admitted only for a line that missed with allocation and has
-       not been filled since, at most two such lines at once, not in the
-       cycle after any operation on its set, and with a class its fill buffer
-       can give (64 B or zero when not compressed, zero only with zero
-       detection)
-     - this is the MSHR and fill-buffer side of the tag interface
+     - a line that misses with allocation is listed from its MSHR stage until
+       its fill's tag write in cycle 5, at most four lines at once. A listed
+       line moves into the fill buffer in any cycle the solver chooses, and at
+       most two listed lines (the MSHRs) have not moved. A fill is admitted
+       only for a line that has moved, not while an operation of its line is
+       in cycles 1 to 5, not in the cycle after any operation on its set, and
+       with a class its fill buffer can give (64 B or zero when not
+       compressed, zero only with zero detection). No other operation is
+       admitted to a line that has moved.
+     - this is the MSHR and fill-buffer side of the tag interface. The bank
+       frees a fill-buffer entry at the fill's tag write, offers a fill only
+       after every request of its line has passed the MSHR stage, and holds
+       the requests of a line in the fill buffer. It has eight fill-buffer
+       entries, so the list of four allows fewer outstanding lines than a
+       bank, never more
    * - ``tag``
      - the predictor's RRPV values, the dueling choice, partition masks and
        ``zero_en`` are free
@@ -2153,8 +2272,19 @@ must be followed in ``dv/formal``.
        ``extract_reg``, ``line_reg``, ``u_fill.state_reg``,
        ``u_fill.line_reg``
    * - ``tag``
-     - ``hl_tag``: ``valid_reg``, ``unc4``, ``n_wr_entry``, and the
-       parameter ``u_read.WAKE_CYCLES``
+     - ``hl_tag``: ``valid_reg``, ``unc4``, ``n_wr_entry``, ``fill_valid``,
+       ``way_unc4``, ``u_fill_way.n_wr_entry``, and the parameter
+       ``u_read.WAKE_CYCLES``
+   * - ``tag_induct``
+     - the names of ``tag``, and ``hl_tag``: ``set_reg``, ``line_reg``, ``kind_reg``, ``fill_valid``,
+       ``fill_set1`` to ``fill_set5``, ``way_entry3``, ``way_entry4``,
+       ``way_unc4``, ``wr_ways_reg``, ``wr_entry_reg``, ``fill_wr_ways``,
+       ``fill_wr_entry``, ``u_fill_way.line_reg``,
+       ``u_fill_way.n_wr_entry``, ``u_read.init_done_reg``,
+       ``u_read.init_set_reg``, the ``mem`` and ``rdata_reg`` of every tag
+       RAM (``u_read.g_way[*].g_half[*].u_ram.g_flops``), and
+       ``u_write_queue.count_reg``, ``set_reg``, ``ways_reg`` and
+       ``entry_reg``
    * - ``wb``
      - ``hl_wb``: ``valid_reg``, ``issued_reg``, ``line_reg``,
        ``read_valid_reg``, ``read_bank_reg``, ``read_entry_reg``,
