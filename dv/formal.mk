@@ -42,8 +42,8 @@ formal-deep:
 	for name in $$(sed -n 's/^ *\([cd]_[a-z0-9_]*\) *: *cover.*/\1/p' dv/formal/hl_tag_prove.sv); do \
 	  step=$$(sed -n "s/.*Reached cover statement in step \([0-9]*\) at [a-z_]*: $$name$$/\1/p" \
 	    $(FORMAL_DEEP_OUT)/tag_deep_cover/logfile.txt 2>/dev/null | head -1); \
-	  echo "$$name $${step:+reached in step $$step}$${step:-unreached}"; \
-	  [ -n "$$step" ] || status=1; \
+	  if [ -n "$$step" ]; then echo "$$name reached in step $$step"; \
+	  else echo "$$name unreached"; status=1; fi; \
 	done; \
 	exit $$status
 
