@@ -2040,15 +2040,17 @@ nothing after it.
   its set in the next cycle, so a fourth line in one way needs step 19
   (``d_four_siblings``).
 * ``tag_deep`` (``make formal-deep``), 18 cycles: the same job, which reaches
-  a third line placed in one way (step 17) but not a fourth (step 19). It was
-  run once at depth 20 under ``nice -n 10`` at load averages of 50 to 90 on
-  the 8-core machine. Abc bmc3 passed frames 0 to 17 after 2,213 s of
-  processor time and 41 min 29 s of wall time, and had not finished frame 18
-  when it was stopped 90 s later. The job states depth 18, which covers the
-  frames that passed. ``make formal-deep`` as committed was not run as a
-  whole. Its cover job ``tag_deep_cover`` reached ``d_four_siblings`` in step
-  19 in 13 min 21 s of wall time (387 s of processor time), in a run at depth
-  22 that ended once every cover was reached.
+  a third line placed in one way (step 17) but not a fourth (step 19). A first
+  run at depth 20, under ``nice -n 10`` at load averages of 50 to 90 on the
+  8-core machine, passed frames 0 to 17 after 2,213 s of processor time and
+  41 min 29 s of wall time, and had not finished frame 18 when it was stopped
+  90 s later, so the job states depth 18. ``make formal-deep`` then passed
+  once under ``nice -n 10`` at load averages of 25 to 45 in 22 min 6 s of
+  wall time. Its ``tag_deep`` job took 22 min 4 s of wall time and 1,042 s of
+  processor time, and its ``tag_deep_cover`` job reached ``d_four_siblings``
+  in step 19 after 12 min 20 s of wall time and 472 s of processor time. A
+  bounded proof of four lines in one way needs depth 20, which was not
+  reached.
 * ``port``, 8 cycles: a burst accepted in cycle 1 can return its first R beat
   in cycle 6, so only the first bursts after reset are covered. Two reads of
   one ID end in step 7 at the earliest (``c_reads_in_order``), the last step

@@ -288,7 +288,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Timing misses the clock by 10.8 ps in the synthesis tool's estimate (`make synth`) | On commit ae31522 the estimate misses by 10.8 ps on the MSHR unit's `mem_rd_mshr` output, and the write-back unit's `wb_busy` path and the fill buffer's class register meet it by only 0.4 and 0.5 ps. The 5.0 ps miss of 918e5d9 on the data-operation queue's head was removed by a registered head, which was the second attempt at the estimate in this release, and no third change was made. The netlist report before buffering shows -381.2 ps on the write-back unit's victim-entry search and -354.4 ps on the aging of the operation way's scorer (Measured results). Synthesized alone (`make synth TOP=hl_mshr`) the MSHR unit shows -250.4 ps before buffering on its MSHR-stage compares from the `mq_line_addr` input. The block has not been laid out whole, so neither figure is a sign-off figure. The reservation counts of admission are still formed in the admission cycle (Admission counts formed in their cycle). The predictor's new charge path into the capacity compare is timed within the predictor's own layout (`make pnr-hl_pred`). The wait limit of the port's splitter came after the run and was synthesized only within the port's layout. |
 | Layout covers units, not the block | `hl_mshr` is over 40,000 cells at every size tried, so only its fill buffer and target table are laid out. The bank's response unit (`hl_bank_rsp`, 64,644 cells with its decompressor), its data-operation queue, its own logic between units and `hl_top` are not laid out, so paths between units are timed only against each unit's port delays. Ten units were laid out from 918e5d9, the slave port from 509c3e8 and six units from a955182, and the RTL of those six has not changed since. `hl_tag` is 52,047 cells, `hl_wb` 45,288 and `hl_data` 40,410 at their reduced sizes, above the 40,000 at which a layout is split, and `hl_tag` was not tried at a smaller size. Nine units pass the equivalence check only with the unknown constants of their RTL left free. The minimum input delay of 0 in the constraints counts against the whole clock tree. `hl_xbar_rsp`, `hl_wb`, `hl_bank_adm`, `hl_repl` and `hl_port` need a second hold repair, and `hl_tag` and `hl_bank_adm` meet hold by under 0.001 ps. The 128 by 64 register files of `hl_tag` and `hl_pred` route cleanly only when they are moved onto the M3 and M5 track grids, and without the move the router left 334 and 392 violations at their pin edges. |
 | Netlist checks at the reduced size only | `make gate-synth` and `make gate` were run on this release's RTL (commit 918e5d9, with the fill way and the shorter MSHR life). The netlist of the whole block at 2 sets, 4 ways and 2 MSHRs (1,885,045 cells, 124 SRAM macros) leaves reset from unknown state with every control output known (`make gate-reset`), and passes `top_smoke` with 18,799 bytes of read data checked (`make gate-smoke`). The smoke test leaves out the test groups, and the reference model does not run on the netlist. No other test runs on a netlist, and none at the full size. |
-| Formal proofs bounded | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16 in `make formal`, which reaches the first three fills after reset, a fill of the fill way beside an operation of the other half and the decision of a fill that evicts a dirty line, but not a third line placed in one way (step 17). `make formal-deep`, outside CI, bounds them at depth 18, which reaches the third line, and its cover job reaches a fourth line in one way in step 19, beyond the bounded depth. Three attempts at their induction did not close. The first two, with thirteen helper invariants over the whole pipeline, did not finish in the 15 to 60 minutes they were given. The third (`make formal-induct`, outside CI) states thirteen invariants about one set chosen by the solver. Its invariants held from reset to depth 16, but the induction step did not finish within 30 minutes, so the target fails (`doc/verification.rst`, Depths). The tag proof starts its reset sweep without the RAM wake-up wait, and its wrapper lists at most four outstanding lines where a bank at that size can hold ten (`doc/verification.rst`, Cuts and assumptions). Property 5 is bounded at depth 8, and the steps of the response bound at depth 19, which is below the bound itself. The write-back wrapper's own wait limit fails (`FORMAL_KNOWN`, `wb_bound`), because a compressed victim waits for the one decompressor behind others. Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. On a heavily loaded machine a job can reach its time limit. |
+| Formal proofs bounded | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16 in `make formal`, which reaches the first three fills after reset, a fill of the fill way beside an operation of the other half and the decision of a fill that evicts a dirty line, but not a third line placed in one way (step 17). `make formal-deep`, outside CI, bounds them at depth 18, which reaches the third line, and its cover job reaches a fourth line in one way in step 19, beyond the bounded depth (22 minutes on a loaded machine). Three attempts at their induction did not close. The first two, with thirteen helper invariants over the whole pipeline, did not finish in the 15 to 60 minutes they were given. The third (`make formal-induct`, outside CI) states thirteen invariants about one set chosen by the solver. Its invariants held from reset to depth 16, but the induction step did not finish within 30 minutes, so the target fails (`doc/verification.rst`, Depths). The tag proof starts its reset sweep without the RAM wake-up wait, and its wrapper lists at most four outstanding lines where a bank at that size can hold ten (`doc/verification.rst`, Cuts and assumptions). Property 5 is bounded at depth 8, and the steps of the response bound at depth 19, which is below the bound itself. The write-back wrapper's own wait limit fails (`FORMAL_KNOWN`, `wb_bound`), because a compressed victim waits for the one decompressor behind others. Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. On a heavily loaded machine a job can reach its time limit. |
 | Response bound as specified | The interface states the bound a port gives, `T_R` and `T_W` in `ROB_LINES`, `WR_LINES`, the bank answer time `L` and the longest burst `P` (Latency and bandwidth), worked out by reasoning from the port RTL and not proved. `a_response_bound` checks it wherever its conditions hold in a top-level test, with the `L` and `P` seen since the port was last idle. In the runs listed in `doc/verification.rst` (Simulation) no burst took more than 6.5% of its bound, which takes every wait at its worst at once. The formal job `port_bound` checks the steps of the sum at small sizes to depth 19 only, which is below the bound itself (`doc/verification.rst`, Formal proofs). The bound of a port is large (with bursts of two beats `17L + 4195` cycles for a read at the default sizes), because each of the other reorder-buffer lines can stream once, through the round-robin line arbiter, ahead of every line of a burst. With mixed AxQOS no bound is stated (design review Q1). The port's splitter now places a line that has lost `QOS_WAIT_LIMIT` turns to the other direction ahead of it, which `top_qos_split` checks with QoS 0 writes under a QoS 15 stream of single-beat reads (the test failed before the limit was added), but the stated bound was not derived again for that case. |
 | Coverage and cover bins | `make coverage` in CI merges the Verilator runs of `make test`. In the `.ci/run` of 8c8f240 on eight cores, which ran 109 top-level and 13 unit Verilator forms with the shared cover instances, it gave 99.7% of lines and 99.1% of branches with all 133 cover bins hit. `make coverage-all` on this release's design, which merged all 135 Verilator forms, gave 99.7% of lines and 99.1% of branches, with 130 of 133 cover bins hit. In that run Verilator counted the tag pipeline's cover points and the predictor's counter bins for bank 0 alone, because it writes the counts of one instance for every instance of a covergroup declared in a module. Each of those groups now has one shared instance, whose counts equal the operation log of `top_mnt_ecc_verilator`, and the 135 forms were not run again with it. Of the three bins not hit, a fill with four victim lines and a maintenance operation that meets a tag error appear in the operation logs of the same run, and `cg_commands.cp_power_mask.within_64` (a partition-mask write during a power-down) is made by `top_pwr_mask_race`, which came after that run and whose Verilator form alone hit it in each of its 10 rounds (`doc/verification.rst`, Cover bins). |
 | Verilator forms | With eight or more jobs `make test` runs every top-level form outside `LONG_TESTS` (109 of the 125 forms), with fewer it runs 16. In a run of every form of `make test VERILATOR_SCOPE=all TEST_SET=all` on 918e5d9, all 135 top-level and unit forms ran to their end. 134 passed, and `top_mshr_error_full_write_verilator` failed in the reference model, which the failed-read rule of this release has since brought to the RTL's outcome. That test, `top_mshr_error_empty_mask`, and the newer `top_mshr_error_empty_mask_write` and `top_pwr_mask_race` passed in Verilator on the merged design, and `top_qos_split` runs in Verilator only in `make test` with eight or more jobs. The simulator forms of that run were not run, so no form was compared with its simulator run. |
