@@ -329,11 +329,14 @@ Quality of service
 ------------------
 
 Inside a port, AR and AW compete for the burst splitter by AxQOS, higher first,
-and alternate when equal. A direction whose next line request could have
-been placed in its bank queue but lost the splitter to the other direction
-``QOS_WAIT_LIMIT`` times since it was last placed is placed first in the next
-cycle in which both could go, whatever the two AxQOS values, so each line of a
-burst waits behind at most ``QOS_WAIT_LIMIT`` lines of the other direction.
+and alternate when equal. The splitter places at most one line request per
+cycle, and a direction whose next line request can be placed in its bank queue
+is placed in every cycle in which the other's cannot. A direction whose next
+line request could have been placed in its bank queue but lost the splitter to
+the other direction ``QOS_WAIT_LIMIT`` times since it was last placed is placed
+first in the next cycle in which both could go, whatever the two AxQOS values,
+so each line of a burst waits behind at most ``QOS_WAIT_LIMIT`` lines of the
+other direction.
 ``QOS_WAIT_LIMIT`` must be at least 1. At each bank the four ports compete by the AxQOS of
 their oldest waiting line request, round robin among equal values. A port that
 has waited ``QOS_WAIT_LIMIT`` cycles at a bank is served ahead of every QoS
@@ -481,15 +484,15 @@ line request open:
 
 * R and B are ready.
 * W is valid whenever an accepted write burst still owes W beats.
-* Every burst has the same AxQOS.
 * Every line request of the port is answered at most ``L`` cycles after the
   port places it in its bank queue. A bank may hold a request at the head of
   the queue for part of that time.
 
-With ``R`` = ``ROB_LINES``, ``W`` = ``WR_LINES``, ``P`` the largest number of
-beats of a burst accepted since the port was last idle and ``Q`` the smaller
-of ``P`` and 64, a read burst is answered at most ``T_R`` cycles after its AR
-handshake, and a write burst at most ``T_W`` cycles after its AW handshake:
+Let ``R`` be ``ROB_LINES``, ``W`` be ``WR_LINES``, ``P`` the largest number of
+beats of a burst accepted since the port was last idle and ``Q`` the smaller of
+``P`` and 64. When every one of those bursts has had the same AxQOS, a read
+burst is answered at most ``T_R`` cycles after its AR handshake, and a write
+burst at most ``T_W`` cycles after its AW handshake:
 
 .. code-block:: none
 
@@ -499,8 +502,29 @@ handshake, and a write burst at most ``T_W`` cycles after its AW handshake:
 ``P`` is at most 256, so ``Q`` = 64 and ``P`` = 256 give the bound for bursts
 of any length, at the default sizes ``T_R`` = ``513L + 150081`` and ``T_W`` =
 ``597L + 1761``. With bursts of at most two beats (``Q`` = ``P`` = 2) they are
-``17L + 4195`` and ``101L + 249``. Other traffic has no stated bound, and no
-bound is stated for the block as a whole.
+``17L + 4195`` and ``101L + 249``.
+
+With any mix of AxQOS values the bound is ``T_RM`` for a read burst and
+``T_WM`` for a write burst, where ``K`` is ``QOS_WAIT_LIMIT``:
+
+.. code-block:: none
+
+   T_RM = 4Q((K + 2)L + Q + K + 1) + L + Q(R(R + 1)/2 + 1) + 1
+   T_WM = 4P + 4Q(K + 2)(L + 1) + 5W(K + 1)(L + 1) + 5L + W(W + 1)/2 + 9
+
+At the default sizes they are ``8705L + 158017`` and ``11349L + 12513`` for
+bursts of any length, and ``273L + 4443`` and ``2917L + 3065`` with bursts of
+at most two beats. Each line request can lose the splitter to ``K`` line
+requests of the other direction, and each of those can fill its bank queue
+again for up to ``L`` cycles. Both bounds are larger than ``T_R`` and ``T_W``,
+so they also hold when every burst has the same AxQOS. The AxQOS values of the
+other ports act on the port only through ``L``.
+
+No bound is stated for ``L``. The wait limit at a bank ends a port's wait
+behind higher AxQOS values, but a request can still wait for an MSHR, for a
+place in the response queue, behind maintenance and internal operations and
+behind other promoted ports. Other traffic has no stated bound, and no bound is
+stated for the block as a whole.
 
 Master port transactions
 ========================
