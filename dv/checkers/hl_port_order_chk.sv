@@ -2,7 +2,8 @@
 
 module hl_port_order_chk #(
     parameter ROB_LINES = 64,
-    parameter WR_LINES  = 16
+    parameter WR_LINES = 16,
+    parameter QOS_WAIT_LIMIT = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,19 +56,30 @@ module hl_port_order_chk #(
   longint push_cycle[INDEXES];
   int open_count;
 
-  // The response bound of the interface holds for bursts accepted while R and B were ready,
-  // W was valid whenever beats were due and every burst had one AxQOS, since the port was last
-  // idle. It is checked with the largest burst and answer time seen since then.
+  // The response bound of the interface holds for bursts accepted while R and B were ready and
+  // W was valid whenever beats were due, since the port was last idle. It is checked with the
+  // largest burst and answer time seen since then, and with the mixed-AxQOS bound once two
+  // AxQOS values have met in that time.
   bit timing;
   int outstanding;
   int w_due;
   bit qos_set;
+  bit qos_mixed;
   logic [`HL_QOS_W-1:0] period_qos;
   int period_beats;
   int period_answer;
   int checked_reads;
   int checked_writes;
+  int checked_mixed;
   real worst_fraction;
+
+  // largest fraction of the bound under one AxQOS (0) and under mixed AxQOS (1)
+  real worst_share[2];
+  longint worst_taken[2];
+  longint worst_limit[2];
+  int worst_answer[2];
+  int worst_beats[2];
+  bit worst_write[2];
 
   function automatic int answer_time();
     int most;
@@ -77,18 +89,37 @@ module hl_port_order_chk #(
     return most;
   endfunction
 
-  function automatic longint read_limit(int beats, int answer);
+  function automatic longint read_limit(int beats, int answer, bit mixed);
     longint line_beats;
+    longint split_step;
     line_beats = beats < LINE_BEATS ? beats : LINE_BEATS;
-    return 4 * line_beats * (2 * answer + line_beats + 2) + answer +
+    if (mixed) split_step = (QOS_WAIT_LIMIT + 2) * answer + line_beats + QOS_WAIT_LIMIT + 1;
+    else split_step = 2 * answer + line_beats + 2;
+    return 4 * line_beats * split_step + answer +
         line_beats * (ROB_LINES * (ROB_LINES + 1) / 2 + 1) + 1;
   endfunction
 
-  function automatic longint write_limit(int beats, int answer);
+  function automatic longint write_limit(int beats, int answer, bit mixed);
     longint line_beats;
-    line_beats = beats < LINE_BEATS ? beats : LINE_BEATS;
-    return 4 * beats + 8 * line_beats * (answer + 1) + 5 * WR_LINES * (answer + 1) + 5 * answer +
-        WR_LINES * (WR_LINES + 1) / 2 + 9;
+    longint place_turns;
+    line_beats  = beats < LINE_BEATS ? beats : LINE_BEATS;
+    place_turns = mixed ? QOS_WAIT_LIMIT + 1 : 1;
+    return 4 * beats + 4 * line_beats * (place_turns + 1) * (answer + 1) +
+        5 * WR_LINES * place_turns * (answer + 1) + 5 * answer + WR_LINES * (WR_LINES + 1) / 2 + 9;
+  endfunction
+
+  function automatic void note_worst(longint taken, longint limit, bit write);
+    real share;
+    share = real'(taken) / real'(limit);
+    if (share > worst_fraction) worst_fraction = share;
+    if (share > worst_share[qos_mixed]) begin
+      worst_share[qos_mixed]  = share;
+      worst_taken[qos_mixed]  = taken;
+      worst_limit[qos_mixed]  = limit;
+      worst_answer[qos_mixed] = answer_time();
+      worst_beats[qos_mixed]  = period_beats;
+      worst_write[qos_mixed]  = write;
+    end
   endfunction
 
   wire ar_fire = s_axi_arvalid && s_axi_arready;
@@ -129,8 +160,8 @@ module hl_port_order_chk #(
       b_taken = cycle - writes[s_axi_bid][0].start;
     end
     if (r_timed || b_timed) begin
-      r_limit = read_limit(period_beats, answer_time());
-      b_limit = write_limit(period_beats, answer_time());
+      r_limit = read_limit(period_beats, answer_time(), qos_mixed);
+      b_limit = write_limit(period_beats, answer_time(), qos_mixed);
     end
   end
 
@@ -150,13 +181,13 @@ module hl_port_order_chk #(
       // bound counts
       if (r_timed) begin
         checked_reads++;
-        if (real'(r_taken) / real'(r_limit) > worst_fraction)
-          worst_fraction = real'(r_taken) / real'(r_limit);
+        if (qos_mixed) checked_mixed++;
+        note_worst(r_taken, r_limit, 1'b0);
       end
       if (b_timed) begin
         checked_writes++;
-        if (real'(b_taken) / real'(b_limit) > worst_fraction)
-          worst_fraction = real'(b_taken) / real'(b_limit);
+        if (qos_mixed) checked_mixed++;
+        note_worst(b_taken, b_limit, 1'b1);
       end
 
       // line requests
@@ -192,12 +223,13 @@ module hl_port_order_chk #(
       if (outstanding == 0 && open_count == 0 && calm) begin
         timing = 1'b1;
         qos_set = 1'b0;
+        qos_mixed = 1'b0;
         period_beats = 0;
         period_answer = 0;
       end
       if (!calm) timing = 1'b0;
       if (ar_fire) begin
-        if (qos_set && s_axi_arqos != period_qos) timing = 1'b0;
+        if (qos_set && s_axi_arqos != period_qos) qos_mixed = 1'b1;
         qos_set = 1'b1;
         period_qos = s_axi_arqos;
         if (int'(s_axi_arlen) + 1 > period_beats) period_beats = int'(s_axi_arlen) + 1;
@@ -205,7 +237,7 @@ module hl_port_order_chk #(
         outstanding++;
       end
       if (aw_fire) begin
-        if (qos_set && s_axi_awqos != period_qos) timing = 1'b0;
+        if (qos_set && s_axi_awqos != period_qos) qos_mixed = 1'b1;
         qos_set = 1'b1;
         period_qos = s_axi_awqos;
         if (int'(s_axi_awlen) + 1 > period_beats) period_beats = int'(s_axi_awlen) + 1;
@@ -221,16 +253,34 @@ module hl_port_order_chk #(
     cycle = 0;
     checked_reads = 0;
     checked_writes = 0;
+    checked_mixed = 0;
     worst_fraction = 0.0;
+    for (int mixed = 0; mixed < 2; mixed++) begin
+      worst_share[mixed]  = 0.0;
+      worst_taken[mixed]  = 0;
+      worst_limit[mixed]  = 0;
+      worst_answer[mixed] = 0;
+      worst_beats[mixed]  = 0;
+      worst_write[mixed]  = 1'b0;
+    end
   end
 
-  final
-    $display(
-        "response bound %m: %0d read and %0d write bursts checked, at most %.3f of the bound",
-        checked_reads,
-        checked_writes,
-        worst_fraction
-    );
+  final begin
+    $display("response bound %m: %0d read and %0d write bursts checked, %0d of them mixed",
+             checked_reads, checked_writes, checked_mixed);
+    $display("response bound %m: at most %.3f of the bound", worst_fraction);
+    for (int mixed = 0; mixed < 2; mixed++)
+    if (worst_limit[mixed] > 0)
+      $display(
+          "response bound %m: worst %s %0d cycles of %0d, L %0d, P %0d, %s AxQOS",
+          worst_write[mixed] ? "write" : "read",
+          worst_taken[mixed],
+          worst_limit[mixed],
+          worst_answer[mixed],
+          worst_beats[mixed],
+          mixed ? "mixed" : "one"
+      );
+  end
 
   a_read_once :
   assert property (@(posedge clk) disable iff (!rst_n) !r_spare)
@@ -253,7 +303,8 @@ endmodule
 
 bind hl_port hl_port_order_chk #(
     .ROB_LINES(ROB_LINES),
-    .WR_LINES (WR_LINES)
+    .WR_LINES(WR_LINES),
+    .QOS_WAIT_LIMIT(QOS_WAIT_LIMIT)
 ) u_port_order_chk (
     .clk(clk),
     .rst_n(rst_n),

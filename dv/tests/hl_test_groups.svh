@@ -9,3 +9,4 @@
 `include "hl_tests_drain.svh"
 `include "hl_tests_scrub.svh"
 `include "hl_tests_fill.svh"
+`include "hl_tests_qos.svh"
