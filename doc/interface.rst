@@ -516,14 +516,14 @@ At the default sizes they are ``8705L + 158017`` and ``11349L + 12513`` for
 bursts of any length, and ``273L + 4443`` and ``2917L + 3065`` with bursts of
 at most two beats. Each line request can lose the splitter to ``K`` line
 requests of the other direction, and each of those can fill its bank queue
-again for up to ``L`` cycles. Both bounds are larger than ``T_R`` and ``T_W``,
-so they also hold when every burst has the same AxQOS. The AxQOS values of the
-other ports act on the port only through ``L``.
+again for up to ``L`` cycles. ``T_RM`` and ``T_WM`` are at least ``T_R`` and
+``T_W``, so they also hold when every burst has the same AxQOS. The AxQOS
+values of the other ports act on the port only through ``L``.
 
-No bound is stated for ``L``. The wait limit at a bank ends a port's wait
-behind higher AxQOS values, but a request can still wait for an MSHR, for a
-place in the response queue, behind maintenance and internal operations and
-behind other promoted ports. Other traffic has no stated bound, and no bound is
+No bound is stated for ``L``. After ``QOS_WAIT_LIMIT`` cycles at a bank a port
+is served ahead of every AxQOS value, but a request can still wait for an
+MSHR, for a place in the response queue, behind maintenance and internal
+operations and behind other promoted ports. Other traffic has no stated bound, and no bound is
 stated for the block as a whole.
 
 Master port transactions
