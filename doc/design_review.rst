@@ -570,10 +570,19 @@ targets (``make test-NAME``).
        ``QOS_WAIT_LIMIT`` lines of the other direction, but no figure is
        stated for mixed AxQOS.
      - high
-     - Not resolved. The bound stays stated for one AxQOS, and the gap is
-       listed as a known issue.
-     - ``top_qos_split`` checks the wait of QoS 0 writes under a QoS 15 read
-       stream against a test limit only
+     - The interface (Latency and bandwidth) states ``T_RM`` and ``T_WM`` for
+       any mix of AxQOS, in the same terms and ``QOS_WAIT_LIMIT``, worked out
+       from the interface alone. Each place a line waits for can be taken by
+       ``QOS_WAIT_LIMIT`` lines of the other direction, each followed by a
+       full bank queue for up to ``L`` cycles. Quality of service now also
+       states that a direction that can go while the other cannot is placed,
+       as the microarchitecture does. ``L`` stays a condition, because the
+       order among ports promoted at one bank and the waits for bank
+       resources are not stated. The RTL is unchanged.
+     - ``a_response_bound`` checks the mixed bound wherever the other
+       conditions hold. ``top_qos_mix`` drives mixed AxQOS on all four ports
+       with a QoS 0 port under QoS 8 to 15 streams to bank 0 and prints the
+       worst time against the bound. Not proved formally.
    * - Q2
      - The text did not say when a direction can go (an assembled write line,
        a free reorder-buffer line, a place in the bank queue, a pop in the

@@ -1937,9 +1937,62 @@ its drain, which gives ``T_R``. A write burst waits for at most ``4P`` W beats,
 which gives ``T_W``. The sum takes every wait at its worst at once, so the
 bound lies far above what the tests reach (Simulation).
 
-The conditions name one AxQOS because the splitter takes the line of the
-higher AxQOS in every cycle, with no wait limit. Under a steady supply of lines
-of the other direction at a higher AxQOS, a burst can wait without bound.
+The bound for mixed AxQOS (``T_RM`` and ``T_WM``) was worked out from the
+interface alone, without the RTL. With ``K`` = ``QOS_WAIT_LIMIT``, the splitter
+rules of Quality of service give three facts. A direction that can go while
+the other cannot is placed. A direction loses the splitter at most ``K`` times
+between two of its placements, since each loss is a cycle in which it could go
+and the other was placed. A bank queue of the port takes lines from that
+port's splitter alone, and a line leaves its queue at the latest when it is
+answered, ``L`` cycles after its placement.
+
+Take a line that is ready from cycle ``F`` (a free reorder-buffer line or an
+assembled write line). Each cycle until it is placed either finds its bank
+queue full or is a loss. A run of full cycles ends within ``L``, because the
+oldest entry was placed before the run and no entry is added while the queue
+is full. Runs are separated by losses, so there are at most ``K + 1`` runs,
+and the line is placed by ``F + (K + 1)(L + 1)``. The steps of the one-AxQOS
+table change as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles at most
+     - Reason
+   * - from a read line split, or from the cycle an AR enters the empty
+       acceptance queue, to the next read line split
+     - ``(K + 2)L + Q + K + 1``
+     - A reorder-buffer line is free within ``L + Q`` as before, and the
+       line is then placed within ``(K + 1)L + K + 1``.
+   * - from the split of the last line of a read burst to its last R beat
+     - ``L + Q(R(R + 1)/2 + 1) + 1``
+     - unchanged, since the splitter takes no part
+   * - a W beat held for want of a write line
+     - ``(K + 2)(L + 1)``
+     - The oldest full write line is placed within ``(K + 1)(L + 1)`` and
+       answered within ``L``, and its line is free in the next cycle.
+   * - a W beat that starts a burst, held for want of a tracking entry
+     - ``W(K + 1)(L + 1) + L + 2``
+     - Each write line leaves the line queue within ``(K + 1)(L + 1)`` of the
+       one before.
+   * - from the last W beat of a write burst to its B
+     - ``W(K + 1)(L + 1) + L + W(W + 1)/2 + 1``
+     - as above, with the tracking entries retiring through the B arbiter
+
+The counts of steps are those of the one-AxQOS bound: ``4Q`` split steps and
+the drain for a read, and ``4P`` W beats, ``4Q`` beats held for a write line,
+four for a tracking entry and the drain for a write. They rest on the same
+facts taken from the port RTL, at most three bursts ahead of a burst in its
+acceptance queue, which neither the interface nor the microarchitecture
+states. The mixed steps need no depth of the bank queue. The one-AxQOS step
+counts a write line that takes the freed place as one cycle, which needs a
+bank queue of at least two entries (four in the microarchitecture, Slave
+port). With ``K`` = 1 the mixed steps are larger than the one-AxQOS steps,
+because they allow every loss to refill the queue. The AxQOS values of other
+ports are not part of the derivation. They change ``L`` alone, and the
+interface states no bound on ``L``, because the order among ports promoted at
+one bank and the waits for bank resources are not stated.
 
 The ``port_bound`` job drives the wrapper under the conditions of the bound
 from reset, with every AxQOS 0, at 2 reorder-buffer lines, 2 write lines,
@@ -2213,17 +2266,23 @@ binds into every top-level test.
 while its conditions have held since the port was last idle. For ``L`` and
 ``P`` it takes the longest answer time of the port's line requests and the
 longest burst since then, counting a request still open at its age. It checks
-exactly the stated bound with the smallest ``L`` and ``P`` that the run
-allows. The tests that stall R or B at random, and the random runs with mixed
-AxQOS, leave the check unarmed for most or all of their bursts. At the end of
-a run each port prints the bursts checked and the largest time taken as a
-fraction of its bound. A copy of the checker with a read bound of 15 cycles
+``T_R`` and ``T_W`` while every burst of that time has had one AxQOS, and
+``T_RM`` and ``T_WM`` once two values have met, also for the bursts accepted
+before. It checks exactly the stated bound with the smallest ``L`` and ``P``
+that the run allows. The tests that stall R or B at random leave the check
+unarmed for most or all of their bursts. At the end of a run each port prints
+the bursts checked, how many of them under mixed AxQOS, the largest time taken
+as a fraction of its bound and, for each of the two bounds, the burst with the
+largest fraction, with its time, bound, ``L`` and ``P``. ``top_qos_mix``
+prints the last of these on ``MEASURE qos_mix_bound`` lines and fails when a
+port checked no burst under mixed AxQOS. A copy of the checker with a read bound of 15 cycles
 failed ``top_hit_latency``, so the assertion is evaluated. The other port
 assertions fail ``top_smoke`` when the beat count they expect is changed.
 
-These runs, at seed 1 with the present checker, all pass. The ``_verilator``
-forms are the fourteen of the Verilator build that CI runs. The other
-top-level tests, and their Verilator forms, were not run with this checker.
+These runs, at seed 1 with the checker as it was before the mixed bound, all
+pass. The ``_verilator`` forms are the fourteen of the Verilator build that CI
+runs. The other top-level tests, and their Verilator forms, were not run with
+that checker.
 
 .. list-table::
    :header-rows: 1
