@@ -2472,6 +2472,79 @@ that checker.
      - 256
      - 0.015
 
+With the mixed bound, every top-level test outside ``LONG_TESTS`` was run in
+the simulator at seed 1, 109 runs and ``work_gain_short``, and all pass. The
+check armed under mixed AxQOS in the ten runs below. Over these runs no burst
+took more than 0.075 of its bound (``top_pred_duel_on``, ``top_pred_duel_off``
+and ``top_pred_duel_macros``, under one AxQOS), and none more than 0.004 under
+mixed AxQOS. ``top_err_random_1`` reached the 900 s limit of ``make test`` on a
+machine loaded to about 60 runnable processes and passed with 2,400 s. The long
+tests and every Verilator form were not run with this checker. A Verilator lint
+of the testbench with ``top_qos_mix`` alone passed, so its references into the
+checkers elaborate there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Read bursts checked
+     - Write bursts checked
+     - Of them under mixed AxQOS
+     - Largest fraction under mixed AxQOS
+   * - ``top_qos_mix``
+     - 763
+     - 405
+     - 960
+     - 0.0039
+   * - ``top_qos_split``
+     - 645
+     - 8
+     - 419
+     - 0.0020
+   * - ``top_smoke``
+     - 280
+     - 101
+     - 200
+     - 0.0006
+   * - ``top_mnt_power``
+     - 691
+     - 509
+     - 960
+     - 0.0011
+   * - ``top_mnt_reset``
+     - 452
+     - 438
+     - 480
+     - 0.0008
+   * - ``top_mnt_ecc``
+     - 867
+     - 595
+     - 1202
+     - 0.0010
+   * - ``top_backpressure``
+     - 1362
+     - 720
+     - 1400
+     - 0.0015
+   * - ``top_part_mask``
+     - 290
+     - 145
+     - 240
+     - 0.0014
+   * - ``top_cmp_smoke``
+     - 281
+     - 102
+     - 200
+     - 0.0006
+   * - ``top_wake_reset``
+     - 680
+     - 460
+     - 880
+     - 0.0012
+
+A copy of the checker whose mixed read bound was 200 cycles failed
+``top_qos_mix`` with 50 assertion errors, so the mixed check is evaluated.
+
 With these checkers ``top_smoke``, ``top_random_1``, ``top_cmp_random_1``,
 ``top_mnt_use_case_1``, ``miss_unit`` and ``top_verilator`` pass. The helper
 invariants of ``hl_wb_chk`` were run in the simulator with ``top_smoke``,
