@@ -12,7 +12,8 @@ the tag pipeline was reviewed in the same way and gave the rows from F1, and the
 shorter MSHR life (an MSHR freed at the move of its line into the fill buffer,
 reads issued from the MSHR stage, registered write-back picks) gave the rows
 from M1. The order of promoted ports at a bank gave the rows from P1, and the
-order of compressed victims at the write-back decompressor the rows from W1.
+order of compressed victims at the write-back decompressor the rows from W1,
+and the response bound for mixed AxQOS the rows from B1.
 Rows T1 to T5 come from tests that failed, and T6 from a proof that failed.
 Each finding that held is below, with the case that fails, its severity, the fix
 or the reason for none, and the test or run that covers it. Test names are make
@@ -800,3 +801,92 @@ targets (``make test-NAME``).
        wait limit while no head waits for a B. The end-to-end bound is not
        proved (a bounded run would need more than 121 steps).
      - ``hl_wb_chk`` (``a_dcmp_head``, ``a_dcmp_order``, ``a_dcmp_wait``)
+   * - B1
+     - The mixed-AxQOS bound ``T_RM``, ``T_WM`` is stated in ``L``, the time a
+       bank takes to answer a line request, and no bound is stated for ``L``,
+       so the bound the requirements ask for once the master ports drain is
+       not given as a number, and ``L`` starts at a point the ports cannot
+       see.
+     - high
+     - Not resolved. Listed as a known issue (Response bound as specified)
+       and in row Q1.
+     - ``hl_port_order_chk`` (``a_response_bound``) with ``L`` measured per
+       run
+   * - B2
+     - Ports promoted at a bank were ranked by AxQOS among themselves, so a
+       promoted port of low AxQOS could lose every admission of a bank whose
+       MSHRs are full to ports of higher AxQOS promoted again in between.
+     - high
+     - Promoted ports now tie and share the round robin (rows P1 to P8).
+     - ``top_qos_promoted``
+   * - B3
+     - Several terms of the bounds rest on facts the interface does not
+       state: the number of bursts accepted ahead of a burst (the factor 4),
+       the bank queue depth, the reorder-buffer and write-line rules and the
+       constants ``5W``, ``5L`` and 9.
+     - high
+     - Not resolved. The steps are written out in the verification document
+       next to the one-AxQOS table, and the acceptance depth is taken from the
+       port RTL.
+     - None
+   * - B4
+     - ``T_RM - T_R`` is ``4Q(K(L + 1) - 1)`` while ``T_WM - T_W`` is
+       ``K(L + 1)(4Q + 5W)``, so the two bounds count a lost turn differently,
+       and at ``K`` = 1 the mixed bounds do not reduce to the one-AxQOS ones.
+     - medium
+     - Not changed. Both remain upper bounds and are not tightened.
+     - None
+   * - B5
+     - ``Q``, the smaller of ``P`` and 64, does not bound the line requests of
+       a burst that crosses a 4 KiB boundary, which the block accepts.
+     - medium
+     - Not resolved.
+     - None
+   * - B6
+     - The waits inside ``L`` have no stated rule: the share of port
+       requests against maintenance and internal operations, poison and scrub
+       operations after further tag errors, urgent fills and the priority
+       between response-queue reservations and fill-buffer targets.
+     - medium
+     - Not resolved (row B1).
+     - None
+   * - B7
+     - The interface's condition for a lost turn at the splitter ("could have
+       been placed in its bank queue") leaves out the free reorder-buffer line
+       or assembled write line the microarchitecture also requires, and
+       "waits behind at most ``QOS_WAIT_LIMIT`` lines" is not literally true
+       while the line cannot go.
+     - medium
+     - Not changed.
+     - ``hl_port_chk`` checks the microarchitecture's rule
+   * - B8
+     - "Answered", and so the end of ``L``, is not defined (bank response
+       queue, the response crossbar or the R beat).
+     - medium
+     - Not resolved.
+     - None
+   * - B9
+     - ``L``, ``R``, ``W``, ``P`` and ``Q`` also name other things in the
+       interface and the microarchitecture.
+     - low
+     - Not changed.
+     - None
+   * - B10
+     - The range of ``QOS_WAIT_LIMIT`` is stated in a paragraph, not in the
+       parameter table, and has no upper limit.
+     - low
+     - Not changed.
+     - None
+   * - B11
+     - No figure of the bounds is given at the proof size, and at the default
+       sizes they are far beyond a proof's depth.
+     - low
+     - Not resolved. ``port_bound`` checks the steps of the one-AxQOS bound
+       to depth 19.
+     - ``port_bound``
+   * - B12
+     - When a write line is complete and when W is ready are not stated,
+       though ``4P`` and ``5W`` depend on them.
+     - low
+     - Not resolved.
+     - None

@@ -343,10 +343,10 @@ has waited ``QOS_WAIT_LIMIT`` cycles at a bank is promoted. Promoted ports are
 served ahead of every port that is not, round robin among themselves whatever
 their AxQOS, so a promoted port that can be admitted in consecutive cycles is
 admitted after at most three admissions of other ports. A port's wait count
-clears when its request is admitted or while it has none. Maintenance and internal operations of the bank are served ahead of
-port requests, with one admission slot in eight guaranteed to maintenance
-except while poison and scrub operations take those slots (Maintenance
-commands gives the bound).
+clears when its request is admitted or while it has none. Maintenance and
+internal operations of the bank are served ahead of port requests, with one
+admission slot in eight guaranteed to maintenance except while poison and
+scrub operations take those slots (Maintenance commands gives the bound).
 
 Responses
 ---------
@@ -524,10 +524,10 @@ again for up to ``L`` cycles. ``T_RM`` and ``T_WM`` are at least ``T_R`` and
 values of the other ports act on the port only through ``L``.
 
 No bound is stated for ``L``. After ``QOS_WAIT_LIMIT`` cycles at a bank a port
-is served ahead of every AxQOS value, but a request can still wait for an
-MSHR, for a place in the response queue, behind maintenance and internal
-operations and behind other promoted ports. Other traffic has no stated bound, and no bound is
-stated for the block as a whole.
+is served ahead of every port that is not promoted, but a request can still
+wait for an MSHR, for a place in the response queue, behind maintenance and
+internal operations and behind other promoted ports. Other traffic has no
+stated bound, and no bound is stated for the block as a whole.
 
 Master port transactions
 ========================
