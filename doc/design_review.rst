@@ -648,8 +648,9 @@ targets (``make test-NAME``).
        is the wait of a burst, for which no figure is given.
      - medium
      - The checker properties are named in the microarchitecture. The
-       port-visible figure waits on Q1.
-     - ``top_qos_split``
+       port-visible figure is the mixed-AxQOS bound of row Q1, stated in
+       ``L``.
+     - ``top_qos_split``, ``top_qos_mix``
    * - Q9
      - A promoted line enters its bank queue behind lines of the higher
        AxQOS and makes the port compete at that bank with the lower AxQOS.
