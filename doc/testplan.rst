@@ -151,6 +151,18 @@ Top-level tests
    * - ``top_polling``, ``top_bank_rbp``, ``top_qos``
      - a write completing under polling reads, four banks hitting for one port
        with R backpressure, AxQOS order and the wait limit
+   * - ``top_qos_split``, ``top_qos_promoted``, ``top_qos_mix``
+     - QoS 0 writes under a QoS 15 single-beat read stream on one port, a
+       QoS 0 miss under three QoS 15 miss streams at 2 MSHRs (promoted ports
+       share the round robin), and mixed AxQOS on all four ports against the
+       response bound ``T_RM``, ``T_WM``
+   * - ``top_set_stream_fill``
+     - a miss to a set under two ports' read-hit streams to that set, failing
+       when it takes over 2,000 cycles
+   * - ``top_cmp_victim_order``
+     - 24 compressed dirty victims of six fills in one write-back unit, which
+       must take the decompressor in the order of their data within the
+       checker's limit
    * - ``top_random_1`` to ``top_random_4``, ``top_stress_1``, ``top_stress_2``
      - mixed traffic on all ports at fixed seeds, and at 2 sets, 4 ways and
        2 MSHRs. ``SIG_SRC`` is random, and at 2 sets set 0 is sampled, so
