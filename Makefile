@@ -94,6 +94,7 @@ help:
 	@echo 'sim_test and verilator_test pass when the log has a line starting with TEST PASSED'
 	@echo 'make test JOBS=N SEED=N TEST_SET=ci|long|all, make test-long (the LONG_TESTS outside CI)'
 	@echo 'make coverage, coverage-all (every top-level test in Verilator); make synth; make mutants'
+	@echo 'make formal-deep, formal-induct: the deeper tag proof and its induction, outside CI'
 	@echo 'every top-level test NAME also runs in Verilator as NAME_verilator'
 	@echo 'make synth-UNIT and elab-UNIT read the unit alone from rtl/UNIT.f'
 	@echo 'make pnr, pnr-UNIT: layout of the units of syn/pnr/pnr.mk; make gate-synth, gate: netlist checks'

@@ -67,6 +67,8 @@ and `tools/README.rst` lists the tool versions and which tool runs each step.
 | `make test VERILATOR_SCOPE=all` | the same with the Verilator form of every top-level test outside `LONG_TESTS` at any number of jobs, from one Verilator build per size holding that size's tests |
 | `make elab` | synthesis read of the whole design, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make formal` | the five SymbiYosys proofs of `dv/formal` at 2 sets, 4 ways and 2 MSHRs, one line per property, failing on a failed or undecided proof not listed as a known issue |
+| `make formal-deep` | the tag proof of properties 1 and 2 at depth 18 and its covers, one of them four lines in one way, outside CI (about 22 minutes on a loaded machine) |
+| `make formal-induct` | the one-set induction of properties 1 and 2 and its invariants bounded from reset, outside CI, failing while the induction step does not finish |
 | `make mutants` | planted faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its test, with the equivalence proof of a listed survivor |
 | `make mutant-proofs` | the equivalence proofs of the proven planted faults alone |
 | `make coverage` | line and branch coverage of the RTL merged from the Verilator runs of `make test`, per file and in total, failing under 90% of lines or branches or when a run left no data, and the cover bins never hit |
