@@ -132,6 +132,44 @@ and `tools/README.rst` lists the tool versions and which tool runs each step.
 - The APB register map of `doc/interface.rst` and the C header
   `include/hl_regs.h`.
 
+## Release 1.0
+
+Release 1.0 contains the features listed under Features that work, at the
+size of the customer's requirements: four banks of 1,024 sets by 16 ways with
+32 MSHRs each, four 256-bit slave ports and two 512-bit master ports on one
+clock, synthesized against a period of 1,875 ps. The table gives every target
+of the requirements with its figure from Measured results, where the size and
+commit of each run are stated, and the make target that measured it.
+
+| Figure | Target | Measured | Make target | Result |
+| --- | --- | --- | --- | --- |
+| Unloaded uncompressed read hit, AR to first R beat | at most 14 cycles | 14 cycles | `make test-top_hit_latency` | met |
+| Unloaded compressed read hit, cycles beyond the uncompressed hit | at most 9 | 8 (22 cycles from AR) | `make test-top_cmp_hit_latency` | met |
+| Decompressor latency | at most 9 cycles | 8 cycles | `make test-cmp_unit` | met |
+| Compressor rate per bank | one line every two cycles | 0.500 lines per cycle | `make test-cmp_unit` | met |
+| Data macros enabled per read hit on the 30/40/20/10 mix | at most 2.5 | 2.277, and 2.237 on successive half-cache buffers (918e5d9) | `make test-top_hit_macros`, `make buffers-2mib` | met |
+| Accesses until dueling turns compression off, all-incompressible traffic | at most 65,536 | 32,780 (918e5d9) | `make dueling-incompressible` | met |
+| Hits on that traffic against plain SRRIP | at or above | 40.00% against 40.00% (918e5d9) | `make dueling-incompressible` | met, a tie |
+| Four ports reading bank-spread hits, R cycles busy | at least 90% | 100% | `make test-top_hit_bw` | met |
+| Mean hit-rate gain of compression over the sixteen workloads | at least 4 points | 27.36 points before the fill way and the shorter MSHR life, twelve of sixteen workloads run on 918e5d9 | `make workloads` | not measured on this design |
+| Hardware hits per set against the superblock-homogeneous optimal | at most the optimal | at most the optimal in all 68 sets, mode 0 only, not run again on 918e5d9 | `make milp` | met on the earlier design |
+| Miss bandwidth of the master ports, 64-cycle memory | 128 B per cycle | 91.9 B per cycle, 114.6 with a 32-cycle memory | `make test-top_miss_bw`, `make test-top_miss_bw_32` | missed |
+| Full-size synthesis at the slow corner | no negative slack at 1,875 ps | estimate 10.8 ps short (ae31522) | `make synth` | missed |
+| Layout with every net routed, no DRC violation and no negative setup or hold slack at WC and BC | the block, or its units past 40,000 cells | 17 units pass at full or reduced size. `hl_top`, `hl_bank_rsp`, the bank's data-operation queue and the own logic of `hl_bank` and `hl_mshr` are not laid out | `make pnr-UNIT` | met for the units laid out |
+| Routed netlist equal to its RTL | every unit laid out | proven for the 17 units, for nine with the unknown constants of their RTL left free | `make pnr-UNIT` | met |
+| Synthesized netlist from unknown state, and one top-level test | control outputs known after reset, test passes | both at 2 sets, 4 ways, 2 MSHRs (918e5d9) | `make gate` | met at the reduced size |
+| Line and branch coverage with the test plan's cover points | 90% each, every bin | 99.7% and 99.1%, 133 of 133 bins (8c8f240) | `make coverage` | met |
+| Planted faults | 30 rows, every survivor killed by a new test or proven, at most two waived | 65 rows apply: 50 killed, 12 proven, 1 waived, 2 survivors (M048, M075) | `make mutants` | missed |
+| Properties 1 to 5 at 2 sets, 4 ways and 2 MSHRs | proved, or bounded at a stated depth | 3 and 4 proved, 1 and 2 bounded at depth 16, 5 bounded at depth 8, with the steps of its response bound at depth 19 and the bound itself not reached | `make formal` | 3 and 4 proved, 1, 2 and 5 bounded |
+| CI time on eight cores | an aim of half an hour | 45 min 0 s (8c8f240) | `make lint test elab coverage formal mutants` | missed |
+
+The missed targets, the targets not measured on this design and the open
+verification items are listed under Known issues, each with its reason. Note
+that no bound is shown for the wait of a compressed dirty victim at the
+write-back unit's decompressor, and the formal job `wb_bound` fails (Known
+issues, Victims leave the write-back unit one compressed line at a time), so
+this release states no time within which a write-back leaves.
+
 ## Measured results
 
 Figures are printed on `MEASURE` lines by the named make targets, at 16 sets,
