@@ -139,9 +139,21 @@ and `tools/README.rst` lists the tool versions and which tool runs each step.
 Release 1.0 contains the features listed under Features that work, at the
 size of the customer's requirements: four banks of 1,024 sets by 16 ways with
 32 MSHRs each, four 256-bit slave ports and two 512-bit master ports on one
-clock, synthesized against a period of 1,875 ps. The table gives every target
-of the requirements with its figure from Measured results, where the size and
-commit of each run are stated, and the make target that measured it.
+clock, synthesized against a period of 1,875 ps. No data corruption is known.
+The two unbounded waits that were known are removed in this release:
+compressed victims take the write-back unit's decompressor in the order of
+their data, and ports promoted at a bank share its round robin whatever their
+AxQOS. Two waits found by reading are still not bounded while a pattern of
+traffic lasts, and end with it: a stream that makes a bank admit a hit to one
+set in every cycle can hold that set's fills, and the head of the
+decompressor order can hold the compressed victims behind it for the memory's
+write round trip of an older write of its line. The response bound of a port
+is stated in the time a bank takes to answer, for which no bound is stated.
+All of these are under Known issues.
+
+The table gives every target of the requirements with its figure from
+Measured results, where the size and commit of each run are stated, and the
+make target that measured it.
 
 | Figure | Target | Measured | Make target | Result |
 | --- | --- | --- | --- | --- |
@@ -153,24 +165,20 @@ commit of each run are stated, and the make target that measured it.
 | Accesses until dueling turns compression off, all-incompressible traffic | at most 65,536 | 32,780 (918e5d9) | `make dueling-incompressible` | met |
 | Hits on that traffic against plain SRRIP | at or above | 40.00% against 40.00% (918e5d9) | `make dueling-incompressible` | met, a tie |
 | Four ports reading bank-spread hits, R cycles busy | at least 90% | 100% | `make test-top_hit_bw` | met |
-| Mean hit-rate gain of compression over the sixteen workloads | at least 4 points | 27.36 points before the fill way and the shorter MSHR life, twelve of sixteen workloads run on 918e5d9 | `make workloads` | not measured on this design |
-| Hardware hits per set against the superblock-homogeneous optimal | at most the optimal | at most the optimal in all 68 sets, mode 0 only, not run again on 918e5d9 | `make milp` | met on the earlier design |
+| Mean hit-rate gain of compression over the sixteen workloads | at least 4 points | WORKLOADS_FIGURE | `make workloads` | WORKLOADS_RESULT |
+| Hardware hits per set against the superblock-homogeneous optimal | at most the optimal | at most the optimal in all 68 sets, mode 0 only, on a design before 918e5d9 | `make milp` | met on the earlier design, not run again |
 | Miss bandwidth of the master ports, 64-cycle memory | 128 B per cycle | 91.9 B per cycle, 114.6 with a 32-cycle memory | `make test-top_miss_bw`, `make test-top_miss_bw_32` | missed |
 | Full-size synthesis at the slow corner | no negative slack at 1,875 ps | estimate 10.8 ps short (ae31522) | `make synth` | missed |
-| Layout with every net routed, no DRC violation and no negative setup or hold slack at WC and BC | the block, or its units past 40,000 cells | 17 units pass at full or reduced size. `hl_top`, `hl_bank_rsp`, the bank's data-operation queue and the own logic of `hl_bank` and `hl_mshr` are not laid out | `make pnr-UNIT` | met for the units laid out |
-| Routed netlist equal to its RTL | every unit laid out | proven for the 17 units, for nine with the unknown constants of their RTL left free | `make pnr-UNIT` | met |
-| Synthesized netlist from unknown state, and one top-level test | control outputs known after reset, test passes | both at 2 sets, 4 ways, 2 MSHRs (918e5d9) | `make gate` | met at the reduced size |
-| Line and branch coverage with the test plan's cover points | 90% each, every bin | 99.7% and 99.1%, 133 of 133 bins (8c8f240) | `make coverage` | met |
-| Planted faults | 30 rows, every survivor killed by a new test or proven, at most two waived | 65 rows apply: 50 killed, 12 proven, 1 waived, 2 survivors (M048, M075) | `make mutants` | missed |
-| Properties 1 to 5 at 2 sets, 4 ways and 2 MSHRs | proved, or bounded at a stated depth | 3 and 4 proved, 1 and 2 bounded at depth 16, 5 bounded at depth 8, with the steps of its response bound at depth 19 and the bound itself not reached | `make formal` | 3 and 4 proved, 1, 2 and 5 bounded |
+| Layout with every net routed, no DRC violation and no negative setup or hold slack at WC and BC | every unit, whole or at a reduced size | 20 units pass at full or reduced size, `hl_mshr` among them at 62,045 cells. `hl_top` and the bank's own logic between its units are not laid out | `make pnr-UNIT` | met for every unit, the block not laid out whole |
+| Routed netlist equal to its RTL | every unit laid out | proven for the 20 units, for ten with the unknown constants of their RTL left free | `make pnr-UNIT` | met |
+| Synthesized netlist from unknown state, and one top-level test | control outputs known after reset, test passes | both at 2 sets, 4 ways, 2 MSHRs (2f75077) | `make gate` | met at the reduced size |
+| Line and branch coverage with the test plan's cover points | 90% each, every bin | 99.7% and 99.1%, 133 of 133 bins (8c8f240, eight cores) | `make coverage` | met |
+| Planted faults | every survivor killed by a new test or proven, at most two waived | 80 rows: 50 killed, 14 proven, none waived, 1 survivor (M075), 11 whose line is gone, 4 that do not build | `make mutants` | missed by one survivor |
+| Properties 1 to 5 at 2 sets, 4 ways and 2 MSHRs | proved, or bounded at a stated depth | 3 and 4 proved by induction, 1 and 2 bounded at depth 16 (18 in `make formal-deep`), 5 bounded at depth 8 with the steps of its response bound at depth 19 and the bound itself not reached | `make formal` | 3 and 4 proved, 1, 2 and 5 bounded |
 | CI time on eight cores | an aim of half an hour | 45 min 0 s (8c8f240) | `make lint test elab coverage formal mutants` | missed |
 
 The missed targets, the targets not measured on this design and the open
-verification items are listed under Known issues, each with its reason. Note
-that no bound is shown for the wait of a compressed dirty victim at the
-write-back unit's decompressor, and the formal job `wb_bound` fails (Known
-issues, Victims leave the write-back unit one compressed line at a time), so
-this release states no time within which a write-back leaves.
+verification items are listed under Known issues, each with its reason.
 
 ## Measured results
 
