@@ -2113,8 +2113,10 @@ bank queue of at least two entries (four in the microarchitecture, Slave
 port). With ``K`` = 1 the mixed steps are larger than the one-AxQOS steps,
 because they allow every loss to refill the queue. The AxQOS values of other
 ports are not part of the derivation. They change ``L`` alone, and the
-interface states no bound on ``L``, because the order among ports promoted at
-one bank and the waits for bank resources are not stated.
+interface states no bound on ``L``, because the waits for bank resources are
+not stated. The order among ports promoted at one bank is now stated (they
+share the round robin, design review P1 to P8), but a port held between its
+admissible cycles can still be passed again.
 
 The ``port_bound`` job drives the wrapper under the conditions of the bound
 from reset, with every AxQOS 0, at 2 reorder-buffer lines, 2 write lines,

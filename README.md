@@ -106,8 +106,9 @@ and `tools/README.rst` lists the tool versions and which tool runs each step.
   and SRRIP aging, eviction of up to four lines from one way, and extraction
   and refill of a compressed or zero line on a write. `CTRL.COMP_MODE` 1 turns
   compression off and `CTRL.ZERO_EN` turns zero detection off.
-- Two AXI4 master ports with a victim buffer, a write-back hazard table and
-  the poison flag on `m_axi_wuser`.
+- Two AXI4 master ports with a victim buffer, a write-back hazard table,
+  compressed victims decompressed in the order of their data, and the poison
+  flag on `m_axi_wuser`.
 - Error handling as specified: corrected and uncorrectable tag and data errors,
   poison and scrub operations that find their line through the failing
   operation's own error record (extraction reads included), internal
