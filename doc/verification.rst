@@ -4392,7 +4392,10 @@ machine. ``hl_cmp`` and ``hl_dcmp`` gave the same figures as in their layouts
 of a6d4d58. The hold slacks of ``hl_tag`` are +0.0006 ps at both corners.
 ``hl_bank_adm`` was laid out again from d95b207 after promoted ports came to
 share its round robin, and its hold slack rounds to 0.000 ps at both corners
-in the report.
+in the report. ``hl_wb`` was laid out again from 5caf252 after compressed
+victims came to take its decompressor in the order of their data. That layout
+passed the equivalence check without the unknown constants left free, which
+its layout of 918e5d9 needed.
 
 Wall time is that of ``make pnr-UNIT`` from synthesis to the equivalence
 verdict. The layouts of 918e5d9 ran three at once, at a lowered priority, on
@@ -4607,18 +4610,18 @@ figures. The table gives the second time.
      - ``make pnr-hl_data``
    * - ``hl_wb``
      - ``VB_ENTRIES=8 NUM_MSHRS=2``
-     - 45,288
-     - 94,623
+     - 45,883
+     - 87,761
      - 18
-     - 14,772
-     - 40.2
-     - 15.0
-     - 393.8
-     - 11.5
+     - 14,142
+     - 35.4
+     - 11.8
+     - 385.0
+     - 16.8
      - 0
-     - equivalent (x free)
-     - 918e5d9
-     - 2,937 s
+     - equivalent
+     - 5caf252
+     - 2,364 s
      - ``make pnr-hl_wb``
    * - ``hl_bank_iq``
      - full
@@ -4729,7 +4732,8 @@ figures. The table gives the second time.
 ``hl_data`` is 40,410 cells at its reduced size, just above the 40,000
 guide (38,952 before its stage 2 was split).
 
-``hl_wb`` is 45,288 cells at its reduced size, above the 40,000 guide,
+``hl_wb`` is 45,883 cells at its reduced size (45,288 before the
+decompressor order), above the 40,000 guide,
 because its decompressor alone is 22,946 cells and no parameter makes it
 smaller (63,977 at full size and 46,875 at ``VB_ENTRIES=8 NUM_MSHRS=8`` on
 the RTL of a955182). In its layout of 918e5d9 the two hold repairs together

@@ -171,7 +171,7 @@ make target that measured it.
 | Miss bandwidth of the master ports, 64-cycle memory | 128 B per cycle | 91.9 B per cycle, 114.6 with a 32-cycle memory | `make test-top_miss_bw`, `make test-top_miss_bw_32` | missed |
 | Full-size synthesis at the slow corner | no negative slack at 1,875 ps | estimate 10.8 ps short (ae31522) | `make synth` | missed |
 | Layout with every net routed, no DRC violation and no negative setup or hold slack at WC and BC | every unit, whole or at a reduced size | 20 units pass at full or reduced size, `hl_mshr` among them at 62,045 cells. `hl_top` and the bank's own logic between its units are not laid out | `make pnr-UNIT` | met for every unit, the block not laid out whole |
-| Routed netlist equal to its RTL | every unit laid out | proven for the 20 units, for ten with the unknown constants of their RTL left free | `make pnr-UNIT` | met |
+| Routed netlist equal to its RTL | every unit laid out | proven for the 20 units, for nine with the unknown constants of their RTL left free | `make pnr-UNIT` | met |
 | Synthesized netlist from unknown state, and one top-level test | control outputs known after reset, test passes | both at 2 sets, 4 ways, 2 MSHRs (2f75077) | `make gate` | met at the reduced size |
 | Line and branch coverage with the test plan's cover points | 90% each, every bin | 99.7% and 99.1%, 133 of 133 bins (8c8f240, eight cores) | `make coverage` | met |
 | Planted faults | every survivor killed by a new test or proven, at most two waived | 80 rows: 50 killed, 14 proven, none waived, 1 survivor (M075), 11 whose line is gone, 4 that do not build | `make mutants` | missed by one survivor |
@@ -305,7 +305,7 @@ the settings.
 | `hl_csr` | full | 14,823 | 0 | 1,834 | 390.3 / 66.4 | 845.0 / 17.7 | 0 | a955182 | not recorded | `make pnr-hl_csr` |
 | `hl_tag` | `NUM_SETS=256 NUM_WAYS=4` | 74,558 | 10 | 13,388 | 194.8 / 0.0006 | 865.6 / 0.0006 | 0 | 918e5d9 | 25 min 56 s | `make pnr-hl_tag` |
 | `hl_data` | `NUM_SETS=256 NUM_WAYS=4` | 70,981 | 16 | 53,252 | 68.3 / 59.8 | 855.2 / 16.4 | 0 | a955182 | not recorded | `make pnr-hl_data` |
-| `hl_wb` | `VB_ENTRIES=8 NUM_MSHRS=2` | 94,623 | 18 | 14,772 | 40.2 / 15.0 | 393.8 / 11.5 | 0 | 918e5d9 | 48 min 57 s | `make pnr-hl_wb` |
+| `hl_wb` | `VB_ENTRIES=8 NUM_MSHRS=2` | 87,761 | 18 | 14,142 | 35.4 / 11.8 | 385.0 / 16.8 | 0 | 5caf252 | 39 min 24 s | `make pnr-hl_wb` |
 | `hl_bank_iq` | full | 10,109 | 0 | 1,328 | 354.0 / 70.3 | 755.2 / 19.0 | 0 | 918e5d9 | 6 min 59 s | `make pnr-hl_bank_iq` |
 | `hl_bank_mnt` | full | 1,722 | 0 | 203 | 770.3 / 34.7 | 953.5 / 11.0 | 0 | a955182 | not recorded | `make pnr-hl_bank_mnt` |
 | `hl_bank_adm` | full | 46,399 | 0 | 5,016 | 58.3 / 0.000 | 614.1 / 0.000 | 0 | d95b207 | 11 min 21 s | `make pnr-hl_bank_adm` |
@@ -353,7 +353,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Compressed optimal checked in mode 0 only | `make milp` and `milp_short` compare the hardware with the superblock-homogeneous optimal on runs with `CTRL` 0x0C alone, at 16 and 4 sets, on the sets with the most accesses and hits of each run. `make milp` took 33 minutes with three jobs at the lowest priority beside a CI run, and `milp_short` 2.5 minutes at 46, above the aims of about 30 and 2 minutes. |
 | Both dueling hit-rate comparisons are ties | On the half-cache loop with a scan, mode 0 with the predictor and plain SRRIP each hit every loop access once compression is off (40.00% at the full size, 49.90% at 16 sets), so the check can fail but does not show the predictor doing better. At the full size compression now turns off at the second decision of each bank, because the first pass of the loop gives two epochs without a read hit. |
 | Timing misses the clock by 10.8 ps in the synthesis tool's estimate (`make synth`) | On commit ae31522 the estimate misses by 10.8 ps on the MSHR unit's `mem_rd_mshr` output, and the write-back unit's `wb_busy` path and the fill buffer's class register meet it by only 0.4 and 0.5 ps. The 5.0 ps miss of 918e5d9 on the data-operation queue's head was removed by a registered head, which was the second attempt at the estimate in this release, and no third change was made. The netlist report before buffering shows -381.2 ps on the write-back unit's victim-entry search and -354.4 ps on the aging of the operation way's scorer (Measured results). Synthesized alone (`make synth TOP=hl_mshr`) the MSHR unit shows -250.4 ps before buffering on its MSHR-stage compares from the `mq_line_addr` input. In the layout of `hl_mshr` at 2 MSHRs (`make pnr-hl_mshr`) the `mem_rd_mshr` output meets setup by 1,045.1 ps at WC, as OpenSTA reads the routed netlist with its parasitics, but there `read_id_reg` is one bit with few loads, so that layout does not show the full-size path, and the RTL of that path was not changed. The block has not been laid out whole, so neither figure is a sign-off figure. The reservation counts of admission are still formed in the admission cycle (Admission counts formed in their cycle). The predictor's new charge path into the capacity compare is timed within the predictor's own layout (`make pnr-hl_pred`). The wait limit of the port's splitter came after the run and was synthesized only within the port's layout. |
-| Layout covers units, not the block | `hl_top` and the bank's own logic between its units are not laid out, so paths between units are timed only against each unit's port delays. Every other unit is laid out on its own. Nine units were laid out from 918e5d9, the slave port from 509c3e8, six units from a955182, three from 2f75077 and `hl_bank_adm` again from d95b207, and the RTL of the six of a955182 has not changed since. `hl_mshr` is laid out whole at its smallest size, which is still 62,045 cells. Its own logic was not moved into a unit of its own, because the unit test `miss_unit`, the formal proof `mshr`, the MSHR checker, the operation log and the planted fault M002 read its registers and wires by name, so such a split would change those tests. `hl_tag` is 52,047 cells, `hl_bank_rsp` 33,833 (with its decompressor), `hl_wb` 45,288 and `hl_data` 40,410 at their reduced sizes, and all but `hl_bank_rsp` are above the 40,000 at which a layout is split. `hl_tag` was not tried at a smaller size. Ten units pass the equivalence check only with the unknown constants of their RTL left free. The minimum input delay of 0 in the constraints counts against the whole clock tree. `hl_xbar_rsp`, `hl_wb`, `hl_bank_adm`, `hl_repl`, `hl_port` and `hl_mshr` need a second hold repair, and `hl_tag` and `hl_bank_adm` meet hold by under 0.001 ps. The 128 by 64 register files of `hl_tag` and `hl_pred` route cleanly only when they are moved onto the M3 and M5 track grids, and without the move the router left 334 and 392 violations at their pin edges. |
+| Layout covers units, not the block | `hl_top` and the bank's own logic between its units are not laid out, so paths between units are timed only against each unit's port delays. Every other unit is laid out on its own. Eight units were laid out from 918e5d9, the slave port from 509c3e8, six units from a955182, three from 2f75077, `hl_bank_adm` again from d95b207 and `hl_wb` again from 5caf252, and the RTL of the six of a955182 has not changed since. `hl_mshr` is laid out whole at its smallest size, which is still 62,045 cells. Its own logic was not moved into a unit of its own, because the unit test `miss_unit`, the formal proof `mshr`, the MSHR checker, the operation log and the planted fault M002 read its registers and wires by name, so such a split would change those tests. `hl_tag` is 52,047 cells, `hl_bank_rsp` 33,833 (with its decompressor), `hl_wb` 45,883 and `hl_data` 40,410 at their reduced sizes, and all but `hl_bank_rsp` are above the 40,000 at which a layout is split. `hl_tag` was not tried at a smaller size. Nine units pass the equivalence check only with the unknown constants of their RTL left free. The minimum input delay of 0 in the constraints counts against the whole clock tree. `hl_xbar_rsp`, `hl_wb`, `hl_bank_adm`, `hl_repl`, `hl_port` and `hl_mshr` need a second hold repair, and `hl_tag` and `hl_bank_adm` meet hold by under 0.001 ps. The 128 by 64 register files of `hl_tag` and `hl_pred` route cleanly only when they are moved onto the M3 and M5 track grids, and without the move the router left 334 and 392 violations at their pin edges. |
 | Netlist checks at the reduced size only | `make gate-synth` and `make gate` were last run on commit 2f75077, which has the MSHR unit's pick register, the registered queue head and the splitter's wait limit but not the promoted-port tie of the bank's admission or the decompressor order of the write-back unit. The netlist of the whole block at 2 sets, 4 ways and 2 MSHRs (1,886,773 cells, 415,598 of them registers) leaves reset from unknown state with every control output known (`make gate-reset`), and passes `top_smoke` (`make gate-smoke`). On 918e5d9 the same checks gave 1,885,045 cells and 18,799 bytes of read data checked by the smoke test. The smoke test leaves out the test groups, and the reference model does not run on the netlist. No other test runs on a netlist, and none at the full size. |
 | Formal proofs bounded | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16 in `make formal`, which reaches the first three fills after reset, a fill of the fill way beside an operation of the other half and the decision of a fill that evicts a dirty line, but not a third line placed in one way (step 17). `make formal-deep`, outside CI, bounds them at depth 18, which reaches the third line, and its cover job reaches a fourth line in one way in step 19, beyond the bounded depth (22 minutes on a loaded machine). Three attempts at their induction did not close. The first two, with thirteen helper invariants over the whole pipeline, did not finish in the 15 to 60 minutes they were given. The third (`make formal-induct`, outside CI) states thirteen invariants about one set chosen by the solver. Its invariants held from reset to depth 16, but the induction step did not finish within 30 minutes, so the target fails (`doc/verification.rst`, Depths). The tag proof starts its reset sweep without the RAM wake-up wait, and its wrapper lists at most four outstanding lines where a bank at that size can hold ten (`doc/verification.rst`, Cuts and assumptions). Property 5 is bounded at depth 8, and the steps of the response bound at depth 19, which is below the bound itself. The wait bound of a compressed victim in the write-back unit is not proved, and `wb_bound` bounds only one of its steps, the decompressor's pass of one line, at depth 24. Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. On a heavily loaded machine a job can reach its time limit. |
 | Response bound as specified | The interface states the bound a port gives in `ROB_LINES`, `WR_LINES`, the bank answer time `L` and the longest burst `P` (Latency and bandwidth): `T_R` and `T_W` when every burst has one AxQOS, worked out by reasoning from the port RTL, and `T_RM` and `T_WM` for any mix of AxQOS, which add `QOS_WAIT_LIMIT` and were worked out from the interface alone (`doc/verification.rst`, Formal proofs). Neither is proved. `a_response_bound` checks the one that applies wherever the other conditions hold in a top-level test, with the `L` and `P` seen since the port was last idle. In the simulator runs of every top-level test outside `LONG_TESTS` (`doc/verification.rst`, Simulation) no burst took more than 7.5% of its bound, and none more than 0.4% of the mixed bound, which takes every wait at its worst at once. The long tests and the Verilator forms were not run with the mixed bound. The formal job `port_bound` checks the steps of the one-AxQOS sum at small sizes to depth 19 only, which is below the bound itself, and no formal job checks the mixed bound. The bounds are large (with bursts of two beats `17L + 4195` cycles for a read at the default sizes, `273L + 4443` with mixed AxQOS), because each of the other reorder-buffer lines can stream once, through the round-robin line arbiter, ahead of every line of a burst, and with mixed AxQOS each line can lose its place to `QOS_WAIT_LIMIT` lines of the other direction. `L` itself has no stated bound, because the order among ports promoted at one bank and the waits for bank resources are not stated (design review Q1), so the requirement of a stated bound once the master ports drain is met only in terms of `L`. The one-AxQOS step needs a bank queue of at least two entries, which the microarchitecture gives (four), and both bounds take from the port RTL at most three bursts ahead of a burst in its acceptance queue, which neither the interface nor the microarchitecture states. |
