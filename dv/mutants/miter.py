@@ -17,6 +17,7 @@ PROOF_RTL = os.path.join(ROOT, "dv/mutants/proofs")
 CUT_RTL = os.path.join(PROOF_RTL, "cut")
 OUT = os.environ.get("MUTANT_OUT", os.path.join(ROOT, "build/mutants"))
 TIMEOUT = int(os.environ.get("PROOF_TIMEOUT", "600"))
+STATIC_LOCALS = "delete w:*.advance.* w:*.state_bits.* %u %ci1 t:$dff t:$dlatch %u %i"
 
 
 def read_tsv(path):
@@ -167,7 +168,9 @@ def prove(row_id, table, proofs):
 
     # ports and registers of the unchanged top at the proof's parameters
     include = "-I " + os.path.join(ROOT, "rtl")
+    # the reader keeps the locals of two functions as registers, which the design has not
     script = (f"read_slang {include} --top {top} {slang_params(params)} {' '.join(sources)}; "
+              f"{STATIC_LOCALS}; "
               f"prep -top {top}; flatten; opt_clean; write_json gold.json")
     if run(["yosys", "-q", "-p", script], work, "ports.log") != 0:
         raise SystemExit(f"{row_id}: yosys could not read {top} ({work}/ports.log)\n"
