@@ -269,7 +269,7 @@ TOP_VERILATOR_DEFAULT_SIZE := s16_w4_m4
 ifeq ($(VERILATOR_SCOPE),ci)
 TOP_VERILATOR_TESTS_s16_w4_m4 := $(TOP_VERILATOR_CI_TESTS)
 endif
-TOP_VERILATOR_TESTS_s2_w4_m2 := random mnt-use-case
+TOP_VERILATOR_TESTS_s2_w4_m2 := random mnt-use-case qos-promoted
 TOP_VERILATOR_TESTS_s16_w4_m32 := miss-bw miss-bw-dirty fill-rate hit-under-miss cmp-rate \
 	pwr-drain-backlog pwr-drain-errors mnt-rate
 TOP_VERILATOR_TESTS_s1024_w16_m32 := smoke
