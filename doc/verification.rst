@@ -1125,17 +1125,18 @@ The figures below were measured with the RTL in which the predictor and set
 dueling are connected to the banks, each by the target named. Hit rates cover
 the measured phase alone.
 
-``make workloads`` at 64 sets, 16 ways and 32 MSHRs, on the design with the
-sampler charge and dueling rules of "Losses with compression" and before the
-fill way of the tag pipeline and the shorter MSHR life, gives a mean gain of
-27.36 points against the target of 4 points, which is met. No workload loses
-hit rate with compression, and the smallest gains are those of
-``scan_loop_stride4`` (1.50 points) and ``scan_loop_heavy`` (2.12). Every one
-of the 48 runs was replayed through the reference model, which agreed with its
-log. The last column gives the gain that the same target measured before those
-changes, when the mean gain was 19.06 points. The SRRIP runs do not use the
-predictor or set dueling, and their small differences from that run come from
-other changes of the design made in between.
+``make workloads`` at 64 sets, 16 ways and 32 MSHRs, run to its end on
+commit 2f75077 (with the fill way, the shorter MSHR life, the MSHR unit's pick
+register and the splitter's wait limit, before the promoted-port tie and the
+decompressor order of the write-back unit), gives a mean gain of 27.40 points
+against the target of 4 points, which is met. No workload loses hit rate with
+compression, and the smallest gains are those of ``scan_loop_stride4`` (0.88
+points) and ``scan_loop_heavy`` (2.08). Every one of the 48 runs was replayed
+through the reference model, which agreed with its log. The run took 2 hours
+31 minutes with two jobs at a lowered priority on a machine loaded by other
+jobs. The last column gives the gain of the last complete run before it, on
+the design with the sampler charge and dueling rules of "Losses with
+compression" and before the fill way, when the mean gain was 27.36 points.
 
 .. list-table::
    :header-rows: 1
@@ -1149,18 +1150,18 @@ other changes of the design made in between.
      - Gain before (points)
    * - ``loop_fit``
      - 15,360
-     - 97.09
-     - 44.13
-     - 43.51
+     - 97.04
+     - 44.20
+     - 43.44
+     - 52.84
      - 52.96
-     - 52.61
    * - ``loop_large_4x``
      - 30,720
-     - 40.87
+     - 40.93
      - 20.24
      - 0.00
+     - 20.68
      - 20.62
-     - -16.03
    * - ``loop_small``
      - 9,216
      - 100.00
@@ -1170,74 +1171,74 @@ other changes of the design made in between.
      - 0.00
    * - ``loop_incompressible``
      - 15,360
-     - 56.37
-     - 44.06
-     - 21.27
+     - 55.94
+     - 44.08
+     - 21.22
+     - 11.86
      - 12.30
-     - 7.86
    * - ``loop_stride2``
      - 18,432
-     - 44.19
-     - 32.88
-     - 0.48
+     - 44.32
+     - 32.92
+     - 0.50
+     - 11.40
      - 11.31
-     - -8.69
    * - ``loop_zero_heavy``
      - 18,432
-     - 99.15
-     - 36.95
-     - 90.13
+     - 99.16
+     - 36.38
+     - 90.14
+     - 62.79
      - 62.21
-     - 62.32
    * - ``scan_loop_half``
      - 18,432
-     - 56.10
-     - 12.70
-     - 3.21
-     - 43.41
+     - 56.15
+     - 12.65
+     - 3.33
      - 43.51
+     - 43.41
    * - ``scan_loop_even``
      - 36,864
-     - 19.21
-     - 10.48
-     - 0.08
+     - 20.21
+     - 10.49
+     - 0.21
+     - 9.71
      - 8.74
-     - -7.13
    * - ``scan_loop_heavy``
      - 18,432
-     - 24.14
+     - 24.10
      - 22.02
-     - 1.93
-     - 2.12
+     - 2.01
+     - 2.08
      - 2.12
    * - ``scan_loop_stride4``
      - 23,040
-     - 8.30
-     - 6.80
-     - 0.00
+     - 7.86
+     - 6.98
+     - 0.04
+     - 0.88
      - 1.50
-     - -6.95
    * - ``scan_loop_large``
      - 30,720
-     - 20.63
-     - 0.23
-     - 0.00
+     - 20.70
+     - 0.25
+     - 0.08
+     - 20.45
      - 20.40
-     - 0.03
    * - ``chase_fit``
      - 15,360
-     - 95.16
-     - 2.40
-     - 24.05
+     - 95.05
+     - 2.38
+     - 24.34
+     - 92.66
      - 92.76
-     - 92.77
    * - ``chase_large``
      - 24,576
-     - 62.62
-     - 9.19
-     - 8.65
+     - 62.60
+     - 9.20
+     - 8.72
+     - 53.40
      - 53.43
-     - 47.46
    * - ``chase_small``
      - 9,216
      - 100.00
@@ -1247,18 +1248,18 @@ other changes of the design made in between.
      - 0.00
    * - ``chase_stride2``
      - 18,432
-     - 45.61
+     - 45.58
      - 14.67
-     - 8.88
+     - 8.73
+     - 30.91
      - 30.94
-     - 14.75
    * - ``chase_mixed``
      - 18,432
-     - 41.68
-     - 16.62
-     - 10.61
+     - 41.71
+     - 16.43
+     - 10.80
+     - 25.28
      - 25.05
-     - 20.40
 
 ``make workloads`` was started again on 918e5d9 with ``JOBS=2``, beside
 ``make dueling-incompressible``, and was stopped unfinished after 126 minutes

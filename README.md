@@ -166,7 +166,7 @@ make target that measured it.
 | Accesses until dueling turns compression off, all-incompressible traffic | at most 65,536 | 32,780 (918e5d9) | `make dueling-incompressible` | met |
 | Hits on that traffic against plain SRRIP | at or above | 40.00% against 40.00% (918e5d9) | `make dueling-incompressible` | met, a tie |
 | Four ports reading bank-spread hits, R cycles busy | at least 90% | 100% | `make test-top_hit_bw` | met |
-| Mean hit-rate gain of compression over the sixteen workloads | at least 4 points | WORKLOADS_FIGURE | `make workloads` | WORKLOADS_RESULT |
+| Mean hit-rate gain of compression over the sixteen workloads | at least 4 points | 27.40 points, no workload below 0 (2f75077) | `make workloads` | met |
 | Hardware hits per set against the superblock-homogeneous optimal | at most the optimal | at most the optimal in all 68 sets, mode 0 only, on a design before 918e5d9 | `make milp` | met on the earlier design, not run again |
 | Miss bandwidth of the master ports, 64-cycle memory | 128 B per cycle | 91.9 B per cycle, 114.6 with a 32-cycle memory | `make test-top_miss_bw`, `make test-top_miss_bw_32` | missed |
 | Full-size synthesis at the slow corner | no negative slack at 1,875 ps | estimate 10.8 ps short (ae31522) | `make synth` | missed |
@@ -205,7 +205,7 @@ runs use 32 MSHRs).
 | Sequential read misses on four ports, fills per cycle per bank | reported | 0.400 | `make test-top_fill_rate` |
 | Fills through a loaded compressor, per cycle of bank 0 | reported | 0.486, backlog up to 29 lines | `make test-top_cmp_rate` |
 | Reset to `STATUS.INIT_DONE`, 16 sets | at most `NUM_SETS` + 32 cycles | 34 cycles | `make test-top_reset` |
-| Mean hit-rate gain of compression over the sixteen workloads, 64 sets, 16 ways, 32 MSHRs | at least 4 points | 27.36 points (mode 0 with the predictor against `COMP_MODE` 1), no workload below 0, on the design before the fill way and the shorter MSHR life. On 918e5d9 the target was stopped after twelve of the sixteen workloads, so its mean is not known (Known issues) | `make workloads` |
+| Mean hit-rate gain of compression over the sixteen workloads, 64 sets, 16 ways, 32 MSHRs | at least 4 points | 27.40 points (mode 0 with the predictor against `COMP_MODE` 1), no workload below 0, on 2f75077, every run's log replayed through the reference model | `make workloads` |
 | Accesses until dueling turns compression off in every bank, all-incompressible traffic (a loop over half the cache with a scan), full size | at most 65,536 | 32,780 accesses of all banks, at the second decision of each bank (918e5d9) | `make dueling-incompressible` |
 | Hits on that traffic once compression is off, mode 0 with the predictor against plain SRRIP (`PRED_EN` 0, `COMP_MODE` 1) | at or above | 40.00% against 40.00% (918e5d9) | `make dueling-incompressible` |
 | The same at 16 sets, 24,576 accesses | at or above | 49.90% against 49.90%, every bank off after 16,395 accesses | `make test-work_incompressible_short` |
@@ -348,8 +348,8 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Issue | Reason or state |
 | --- | --- |
 | Miss bandwidth is 91.9 B per cycle against the target of 128 (`make test-top_miss_bw`) | With a 32-cycle memory it is 114.6 B per cycle (`make test-top_miss_bw_32`), and with a quarter of the evicted lines dirty 74.5 B per cycle of reads and 18.8 of write-backs (`make test-top_miss_bw_dirty`). This was the second attempt. A fill now has its own way into the tag pipeline beside an operation of the other set parity, which admitted 73 of 128 fills beside a request in `make test-top_fill_pair`, but the 32-cycle figure moved only from 113.7 to 113.9, and a bank now uses 0.87 of the two admissions it can take per cycle, so admission was not the limit there. An MSHR is now freed when its line moves into the fill buffer, two cycles after R, and a miss's read is issued from its MSHR stage, which moved the 64-cycle figure from 89.8 to 92.1. The pick register of the move stage changed the three figures from 92.1, 113.9 and 76.1 to 91.9, 114.6 and 74.5, each from one run of the design before and after it. The dirty run lost 2.1 B per cycle at a second seed too (76.8 to 74.7 with `SEED=2`). In that run about two thirds of the memory responses wait for the move stage, because the fill buffer is full, and a probe outside the project counted 15.8 cycles on average from such a response to its move against 14.0 before. The cause was not traced. Admission counts an MSHR from cycle 1 of its request to R + 1, so with a memory latency `L` the 128 MSHRs carry at most 128 x 64 / (L + 8) B per cycle, 113.8 at 64 cycles, and the target of 128 is out of reach at that latency by design (Harstad-LLC microarchitecture, Miss path). In both runs the slave ports hold AR in 78% to 82% of cycles with 24 to 27 bursts open per port and 119 to 134 cycles from AR to the last R, and what holds the port queues at 32 cycles, where the MSHRs average 17 of 32, was not traced. |
-| Compression gains little on two scan workloads | In the last complete `make workloads`, run on the design before the fill way and the shorter MSHR life, no workload loses hit rate with compression any more (the sampler charges a reused line the space it takes in a way, and set dueling no longer clears compression on the first epoch without a read hit), but `scan_loop_stride4` gains 1.50 points and `scan_loop_heavy` 2.12. On 918e5d9 the target was stopped unfinished after 126 minutes on a loaded machine. Its first twelve workloads finished with no gain below 0, `scan_loop_stride4` gaining 1.03 points and `scan_loop_heavy` 1.97, and `chase_large`, `chase_small`, `chase_stride2` and `chase_mixed` were not run, so whether the mean gain still meets 4 points on that commit is not measured. When the leader groups' misses are within the margin and both groups hit, the decision compares only macros per read hit, so a group that hits several times as often can still lose it (`scan_loop_even` on 918e5d9, bank 0: 14 read hits against 2, compression cleared). |
-| Workload runs and Verilator | Every long workload run replays its operation log through the reference model, and the 48 replays of the last complete `make workloads` passed, as did the 36 of the unfinished run on 918e5d9. The Verilator forms of the workload short forms lost their `+warmup` and `+mix` plusargs in the make rule until this release, and were run since only as far as the CI run of this release reached. `make milp` was run on this release's design and not again on 918e5d9. |
+| Compression gains little on two scan workloads | In `make workloads` on 2f75077, run to its end, no workload loses hit rate with compression (the sampler charges a reused line the space it takes in a way, and set dueling no longer clears compression on the first epoch without a read hit), but `scan_loop_stride4` gains 0.88 points and `scan_loop_heavy` 2.08. When the leader groups' misses are within the margin and both groups hit, the decision compares only macros per read hit, so a group that hits several times as often can still lose it (`scan_loop_even` on 918e5d9, bank 0: 14 read hits against 2, compression cleared). The promoted-port tie and the decompressor order of the write-back unit came after that run. |
+| Workload runs and Verilator | Every long workload run replays its operation log through the reference model, and the 48 replays of `make workloads` on 2f75077 passed. The Verilator forms of the workload short forms run only in `make test` with eight or more jobs and in `make test-long`. `make milp` was last run on a design before 918e5d9 and not again. |
 | Compressed optimal checked in mode 0 only | `make milp` and `milp_short` compare the hardware with the superblock-homogeneous optimal on runs with `CTRL` 0x0C alone, at 16 and 4 sets, on the sets with the most accesses and hits of each run. `make milp` took 33 minutes with three jobs at the lowest priority beside a CI run, and `milp_short` 2.5 minutes at 46, above the aims of about 30 and 2 minutes. |
 | Both dueling hit-rate comparisons are ties | On the half-cache loop with a scan, mode 0 with the predictor and plain SRRIP each hit every loop access once compression is off (40.00% at the full size, 49.90% at 16 sets), so the check can fail but does not show the predictor doing better. At the full size compression now turns off at the second decision of each bank, because the first pass of the loop gives two epochs without a read hit. |
 | Timing misses the clock by 10.8 ps in the synthesis tool's estimate (`make synth`) | On commit ae31522 the estimate misses by 10.8 ps on the MSHR unit's `mem_rd_mshr` output, and the write-back unit's `wb_busy` path and the fill buffer's class register meet it by only 0.4 and 0.5 ps. The 5.0 ps miss of 918e5d9 on the data-operation queue's head was removed by a registered head, which was the second attempt at the estimate in this release, and no third change was made. The netlist report before buffering shows -381.2 ps on the write-back unit's victim-entry search and -354.4 ps on the aging of the operation way's scorer (Measured results). Synthesized alone (`make synth TOP=hl_mshr`) the MSHR unit shows -250.4 ps before buffering on its MSHR-stage compares from the `mq_line_addr` input. In the layout of `hl_mshr` at 2 MSHRs (`make pnr-hl_mshr`) the `mem_rd_mshr` output meets setup by 1,045.1 ps at WC, as OpenSTA reads the routed netlist with its parasitics, but there `read_id_reg` is one bit with few loads, so that layout does not show the full-size path, and the RTL of that path was not changed. The block has not been laid out whole, so neither figure is a sign-off figure. The reservation counts of admission are still formed in the admission cycle (Admission counts formed in their cycle). The predictor's new charge path into the capacity compare is timed within the predictor's own layout (`make pnr-hl_pred`). The wait limit of the port's splitter came after the run and was synthesized only within the port's layout. |
