@@ -372,7 +372,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | A stream of hits to one set and its fills | A fill is never admitted in the cycle after an operation on its set, and its give-way count covers only cycles in which the reservation counts hold it, so a stream that makes the bank admit a hit to one set in every cycle could hold that set's fill, and the fills behind it, as long as it lasts (design review P1, found by reading). `make test-top_set_stream_fill` runs two ports' hit streams to one set against a miss to it, which took 85 cycles, but its streams issued 59 reads in that time, so the case of one admission to the set in every cycle was not made. |
 | Hits under misses at the target exactly | `make test-top_hit_under_miss` measures 1.000 hits per cycle per bank against a target of 1.0, so one lost cycle fails it. A hit that follows an operation on its own set keeps its MSHR reservation until its decision. |
 | Error injection under traffic | In `top_err_random_1` to `_3` each injection is armed while its bank takes no request, and its first read is made while its set and the sets of earlier uncorrectable data errors take none, so that the log entry can be checked. Other banks keep their four-port load. Reads of a superblock with an uncorrectable data error may answer SLVERR on any of its four lines, because the testbench does not know the ways. The model checks the poison of such a line only when the line is refilled. `top_err_load` arms sixteen injections under four-port load with no bank or set held, and the model finds the write that took each flip from the errors, scrubs and poison operations that follow. It allows SLVERR anywhere in a bank after an uncorrectable injection there, leaves reads of a bank unchecked for 1,500 cycles after an uncorrectable tag injection, checks the error log by type, set, way and macro but not its order, and does not see the banks' queues. Its `+seed` plusarg does not change the run in the simulator, where only the simulator seed (`SEED` of make) picks the sequence. Of simulator seeds 2 to 7, seed 3 failed in the model at a data scrub that no located fault owed, because two read hits of a line found its corrected injection before the scrubs of the first had rewritten it, and the model had removed the fault at the first read. The model now keeps a corrected macro in error until its scrub passes, and `top_err_load_2` runs seed 3 in `LONG_TESTS`. Both runs pass in the simulator (`make test-top_err_load`, `make test-top_err_load_2`), and the Verilator form of `top_err_load_2`, whose sequence differs, was not run (`doc/verification.rst`, Errors). In the run of `top_err_load` no poisoned line was refilled, and at seed 4, outside the suite, one was. An earlier failure of the same kind, with one more static process in the testbench, was not run again, so its cause is not confirmed. A maintenance write-back still removes a corrected fault in the model, although the macro keeps its error while the line stays resident. |
-| Planted faults not settled | M075 survives `top_fill_pair` and is equivalent by reading (the fill way writes back an unchanged RRPV row after a decision that places nothing), but it is not proven, so it counts as a survivor of the target. The copy adds a write to the RRPV RAM, so the cut engine of `dv/mutants/miter.py`, which compares RAM port activity, cannot prove it (run on `hl_tag`, it stopped while reading the design, at latches that the SystemVerilog reader makes in `hl_tag_mnt.v`), and a miter of the whole tag pipeline under the admission rules of the bank was not written. M024 and M048, which change a reset value, are proven by the cut engine, which shares the read data of every RAM between the two copies and compares their RAM ports. Their proofs took 148 s and 38 s in `dv/mutants/run.sh dv/mutants/table.tsv M024 M048` on a shared machine, and `make -j1 mutant-proofs` proved all 14 listed rows there in 16 min 23 s (M024 with an earlier, slower merge step). `make mutants` was not run in full after that change. |
+| Planted faults not settled | M075 survives `top_fill_pair` and is equivalent by reading (the fill way writes back an unchanged RRPV row after a decision that places nothing), but it is not proven, so it counts as a survivor of the target. The copy adds a write to the RRPV RAM, so the cut engine of `dv/mutants/miter.py`, which compares RAM port activity, cannot prove it (run on `hl_tag`, it stopped while reading the design, at latches that the SystemVerilog reader makes in `hl_tag_mnt.v`), and a miter of the whole tag pipeline under the admission rules of the bank was not written. M024 and M048, which change a reset value, are proven by the cut engine, which shares the read data of every RAM between the two copies and compares their RAM ports. Their proofs took 148 s and 38 s in `dv/mutants/run.sh dv/mutants/table.tsv M024 M048` on a shared machine, and `make -j1 mutant-proofs` proved all 14 listed rows there in 16 min 23 s (M024 with an earlier, slower merge step). `make mutants` was not run in full after that change. The decompressor order brought the bank's queue module into `hl_wb`, and the proofs of M035 and M036 on `hl_wb` then stopped at a register without a name, which the reader builds for a function's local. The miter now deletes those registers as the formal jobs do, and both proved again (`make mutant-proof-M035`, 70 s). |
 | Predictor limits | The 16-bit partial tag lets lines that differ only in higher tag bits share a history entry, `CTRL.PRED_EN` must change only while the banks are idle, and traffic concentrated on one sampled set is held at admission while the sample queue is full. The dueling tests run with `PRED_EN` clear, so the predictor and dueling together are covered by `top_pred_modes`, `top_pred_reset` and the random runs only. The sampler rate is checked at 16 sets only. |
 | Reference model limits | The model does not check read data, response codes or latency, and checks the error counters only where a test logs an `errcnt` record (the `top_err_random_*` and `top_err_load*` tests). The scoreboard checks read data and responses. The testbench logs a register write when its APB task returns, a few cycles after the register changed, so tests change `CTRL` and `SIG_SRC` only while no request is in flight. A missing counter write is found 256 cycles after its sample, and writes still queued at the end of a log are counted, not failed, except in `top_pred_sample_queue`. Whether a miss after an MSHR that leaves without a fill joined it or took a new MSHR is read from the `join` field of the log, which the logger bound into the MSHR stage adds. A log without that field keeps both outcomes after the memory read, and the model then accepts a fill that matches either miss. A miss logged before the R handshake of its line's memory read must join. |
 | Admission counts formed in their cycle | Port-request holds are registered one cycle ahead from each bank queue's head, second entry and entering line, but the reservation counts (response places, MSHRs, read targets, error records, data operations, internal-queue places) are still formed in the admission cycle. Registering them exactly needs next-cycle values from the response, MSHR, error and internal-queue units, and a cautious form could cost admission cycles while `top_hit_under_miss` is exactly at its target. The registered holds are cautious in two cases, a fill-buffer entry that leaves after its write-back and a non-read in cycle 4 that makes no tag write, each holding for one extra cycle, and that cost is not measured. The entering-line view runs from a port's burst splitter through `hl_top` into the bank's next-cycle compares and is timed only within each unit. |
