@@ -358,7 +358,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Formal proofs bounded | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16 in `make formal`, which reaches the first three fills after reset, a fill of the fill way beside an operation of the other half and the decision of a fill that evicts a dirty line, but not a third line placed in one way (step 17). `make formal-deep`, outside CI, bounds them at depth 18, which reaches the third line, and its cover job reaches a fourth line in one way in step 19, beyond the bounded depth (22 minutes on a loaded machine). Three attempts at their induction did not close. The first two, with thirteen helper invariants over the whole pipeline, did not finish in the 15 to 60 minutes they were given. The third (`make formal-induct`, outside CI) states thirteen invariants about one set chosen by the solver. Its invariants held from reset to depth 16, but the induction step did not finish within 30 minutes, so the target fails (`doc/verification.rst`, Depths). The tag proof starts its reset sweep without the RAM wake-up wait, and its wrapper lists at most four outstanding lines where a bank at that size can hold ten (`doc/verification.rst`, Cuts and assumptions). Property 5 is bounded at depth 8, and the steps of the response bound at depth 19, which is below the bound itself. The wait bound of a compressed victim in the write-back unit is not proved, and `wb_bound` bounds only one of its steps, the decompressor's pass of one line, at depth 24. Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. On a heavily loaded machine a job can reach its time limit. |
 | Response bound as specified | The interface states the bound a port gives in `ROB_LINES`, `WR_LINES`, the bank answer time `L` and the longest burst `P` (Latency and bandwidth): `T_R` and `T_W` when every burst has one AxQOS, worked out by reasoning from the port RTL, and `T_RM` and `T_WM` for any mix of AxQOS, which add `QOS_WAIT_LIMIT` and were worked out from the interface alone (`doc/verification.rst`, Formal proofs). Neither is proved. `a_response_bound` checks the one that applies wherever the other conditions hold in a top-level test, with the `L` and `P` seen since the port was last idle. In the simulator runs of every top-level test outside `LONG_TESTS` (`doc/verification.rst`, Simulation) no burst took more than 7.5% of its bound, and none more than 0.4% of the mixed bound, which takes every wait at its worst at once. The long tests and the Verilator forms were not run with the mixed bound. The formal job `port_bound` checks the steps of the one-AxQOS sum at small sizes to depth 19 only, which is below the bound itself, and no formal job checks the mixed bound. The bounds are large (with bursts of two beats `17L + 4195` cycles for a read at the default sizes, `273L + 4443` with mixed AxQOS), because each of the other reorder-buffer lines can stream once, through the round-robin line arbiter, ahead of every line of a burst, and with mixed AxQOS each line can lose its place to `QOS_WAIT_LIMIT` lines of the other direction. `L` itself has no stated bound, because the order among ports promoted at one bank and the waits for bank resources are not stated (design review Q1), so the requirement of a stated bound once the master ports drain is met only in terms of `L`. The one-AxQOS step needs a bank queue of at least two entries, which the microarchitecture gives (four), and both bounds take from the port RTL at most three bursts ahead of a burst in its acceptance queue, which neither the interface nor the microarchitecture states. |
 | Coverage and cover bins | `make coverage` in CI merges the Verilator runs of `make test`. In the `.ci/run` of 8c8f240 on eight cores, which ran 109 top-level and 13 unit Verilator forms with the shared cover instances, it gave 99.7% of lines and 99.1% of branches with all 133 cover bins hit. `make coverage-all` on this release's design, which merged all 135 Verilator forms, gave 99.7% of lines and 99.1% of branches, with 130 of 133 cover bins hit. In that run Verilator counted the tag pipeline's cover points and the predictor's counter bins for bank 0 alone, because it writes the counts of one instance for every instance of a covergroup declared in a module. Each of those groups now has one shared instance, whose counts equal the operation log of `top_mnt_ecc_verilator`, and the 135 forms were not run again with it. Of the three bins not hit, a fill with four victim lines and a maintenance operation that meets a tag error appear in the operation logs of the same run, and `cg_commands.cp_power_mask.within_64` (a partition-mask write during a power-down) is made by `top_pwr_mask_race`, which came after that run and whose Verilator form alone hit it in each of its 10 rounds (`doc/verification.rst`, Cover bins). |
-| Verilator forms | With eight or more jobs `make test` runs every top-level form outside `LONG_TESTS` (109 of the 126 forms), with fewer it runs 16. In a run of every form of `make test VERILATOR_SCOPE=all TEST_SET=all` on 918e5d9, all 135 top-level and unit forms ran to their end. 134 passed, and `top_mshr_error_full_write_verilator` failed in the reference model, which the failed-read rule of this release has since brought to the RTL's outcome. That test, `top_mshr_error_empty_mask`, and the newer `top_mshr_error_empty_mask_write` and `top_pwr_mask_race` passed in Verilator on the merged design, and `top_qos_split` runs in Verilator only in `make test` with eight or more jobs. The simulator forms of that run were not run, so no form was compared with its simulator run. |
+| Verilator forms | With eight or more jobs `make test` runs every top-level form outside `LONG_TESTS` (112 of the 129 forms), with fewer it runs 16. In a run of every form of `make test VERILATOR_SCOPE=all TEST_SET=all` on 918e5d9, all 135 top-level and unit forms ran to their end. 134 passed, and `top_mshr_error_full_write_verilator` failed in the reference model, which the failed-read rule of this release has since brought to the RTL's outcome. That test, `top_mshr_error_empty_mask`, and the newer `top_mshr_error_empty_mask_write` and `top_pwr_mask_race` passed in Verilator on the merged design, and `top_qos_split` runs in Verilator only in `make test` with eight or more jobs. The simulator forms of that run were not run, so no form was compared with its simulator run. |
 | Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible. Poison and scrub operations outrank it, an operation short of victim-buffer credits or queue room waits, and `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
 | Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. An invalidate with traffic to its scope (`top_err_inv_range`, `top_err_inv_set_way`) is checked by settling the scope from reads after completion and comparing with the reference model, and the reads made while it runs are checked only against every value their bytes have held. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
 | RAM wake-up time | The 16 cycles (`HL_RAM_WAKE_CYCLES`) are the model's figure, because the ASAP7 macros have no sleep pin and state no wake-up time. The wrappers and the power unit take the same define, and nothing checks that they agree. In Verilator the lost words are a seeded pattern, and reads of them are not checked. |
