@@ -144,13 +144,13 @@ clock, synthesized against a period of 1,875 ps. No data corruption is known.
 The two unbounded waits that were known are removed in this release:
 compressed victims take the write-back unit's decompressor in the order of
 their data, and ports promoted at a bank share its round robin whatever their
-AxQOS. Two waits found by reading are still not bounded while a pattern of
-traffic lasts, and end with it: a stream that makes a bank admit a hit to one
-set in every cycle can hold that set's fills, and the head of the
-decompressor order can hold the compressed victims behind it for the memory's
-write round trip of an older write of its line. The response bound of a port
-is stated in the time a bank takes to answer, for which no bound is stated.
-All of these are under Known issues.
+AxQOS. One wait found by reading is still not bounded while a pattern of
+traffic lasts, and ends with it: a stream that makes a bank admit a hit to one
+set in every cycle can hold that set's fills. Another is bounded only by the
+memory: the head of the decompressor order holds the compressed victims
+behind it for the write round trip of an older write of its line. The
+response bound of a port is stated in the time a bank takes to answer, for
+which no bound is stated. All of these are under Known issues.
 
 The table gives every target of the requirements with its figure from
 Measured results, where the size and commit of each run are stated, and the
