@@ -173,10 +173,10 @@ make target that measured it.
 | Layout with every net routed, no DRC violation and no negative setup or hold slack at WC and BC | every unit, whole or at a reduced size | 20 units pass at full or reduced size, `hl_mshr` among them at 62,045 cells. `hl_top` and the bank's own logic between its units are not laid out | `make pnr-UNIT` | met for every unit, the block not laid out whole |
 | Routed netlist equal to its RTL | every unit laid out | proven for the 20 units, for nine with the unknown constants of their RTL left free | `make pnr-UNIT` | met |
 | Synthesized netlist from unknown state, and one top-level test | control outputs known after reset, test passes | both at 2 sets, 4 ways, 2 MSHRs (2f75077) | `make gate` | met at the reduced size |
-| Line and branch coverage with the test plan's cover points | 90% each, every bin | 99.7% and 99.1%, 133 of 133 bins (8c8f240, eight cores) | `make coverage` | met |
+| Line and branch coverage with the test plan's cover points | 90% each, every bin | 99.7% and 99.1%, 133 of 133 bins (c38718e, eight cores) | `make coverage` | met |
 | Planted faults | every survivor killed by a new test or proven, at most two waived | 80 rows: 50 killed, 14 proven, none waived, 1 survivor (M075), 11 whose line is gone, 4 that do not build | `make mutants` | missed by one survivor |
 | Properties 1 to 5 at 2 sets, 4 ways and 2 MSHRs | proved, or bounded at a stated depth | 3 and 4 proved by induction, 1 and 2 bounded at depth 16 (18 in `make formal-deep`), 5 bounded at depth 8 with the steps of its response bound at depth 19 and the bound itself not reached | `make formal` | 3 and 4 proved, 1, 2 and 5 bounded |
-| CI time on eight cores | an aim of half an hour | 45 min 0 s (8c8f240) | `make lint test elab coverage formal mutants` | missed |
+| CI time on eight cores | an aim of half an hour | 39 min 0 s (c38718e) | `make lint test elab coverage formal mutants` | missed |
 
 The missed targets, the targets not measured on this design and the open
 verification items are listed under Known issues, each with its reason.
@@ -357,7 +357,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Netlist checks at the reduced size only | `make gate-synth` and `make gate` were last run on commit 2f75077, which has the MSHR unit's pick register, the registered queue head and the splitter's wait limit but not the promoted-port tie of the bank's admission or the decompressor order of the write-back unit. The netlist of the whole block at 2 sets, 4 ways and 2 MSHRs (1,886,773 cells, 415,598 of them registers) leaves reset from unknown state with every control output known (`make gate-reset`), and passes `top_smoke` (`make gate-smoke`). On 918e5d9 the same checks gave 1,885,045 cells and 18,799 bytes of read data checked by the smoke test. The smoke test leaves out the test groups, and the reference model does not run on the netlist. No other test runs on a netlist, and none at the full size. |
 | Formal proofs bounded | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16 in `make formal`, which reaches the first three fills after reset, a fill of the fill way beside an operation of the other half and the decision of a fill that evicts a dirty line, but not a third line placed in one way (step 17). `make formal-deep`, outside CI, bounds them at depth 18, which reaches the third line, and its cover job reaches a fourth line in one way in step 19, beyond the bounded depth (22 minutes on a loaded machine). Three attempts at their induction did not close. The first two, with thirteen helper invariants over the whole pipeline, did not finish in the 15 to 60 minutes they were given. The third (`make formal-induct`, outside CI) states thirteen invariants about one set chosen by the solver. Its invariants held from reset to depth 16, but the induction step did not finish within 30 minutes, so the target fails (`doc/verification.rst`, Depths). The tag proof starts its reset sweep without the RAM wake-up wait, and its wrapper lists at most four outstanding lines where a bank at that size can hold ten (`doc/verification.rst`, Cuts and assumptions). Property 5 is bounded at depth 8, and the steps of the response bound at depth 19, which is below the bound itself. The wait bound of a compressed victim in the write-back unit is not proved, and `wb_bound` bounds only one of its steps, the decompressor's pass of one line, at depth 24. Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. On a heavily loaded machine a job can reach its time limit. |
 | Response bound as specified | The interface states the bound a port gives in `ROB_LINES`, `WR_LINES`, the bank answer time `L` and the longest burst `P` (Latency and bandwidth): `T_R` and `T_W` when every burst has one AxQOS, worked out by reasoning from the port RTL, and `T_RM` and `T_WM` for any mix of AxQOS, which add `QOS_WAIT_LIMIT` and were worked out from the interface alone (`doc/verification.rst`, Formal proofs). Neither is proved. `a_response_bound` checks the one that applies wherever the other conditions hold in a top-level test, with the `L` and `P` seen since the port was last idle. In the simulator runs of every top-level test outside `LONG_TESTS` (`doc/verification.rst`, Simulation) no burst took more than 7.5% of its bound, and none more than 0.4% of the mixed bound, which takes every wait at its worst at once. The long tests and the Verilator forms were not run with the mixed bound. The formal job `port_bound` checks the steps of the one-AxQOS sum at small sizes to depth 19 only, which is below the bound itself, and no formal job checks the mixed bound. The bounds are large (with bursts of two beats `17L + 4195` cycles for a read at the default sizes, `273L + 4443` with mixed AxQOS), because each of the other reorder-buffer lines can stream once, through the round-robin line arbiter, ahead of every line of a burst, and with mixed AxQOS each line can lose its place to `QOS_WAIT_LIMIT` lines of the other direction. `L` itself has no stated bound, because the order among ports promoted at one bank and the waits for bank resources are not stated (design review Q1), so the requirement of a stated bound once the master ports drain is met only in terms of `L`. The one-AxQOS step needs a bank queue of at least two entries, which the microarchitecture gives (four), and both bounds take from the port RTL at most three bursts ahead of a burst in its acceptance queue, which neither the interface nor the microarchitecture states. |
-| Coverage and cover bins | `make coverage` in CI merges the Verilator runs of `make test`. In the `.ci/run` of 8c8f240 on eight cores, which ran 109 top-level and 13 unit Verilator forms with the shared cover instances, it gave 99.7% of lines and 99.1% of branches with all 133 cover bins hit. `make coverage-all` on this release's design, which merged all 135 Verilator forms, gave 99.7% of lines and 99.1% of branches, with 130 of 133 cover bins hit. In that run Verilator counted the tag pipeline's cover points and the predictor's counter bins for bank 0 alone, because it writes the counts of one instance for every instance of a covergroup declared in a module. Each of those groups now has one shared instance, whose counts equal the operation log of `top_mnt_ecc_verilator`, and the 135 forms were not run again with it. Of the three bins not hit, a fill with four victim lines and a maintenance operation that meets a tag error appear in the operation logs of the same run, and `cg_commands.cp_power_mask.within_64` (a partition-mask write during a power-down) is made by `top_pwr_mask_race`, which came after that run and whose Verilator form alone hit it in each of its 10 rounds (`doc/verification.rst`, Cover bins). |
+| Coverage and cover bins | `make coverage` in CI merges the Verilator runs of `make test`. In the `.ci/run` of c38718e on eight cores, which ran 112 top-level and 13 unit Verilator forms with the shared cover instances, it gave 99.7% of lines (3,568 of 3,578) and 99.1% of branches (3,100 of 3,128) with all 133 cover bins hit. `make coverage-all` on this release's design, which merged all 135 Verilator forms, gave 99.7% of lines and 99.1% of branches, with 130 of 133 cover bins hit. In that run Verilator counted the tag pipeline's cover points and the predictor's counter bins for bank 0 alone, because it writes the counts of one instance for every instance of a covergroup declared in a module. Each of those groups now has one shared instance, whose counts equal the operation log of `top_mnt_ecc_verilator`, and the 135 forms were not run again with it. Of the three bins not hit, a fill with four victim lines and a maintenance operation that meets a tag error appear in the operation logs of the same run, and `cg_commands.cp_power_mask.within_64` (a partition-mask write during a power-down) is made by `top_pwr_mask_race`, which came after that run and whose Verilator form alone hit it in each of its 10 rounds (`doc/verification.rst`, Cover bins). |
 | Verilator forms | With eight or more jobs `make test` runs every top-level form outside `LONG_TESTS` (112 of the 129 forms), with fewer it runs 16. In a run of every form of `make test VERILATOR_SCOPE=all TEST_SET=all` on 918e5d9, all 135 top-level and unit forms ran to their end. 134 passed, and `top_mshr_error_full_write_verilator` failed in the reference model, which the failed-read rule of this release has since brought to the RTL's outcome. That test, `top_mshr_error_empty_mask`, and the newer `top_mshr_error_empty_mask_write` and `top_pwr_mask_race` passed in Verilator on the merged design, and `top_qos_split` runs in Verilator only in `make test` with eight or more jobs. The simulator forms of that run were not run, so no form was compared with its simulator run. |
 | Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible. Poison and scrub operations outrank it, an operation short of victim-buffer credits or queue room waits, and `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
 | Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. An invalidate with traffic to its scope (`top_err_inv_range`, `top_err_inv_set_way`) is checked by settling the scope from reads after completion and comparing with the reference model, and the reads made while it runs are checked only against every value their bytes have held. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
@@ -382,7 +382,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Fill way checks | The tag unit test does not drive the fill way, which is covered by the top-level tests, the reference model, the operation-log check of `hl_oplog_pairs.py` and the bounded tag proof. `top_fill_mnt_slot` checks that a range command completes with correct data under four-port misses but does not measure the one-in-eight maintenance share beside the fill way, and `top_mshr_wb_same_line` cannot make two write-backs of one line in flight, so it can only catch a second AW before the first B. |
 | A full-line write to a line whose memory read failed | The interface (Misses to one line) now gives the rule of the RTL. A write that joins an MSHR whose memory read has failed, before the MSHR has left, makes the line a dirty poisoned fill, and for a miss that passes the tag pipeline after the R handshake, joining or taking a new MSHR is free. The reference model follows that rule, so `top_mshr_error_full_write` passes and is no longer in `KNOWN_FAIL` (design review T4). The model cannot see `m_axi_wuser`, so the poisoned write-back of a line whose miss had an empty mask is checked by the testbench alone, in `top_mshr_error_empty_mask` and `top_mshr_error_empty_mask_write` (design review M7). In the simulator run of the second, 5 of 13 full-line writes pushed around the R joined and were written back poisoned, and 8 of 13 partial writes took a new MSHR and read memory again, so both outcomes of the free case occurred. |
 | Recorded sequences | A `+replay` of a recorded sequence repeats the cycles of the recording only with every channel always ready and without memory errors, as `top_mnt_load` runs. |
-| CI time | `.ci/run` on a clean clone with an empty HOME passed on commit 3916698 limited to two cores (`taskset -c 0,1`) on an otherwise idle machine in 51 min 41 s (153 passed, 0 failed, among them 16 top-level Verilator forms; coverage 99.2% of lines and 97.4% of branches with 99 of 133 cover bins hit; planted faults 50 killed, 12 proven, 1 waived, 2 listed survivors), within the limit of an hour on two cores. On eight cores it passed on commit 8c8f240 in 45 min 0 s (246 passed, 0 failed, with 109 top-level Verilator forms; coverage 99.7% and 99.1% with all 133 bins hit), above the aim of half an hour, because with eight or more jobs `make test` also runs every top-level Verilator form outside `LONG_TESTS`. The commits between the two runs, and after them, change documents only. |
+| CI time | `.ci/run` on a clean clone with an empty HOME and CI=true passed on commit c38718e on eight cores in 39 min 0 s (254 passed, 0 failed, with 112 top-level Verilator forms; coverage 99.7% of lines and 99.1% of branches with all 133 cover bins hit; `make formal` with every cover reached and no known failure; planted faults 50 killed, 14 proven, none waived, 1 listed survivor), above the aim of half an hour, because with eight or more jobs `make test` also runs every top-level Verilator form outside `LONG_TESTS`. Limited to two cores (`taskset -c 0,1`) the same command ran on 959d17f in 53 min 10 s, within the limit of an hour, and failed in `make mutants` on the proofs of M035 and M036, which the next commit repaired (157 passed, 0 failed, 16 top-level Verilator forms, coverage 99.2% and 97.4% with 99 of 133 bins, `make formal` passed). The two-core run was not repeated after the repair, which adds about two minutes of proof. Other jobs ran on the machine during both runs. The commits after c38718e change documents only. |
 | Test run times | Several maintenance and error tests take 60 to 300 s of CPU each, above the aim of about a minute per test. The longest runs are in `make test-long` (`LONG_TESTS`), outside CI: `top_err_random_2` and `_3`, `top_err_load_2`, `top_err_inv_range`, `top_pwr_drain_backlog`, further seeds of the random runs, `top_fill_rate`, two miss-bandwidth runs and two workload short forms. CI keeps one fixed-seed random run of every feature. |
 | Unit sizes and repeated fill stages | `hl_bank` is 1,029 lines and `hl_tag` 951, almost all declarations and named connections of their sub-units. `hl_tag_fill`, the fill way, repeats the fill stages of the operation way in `hl_tag` (the instance of `hl_repl` and its wiring, the cycle-3 mask and the fill decision registers) instead of sharing one module with it, which the duplicate finder lists as 25 runs of six or more lines. |
 | Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
