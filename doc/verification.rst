@@ -3423,12 +3423,20 @@ dv/mutants/table.tsv M002 M008 M009``). M002 and M008 were killed by
 The cut engine came after those runs. M024 and M048 were then run again
 (``dv/mutants/run.sh dv/mutants/table.tsv M024 M048`` with ``MUTANT_JOBS=1`` on
 a shared machine). Each copy passed its test and then its proof, in 148 s for
-M024 and 38 s for M048, so both rows are ``proven`` and no row is waived. The
-verdicts of the other rows are those of the CI runs above. ``make mutants`` was
-not run in full after this change. ``make -j1 mutant-proofs`` proved all 14
-listed rows in 16 min 23 s on the same machine, under a load of 60 to 90
-processes on eight cores. M024 ran there before the merge step of the cut
-engine was made lighter, and the runner's run above used the final form.
+M024 and 38 s for M048, so both rows are ``proven`` and no row is waived.
+``make -j1 mutant-proofs`` proved all 14 listed rows in 16 min 23 s on the same
+machine, under a load of 60 to 90 processes on eight cores.
+
+The decompressor order then brought the bank's queue module into ``hl_wb``.
+In the two-core ``.ci/run`` of 959d17f the proofs of M035 and M036 on
+``hl_wb`` stopped at a register bit without a name, which the SystemVerilog
+reader builds for the local of the queue's pointer function, so both rows
+ended ``survived-unproven`` and the target failed. The port read of the
+miter now deletes those registers as the formal jobs do, after which
+``make -j4 mutant-proofs`` proved all 14 rows. ``make mutants`` in the
+``.ci/run`` of c38718e on eight cores ran every row and gave 50 killed, 14
+proven, none waived, 1 listed survivor (M075), 11 ``line-gone`` and 4
+``no-build``.
 
 .. list-table:: Row verdicts
    :header-rows: 1
