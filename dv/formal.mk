@@ -26,17 +26,20 @@ FORMAL_INDUCT_OUT := $(BUILD)/formal-induct
 
 .PHONY: formal-deep formal-induct
 
-# a job passes only on its own PASS line, so a time-out or a missing log fails the target
+# jobs, folder: a job passes only on its own PASS line, so a time-out or a missing log fails
+# the target, and a failing job sets status in the calling shell
+formal_verdicts = for job in $(1); do \
+	  verdict=$$(grep -o 'DONE ([A-Z]*' $(2)/$$job/logfile.txt 2>/dev/null | tail -1 | cut -c7-); \
+	  depth=$$(sed -n 's/^depth *//p' dv/formal/$$job.sby); \
+	  echo "$$job $${verdict:-missing} at depth $$depth"; \
+	  [ "$$verdict" = PASS ] || status=1; \
+	done
+
 formal-deep:
 	@rm -rf $(FORMAL_DEEP_OUT) && mkdir -p $(FORMAL_DEEP_OUT)
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(addprefix $(FORMAL_DEEP_OUT)/,$(addsuffix .done,$(FORMAL_DEEP_JOBS))) || true
 	@status=0; \
-	for job in $(FORMAL_DEEP_JOBS); do \
-	  verdict=$$(grep -o 'DONE ([A-Z]*' $(FORMAL_DEEP_OUT)/$$job/logfile.txt 2>/dev/null | tail -1 | cut -c7-); \
-	  depth=$$(sed -n 's/^depth *//p' dv/formal/$$job.sby); \
-	  echo "$$job $${verdict:-missing} at depth $$depth"; \
-	  [ "$$verdict" = PASS ] || status=1; \
-	done; \
+	$(call formal_verdicts,$(FORMAL_DEEP_JOBS),$(FORMAL_DEEP_OUT)); \
 	for name in $$(sed -n 's/^ *\([cd]_[a-z0-9_]*\) *: *cover.*/\1/p' dv/formal/hl_tag_prove.sv); do \
 	  step=$$(sed -n "s/.*Reached cover statement in step \([0-9]*\) at [a-z_]*: $$name$$/\1/p" \
 	    $(FORMAL_DEEP_OUT)/tag_deep_cover/logfile.txt 2>/dev/null | head -1); \
@@ -50,11 +53,7 @@ formal-induct:
 	@rm -rf $(FORMAL_INDUCT_OUT) && mkdir -p $(FORMAL_INDUCT_OUT)
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_PARALLEL) $(addprefix $(FORMAL_INDUCT_OUT)/,$(addsuffix .done,$(FORMAL_INDUCT_JOBS))) || true
 	@status=0; \
-	for job in $(FORMAL_INDUCT_JOBS); do \
-	  verdict=$$(grep -o 'DONE ([A-Z]*' $(FORMAL_INDUCT_OUT)/$$job/logfile.txt 2>/dev/null | tail -1 | cut -c7-); \
-	  echo "$$job $${verdict:-missing}"; \
-	  [ "$$verdict" = PASS ] || status=1; \
-	done; \
+	$(call formal_verdicts,$(FORMAL_INDUCT_JOBS),$(FORMAL_INDUCT_OUT)); \
 	exit $$status
 
 define formal_job
