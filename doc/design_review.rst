@@ -13,7 +13,9 @@ shorter MSHR life (an MSHR freed at the move of its line into the fill buffer,
 reads issued from the MSHR stage, registered write-back picks) gave the rows
 from M1. The order of promoted ports at a bank gave the rows from P1, and the
 order of compressed victims at the write-back decompressor the rows from W1,
-and the response bound for mixed AxQOS the rows from B1.
+and the response bound for mixed AxQOS the rows from B1. The superblock
+prefetcher was reviewed in the same way before its specification was written
+and gave the rows from PF1.
 Rows T1 to T5 come from tests that failed, and T6 from a proof that failed.
 Each finding that held is below, with the case that fails, its severity, the fix
 or the reason for none, and the test or run that covers it. Test names are make
@@ -891,3 +893,74 @@ targets (``make test-NAME``).
      - low
      - Not resolved.
      - None
+   * - PF1
+     - A prefetch's data arrives and its line moves to the fill buffer still
+       marked as a prefetch. A partial write admitted just before the move
+       merges into the fill-buffer entry and is acknowledged. The set has no
+       place of zero cost, so the fill is dropped and the write is lost. A
+       read served from the entry, or a failed memory read, meets the same
+       contradiction.
+     - high
+     - The first demand that reaches the line at the MSHR stage (a join, a
+       merge or a service from the move stage or the fill-buffer entry)
+       clears the prefetch mark, so the line is filled, placed and
+       error-handled by the ordinary rules and logged with ``conv=1``. The
+       mark is final when the entry is offered, and only a fill that still
+       carries it may be dropped.
+     - ``top_pf_convert``. Partial and full writes and reads reach the line
+       in each cycle around its R handshake and move, with no zero-cost place
+       in the set, and again with a failed memory read, checked against
+       shadow memory and the model
+   * - PF2
+     - A full-line write misses and its line moves to the fill buffer at
+       once. A prefetch of that line admitted two cycles later finds no MSHR
+       at its lookup, reads stale memory, and its fill lands as a second copy
+       of the line or over the write's slot.
+     - high
+     - A prefetch ends without an MSHR when an MSHR, the move stage or a
+       fill-buffer entry holds its line at its MSHR stage. A line is in flight
+       from the MSHR stage of its miss to the tag write of its fill.
+     - ``top_pf_inflight``. Prefetches are admitted in each cycle around a
+       demand miss's move into the fill buffer, under the resident-once
+       assertion of the tag checker and with shadow data
+   * - PF3
+     - During a pointer chase a signature's counter falls below both
+       thresholds. Held-back candidates read no memory and so never train,
+       and the signature, with every signature that shares its counter, stays
+       off until reset. Thresholds written above the reset value leave every
+       counter below them.
+     - medium
+     - Held-back candidates enter the filter as shadow entries, and a demand
+       that reaches one trains its counter up. Setting ``PF_CTRL.EN`` loads
+       every counter with ``ISSUE_TH``.
+     - ``top_pf_shadow``. A pointer chase is followed by a superblock walk
+       under one signature, where prefetching must resume, and thresholds are
+       changed before the enable
+   * - PF4
+     - A walk over 256 B records touches line 0 of every superblock, then
+       line 1 of each, and so on. The 32-entry filter pushes each prefetch
+       out unused long before its line is read, so the throttle turns the
+       prefetcher off on the workload it is meant for.
+     - medium
+     - Placed prefetches are judged at the line by a prefetched bit beside
+       each RRPV, counted as used at the first demand hit and as unused when
+       the line leaves the tags. These events train the bank's accuracy
+       counter. The filter judges only prefetches in flight and shadow
+       entries, and a prefetch entry is never replaced.
+     - ``top_pf_record_walk``. The record walk runs with the used and unused
+       counts of ``PF_CNT`` checked against the model
+   * - PF5
+     - The trigger counts the free slot that the demand line itself will
+       take, so the room threshold fetches lines that find no place and are
+       dropped, or that take that slot from the demand fill, which then
+       evicts a line with a keep value above zero.
+     - medium
+     - The trigger carries a room count, the free slots of the superblock's
+       compressed ways in the mask less one for the demand line. Under the
+       issue threshold at most that many candidates are queued. A prefetch
+       fill leaves the free slots of the superblock alone while they number
+       no more than the demand lines of the superblock in flight.
+     - ``top_pf_room``. A 2x superblock lies in two 32 B ways of one line
+       each. A miss at the room threshold queues one prefetch, which is placed
+       while the demand fill still finds a free slot. With one free slot none
+       is queued

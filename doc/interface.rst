@@ -12,8 +12,10 @@ clock, ``clk``, with one synchronous active-low reset, ``rst_n``.
 Lines are stored uncompressed (64 B) or compressed to 32 B or 16 B, and an
 all-zero line is held in its tag alone. A signature predictor chooses the
 replacement priority of every placed line and hit, and set dueling decides per
-bank whether lines are compressed. Software can clean and invalidate lines by
-address range or by set and way, and can power down ways.
+bank whether lines are compressed. A superblock prefetcher, off at reset, can
+read the other lines of a superblock in which a read misses. Software can clean
+and invalidate lines by address range or by set and way, and can power down
+ways.
 
 Parameters
 ==========
@@ -877,6 +879,17 @@ start, reads the busy state) and RC (write any value to clear).
      - RO
      - 0x00000000
      - [15:0] ways asleep
+   * - 0x0B0
+     - ``PF_CTRL``
+     - RW
+     - 0x000243F0
+     - [0] ``EN``, [7:4] ``PORT_MASK``, [9:8] ``DEGREE``, [14:12]
+       ``ISSUE_TH``, [18:16] ``ROOM_TH`` (Prefetcher)
+   * - 0x0B4
+     - ``PF_LIMIT``
+     - RW
+     - 0x00080008
+     - [5:0] ``MSHR_MAX``, [21:16] ``MSHR_RESERVE`` (Prefetcher)
    * - 0x100 + 0x20b + 4k
      - ``CNT[b][k]``
      - RW
@@ -884,6 +897,12 @@ start, reads the busy state) and RC (write any value to clear).
      - counter k of bank b, 32 bits, wrapping. k = 0 read hits, 1 read misses,
        2 write hits, 3 write misses, 4 fills, 5 dirty write-backs,
        6 data macros enabled on read hits
+   * - 0x180 + 0x20b + 4k
+     - ``PF_CNT[b][k]``
+     - RW
+     - 0x00000000
+     - prefetch counter k of bank b, 32 bits, wrapping, k = 0 to 5
+       (Prefetch counters)
 
 Error log
 ---------
@@ -1191,3 +1210,193 @@ A read or write line request counts as a hit or a miss once, when it passes the
 tag pipeline. A request that finds its line in a miss status holding register
 or in the fill buffer counts as a miss. Fills count when their tag write is
 made, and dirty write-backs when their line leaves the bank.
+
+Prefetcher
+----------
+
+Each bank can prefetch the other lines of a superblock in which a read misses.
+A prefetch is an extra 64 B read on the bank's master port, with an
+``m_axi_arid`` of the same form as that of a miss, and its line is placed only
+where it displaces no line that replacement would keep. The prefetcher is
+disabled at reset. While ``PF_CTRL`` has held its reset value since reset, the
+block behaves in every cycle exactly as release 1.0 does, at every port and at
+every register that release has, and ``PF_CNT`` reads 0.
+
+A read line request triggers a prefetch when it misses, takes a new MSHR, has a
+non-empty effective allocation mask and comes from a port whose bit of
+``PORT_MASK`` is set. The prefetcher then reads the lines of the superblock
+that are neither valid nor zero in the cache, at most ``DEGREE`` of them and
+nearest the missed line first, as far as a per-signature confidence counter
+compared with ``ISSUE_TH`` and ``ROOM_TH`` allows. The exact rules are given in
+the microarchitecture specification (Superblock prefetcher). The prefetched
+lines take no slave response and no place that a line request needs apart from
+MSHRs, and a prefetch is admitted to a bank only in a cycle in which no line
+request can be. Prefetches never use the last ``MSHR_RESERVE`` free MSHRs of a
+bank and hold at most ``MSHR_MAX`` of them.
+
+.. list-table:: ``PF_CTRL`` fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - [0]
+     - ``EN``
+     - 0
+     - prefetcher enabled
+   * - [7:4]
+     - ``PORT_MASK``
+     - 0xF
+     - bit p set: read misses of slave port p trigger prefetches
+   * - [9:8]
+     - ``DEGREE``
+     - 3
+     - most lines prefetched per trigger, 1 to 3, where 0 acts as 1
+   * - [14:12]
+     - ``ISSUE_TH``
+     - 4
+     - confidence at or above which every selected line is read
+   * - [18:16]
+     - ``ROOM_TH``
+     - 2
+     - confidence at or above which as many lines are read as the superblock
+       has free compressed slots beyond the one its missed line needs
+
+.. list-table:: ``PF_LIMIT`` fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - [5:0]
+     - ``MSHR_MAX``
+     - 8
+     - most MSHRs of a bank held by prefetches
+   * - [21:16]
+     - ``MSHR_RESERVE``
+     - 8
+     - MSHRs of a bank that a prefetch never takes
+
+Other bits of both registers read 0. A write takes effect in the cycle after
+its APB access phase. Setting ``EN`` resets the prefetcher's confidence state,
+which loads every confidence counter with ``ISSUE_TH``, so thresholds should
+be written before or with ``EN``. ``PF_CTRL`` should otherwise be changed only
+while no request is in flight, because a trigger reads its fields in more
+than one cycle.
+
+Outcomes
+~~~~~~~~
+
+A prefetch never changes the data that a read returns, never loses or delays
+a write and never returns a response. It reads memory for a line only when
+the line is neither in the cache nor held by an MSHR or the fill buffer, and
+only after every earlier write-back of that line has its B response. From then
+until its line has passed the tag pipeline as a fill, every request to the
+line joins it or is held, as a miss to a line with an MSHR does (Misses to one
+line). The response order, the ordering rules and the latency of line requests
+are those of the block without the prefetcher. Prefetches take no part in the
+bounds of Latency and bandwidth, and they can make a line request wait longer
+for an MSHR, for which no bound is stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - A prefetch of line X meets
+     - Outcome
+   * - a request to X that passes the tag pipeline before the prefetch
+     - the request is served as without the prefetch, and the prefetch then
+       finds X in the cache or in flight and reads nothing
+   * - a read or write to X that joins the prefetch's MSHR (Misses to one
+       line)
+     - the read is answered with the fetched data, and the write is merged
+       and acknowledged. X becomes a demand line, placed by the ordinary rules
+       with the port and signature of the first request that joined, and the
+       prefetch counts as used late
+   * - a request to X that is held at admission until the prefetch's fill
+       has passed the tag pipeline, or arrives later
+     - as after the fill. The first read or write hit on a placed prefetched
+       line counts as used
+   * - the same, after a prefetch fill that was not placed
+     - a miss, which fetches X again
+   * - a range maintenance operation on X's superblock, or a set and way
+       operation on X's set
+     - the operation waits for the prefetch's MSHR and fill as for a miss. A
+       prefetch of that superblock or set that is queued while the operation
+       waits is dropped. A placed prefetched line is cleaned or dropped like
+       any clean line, and a dropped one counts as unused
+   * - a way power-down
+     - the ways leave the masks first, so no prefetch fill is placed in them.
+       Prefetched lines removed by the sweep count as unused
+   * - a partition-mask change
+     - the mask of the triggering port is read when the prefetch passes the
+       tag pipeline, and an empty mask then drops it. The fill reads the mask
+       again, as a fill does, and an empty mask leaves the line unplaced. A
+       prefetched line is clean, so no data is lost either way
+   * - ``EN`` cleared
+     - queued prefetches are dropped at once and counted as dropped before
+       memory. Prefetches that have passed admission complete, their lines
+       are placed or dropped as above, and lines already prefetched keep
+       counting as used or unused
+   * - a failed memory read (SLVERR or DECERR) with no request to X joined
+     - logged as a memory read error and counted, with ``MEM_READ_ERROR``
+       set, as for a miss. Nothing is placed, and the prefetch counts as
+       dropped at the fill
+   * - a failed memory read with a request to X joined
+     - the rules of a failed miss (Responses, Misses to one line)
+   * - an uncorrectable tag error in X's set
+     - reported, logged and counted as for a request, and the faulty ways are
+       invalidated. The prefetch is dropped, and no response is sent
+
+A placed prefetched line is clean and takes only a place that costs nothing
+in the replacement scores (Harstad-LLC microarchitecture, Placement and
+replacement): a free slot of its class in a way of its superblock, a way that
+is free or whose lines all have the highest replacement priority value (RRPV
+7), a single slot whose line has RRPV 7, or, for a zero line, a way that
+already holds its superblock. It is inserted with RRPV 6. The dirty lines it evicts are written back as for any fill. It is
+never placed in the last free slots of its superblock while as many demand
+misses of the superblock are in flight.
+
+Prefetch counters
+~~~~~~~~~~~~~~~~~
+
+``PF_CNT[b][k]`` counts the prefetch events of bank ``b``. The counters are 32
+bits, wrap, can be written and count whether or not ``EN`` is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Counter
+     - Counts
+   * - 0
+     - issued
+     - prefetches that take an MSHR and so read memory or are joined first
+   * - 1
+     - used
+     - read and write line requests that hit a prefetched line for the first
+       time since it was placed
+   * - 2
+     - used late
+     - prefetches that a read or write line request joined before their fill
+   * - 3
+     - unused
+     - prefetched lines that leave the cache, by eviction or by a maintenance
+       operation, without having been hit. Lines lost with a way that has an
+       uncorrectable tag error are not counted
+   * - 4
+     - dropped at the fill
+     - issued prefetches not joined whose line is not placed, for want of a
+       free place, for an empty mask or a tag error at the fill, or after a
+       failed memory read
+   * - 5
+     - dropped before memory
+     - prefetches chosen for the queue that never take an MSHR: a full queue,
+       a full filter, a hold at admission, the line found in the cache or in
+       flight or an empty mask at the tag pipeline, an uncorrectable tag
+       error, and ``EN`` cleared
+
+Every prefetch chosen for the queue ends as issued or dropped before memory.
+Every issued prefetch ends as used late, dropped at the fill or placed, and
+every placed line as used, unused or still in the cache.

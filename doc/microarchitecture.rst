@@ -48,6 +48,10 @@ Units
    * - ``hl_pred``
      - 4
      - sampled-set histories and occupancy vectors, signature counters
+   * - ``hl_pf``
+     - 4
+     - superblock prefetcher inside ``hl_bank``: trigger and candidate
+       registers, confidence counters, recent-prefetch filter, prefetch queue
    * - ``hl_data``
      - 4
      - data macros, in-order operation queue, read-modify-write, SECDED
@@ -184,6 +188,20 @@ the module ports.
      - ``hl_csr``
      - ``ev_*`` counter pulses, ``err_*`` error reports
      - one report per source per cycle
+   * - ``hl_tag``, ``hl_mshr``
+     - ``hl_pf``
+     - ``trig_*`` trigger record, ``op_ev_*`` and ``fill_ev_*`` filter
+       events, ``acc_*`` line events, all in cycle 5
+     - events, taken or dropped by ``hl_pf``
+   * - ``hl_pf``
+     - ``hl_bank``
+     - ``pf_*`` queue head and hold views, ``pf_take`` and ``pf_drop`` back
+     - valid and take, or drop
+   * - ``hl_csr``
+     - ``hl_pf``
+     - ``pf_en``, ``pf_port_mask``, ``pf_degree``, ``pf_issue_th``,
+       ``pf_room_th``, and ``PF_LIMIT`` to ``hl_bank``
+     - levels
 
 Slave port
 ==========
@@ -496,7 +514,8 @@ Admission
 The operation way serves its sources in this order: poison and scrub
 operations, fills of sampled sets, maintenance operations, and port requests
 by AxQOS with round robin among equals and promotion after
-``QOS_WAIT_LIMIT`` cycles. Each port's wait count (``wait_reg``) counts every
+``QOS_WAIT_LIMIT`` cycles. Prefetch operations come after every other source
+(Superblock prefetcher). Each port's wait count (``wait_reg``) counts every
 cycle in which the port has a request that is not granted, held cycles
 included, clears on a grant or while the port has no request, and saturates
 at ``QOS_WAIT_LIMIT``. The port is promoted while its count equals
@@ -525,6 +544,8 @@ Reservations not used are returned at the decision.
        data operation
    * - data scrub
      - one data operation
+   * - prefetch operation
+     - one MSHR and one place in the tag scrub queue
    * - poison operation, tag scrub
      - none
 
@@ -648,6 +669,9 @@ set (set and way, clear). It also needs room in the tag write queue of its half
 the tag scrub queue, which it reserves as a fill reserves them, and the
 decision returns the entries it does not use. Without the first condition a write merged into an
 MSHR before a clean would reach memory only after the command completed.
+Prefetch operations in cycles 1 to 5 count as port requests here, and a
+queued prefetch of a waiting operation's superblock or set is dropped at the
+head of its queue.
 
 From the cycle in which an operation waits, port requests to its superblock or
 set are not eligible. A port shows the bank only the head of its request queue
@@ -702,7 +726,9 @@ that finds an MSHR adds a read target, a write merges under its byte mask and
 is acknowledged, and a request that finds the line in the move stage or in the
 fill buffer is answered from that line or merged into it. Otherwise a new MSHR
 is taken, with the read target or the merged write. A partial write miss
-fetches the line and a full-line write does not. Written bytes are kept apart
+fetches the line and a full-line write does not. A prefetch operation that
+finds its line ends without an MSHR, and a demand that finds a line with the
+prefetch mark clears it (Superblock prefetcher). Written bytes are kept apart
 from memory data, so that a merge and a memory response in one cycle each have
 a write port.
 
@@ -1038,7 +1064,9 @@ Placement and replacement
 =========================
 
 Every line has a 3-bit RRPV, kept in one row per set apart from the tags, and
-its keep value is ``7 - RRPV``. A hit by a read or a write sets the line's RRPV
+its keep value is ``7 - RRPV``. The row also holds the prefetched bit of every
+line (Superblock prefetcher), and a prefetch fill is placed only at a
+candidate of zero cost. A hit by a read or a write sets the line's RRPV
 to 0, and a placed line gets 6. Zero lines have RRPVs like data lines.
 
 A line is valid when its valid bit is set, and resident when it is valid or a
@@ -2007,8 +2035,8 @@ already left the way.
 Clock gating
 ============
 
-The compressor, every decompressor and the signature predictor run on a
-clock that ``hl_clock_gate`` stops while the unit is idle. The enable of each
+The compressor, every decompressor, the signature predictor and the
+prefetcher run on a clock that ``hl_clock_gate`` stops while the unit is idle. The enable of each
 gate is the unit's work in flight or arriving in the current cycle, so the
 edge at the end of a cycle reaches the unit exactly when one of its registers
 may change at that edge. Reset opens every gate.
@@ -2031,6 +2059,11 @@ may change at that edge. Reset opens every gate.
        ``op_valid`` with ``op_rsv``,
        a queued or pushed sample, an issue decision, a sampler stage or a
        counter-write event in flight
+   * - ``hl_pf``
+     - one per bank
+     - a change of ``pf_en`` from its registered copy, or ``pf_en`` with
+       ``busy``, ``trig_valid``, ``op_ev_valid``, ``fill_ev_valid``,
+       ``acc_used`` or a non-zero ``acc_unused``
 
 A gated unit holds the same state across a stopped period as it would with a
 free clock. Every data register of these units loads only with the valid bit
@@ -2040,6 +2073,10 @@ free clock and keeps the parity of later issues unchanged. The lookup result
 of ``hl_pred`` is combinational from registers that load only with
 ``lk_valid`` and from the counter RAM output, which changes only on a read,
 so it stays valid while the clock is stopped.
+
+The clock of ``hl_pf`` stops while the prefetcher is disabled, as it is from
+reset, and while it is enabled and idle, because it takes no trigger and no
+event while ``pf_en`` is low and empties itself when ``pf_en`` falls.
 
 The enable of ``hl_pred`` includes ``rsv_valid``, which comes from the
 admission choice late in the cycle, and so meets the gate latch with the same
@@ -2404,3 +2441,654 @@ requested ``WAKE_CYCLES`` cycles after the first cycle with the sleep pins
 low, and its first clear reaches a tag RAM some cycles later still.
 ``WAKE_CYCLES`` of ``hl_pwr`` defaults to ``HL_RAM_WAKE_CYCLES``, as that of
 the RAM wrappers does, and the two must stay equal.
+
+Superblock prefetcher
+=====================
+
+A read miss that takes a new MSHR names a superblock whose other lines are
+often absent, and a compressed way of that superblock often has free slots of
+its class. Each bank therefore has a prefetcher (``hl_pf``) that fetches the
+other lines of such a superblock and places them only where they displace no
+line that replacement would keep. Every line of a superblock maps to one bank
+and one set, so ``hl_pf`` sits inside ``hl_bank`` beside the tag pipeline and
+needs nothing from the other banks.
+
+A prefetch passes through the bank in five steps:
+
+1. A primary read miss hands its trigger record to ``hl_pf`` in cycle 5.
+2. ``hl_pf`` evaluates the trigger against a signature counter and queues up
+   to three lines of the superblock, or records them as shadow entries.
+3. The head of the queue is admitted as a prefetch operation when admission
+   has nothing else to do, looks up its set and, when its line is neither
+   resident nor in flight, takes an MSHR marked as a prefetch.
+4. The line is read from memory and moves into the fill buffer as any miss
+   does. A demand that reaches it on the way clears the mark.
+5. A fill that still carries the mark is placed only at a candidate of zero
+   cost, with RRPV 6 and the line's prefetched bit set, or is dropped.
+
+While ``PF_CTRL.EN`` is clear nothing triggers, the queue is empty and no
+prefetch operation is admitted. Since the prefetched bits are cleared by the
+initialization sweep, a bank that was never enabled after reset makes exactly
+the decisions of a bank without the prefetcher in every cycle.
+
+Trigger
+-------
+
+A read line request is a trigger when, in cycle 5 of the operation way, it has
+the result miss and takes a new MSHR at the MSHR stage, the effective
+allocation mask of its port read in cycle 4 is not empty, and ``PF_CTRL.EN``
+and the port's bit of ``PF_CTRL.PORT_MASK`` are set in that cycle. A read that
+joins an MSHR or is answered from the move stage or the fill buffer, a write,
+a hit, a tag error, a fill and every internal or maintenance operation does
+not trigger.
+
+The tag pipeline forms the record from the corrected and forwarded entries
+that its decision uses. In cycle 3 each way registers whether it holds the
+request's superblock S, its line states and its free slots, and in cycle 4 the
+candidate mask and the room count are formed and registered into cycle 5. The
+record is driven from cycle-5 registers and the MSHR stage result, and
+``hl_pf`` registers it at the end of cycle 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Value
+   * - ``trig_line_addr``
+     - 34
+     - line address of the demand, whose line index is ``d``
+   * - ``trig_sig``
+     - 16
+     - signature of the request
+   * - ``trig_port``
+     - 2
+     - slave port of the request
+   * - ``trig_cand``
+     - 4
+     - bit ``i`` set when line ``i`` of S is neither valid nor zero in any
+       readable way holding S, and ``i`` is not ``d``
+   * - ``trig_room``
+     - 2
+     - ``min(max(F - 1, 0), 3)``, where ``F`` is the number of free slots in
+       the ways of the mask that hold S with class 32 B or 16 B
+
+A line in flight in an MSHR or the fill buffer is not resident, so it can be a
+candidate. Its prefetch is dropped at the MSHR stage. ``F`` can reach 9,
+because a free way of a lower number wins over a free slot and so S can hold
+three 16 B ways of one line each, but no trigger has more than three
+candidates.
+
+Signature counters and evaluation
+---------------------------------
+
+``hl_pf`` keeps 256 confidence counters of 3 bits in flops. The 16-bit
+signature ``G`` selects counter ``h = G[7:0] ^ G[15:8]``. The table is written
+by up to three training events in one cycle and is loaded whole when the
+enable is set, which a RAM behind ``hl_ram_1r1w`` does not allow, and at 768
+bits it is well below the size that the RAM wrapper keeps in flops anyway.
+
+The bank also keeps a 5-bit accuracy counter ``A`` (below). It raises both
+thresholds by ``r``, which is 0 while ``A`` is 16 or more, 2 while ``A`` is
+from 8 to 15, and 4 while ``A`` is 7 or less. The effective thresholds are
+``I = min(ISSUE_TH + r, 7)`` and ``R = min(ROOM_TH + r, 7)``. With the reset
+values and ``A`` at 7 or less, a trigger queues all its selected candidates
+only when its counter is 7 and up to its room count when it is 6, and the
+other candidates become shadow entries, through which a signature can still
+train up.
+
+A trigger is evaluated in the cycle after it is registered, or later while the
+candidate register still holds candidates of an earlier trigger. In the
+evaluation cycle the counter ``v`` of ``h`` is read, and the superblock of the
+trigger is compared with every filter entry, which gives the mask of
+candidates that the filter already holds. The evaluation then follows these
+steps:
+
+1. The candidates of ``trig_cand`` are put in order of their distance
+   ``|i - d|`` from the demand line, the higher index first at equal
+   distance. For ``d`` = 0, 1, 2 and 3 the orders are 1 2 3, 2 0 3, 3 1 0 and
+   2 1 0.
+2. Candidates held by the filter are removed from the list. They are skipped,
+   and neither queued nor recorded.
+3. The first ``DEGREE`` candidates of the list are selected, where a
+   ``DEGREE`` of 0 acts as 1. The rest are discarded.
+4. When ``v >= I`` every selected candidate is to be queued.
+5. Otherwise, when ``v >= R``, the first ``trig_room`` selected candidates are
+   to be queued and the others become shadow entries.
+6. Otherwise every selected candidate becomes a shadow entry.
+
+The selected candidates go into the candidate register in that order, each
+with its action, and the trigger register is free at the end of the cycle. A
+trigger that arrives while the trigger register is full and not evaluated in
+that cycle is lost, and its demand proceeds as any miss. A trigger with no
+selected candidate leaves the candidate register empty.
+
+The candidate register processes one candidate per cycle, starting in the
+cycle after the evaluation. A candidate to be queued is pushed into the queue
+and inserted into the filter as a prefetch entry when the queue held fewer than
+8 lines at the start of the cycle and the filter has an entry to give. When
+the queue is full it is dropped, and when the filter has no entry to give it is
+dropped. A shadow candidate is inserted into the filter as a shadow entry when
+the filter has an entry to give, and is discarded otherwise. The next trigger
+is evaluated in the cycle after the last candidate, so a trigger with ``n``
+selected candidates occupies the evaluation for ``n + 1`` cycles.
+
+Recent-prefetch filter
+----------------------
+
+The filter holds 32 entries in flops. An entry holds a valid bit, its kind
+(prefetch or shadow), a line address and the counter index ``h`` of its
+trigger. A prefetch entry stands for a queued or issued prefetch whose outcome
+is not known, and a shadow entry for a candidate that the thresholds held back.
+
+A candidate takes the lowest entry that is invalid at the start of the cycle
+or is invalidated at the end of it. When there is none, it takes the first
+shadow entry at or after the replacement pointer, counting cyclically, and the
+pointer moves to the entry after it. Prefetch entries are never replaced, and
+an entry that an event matched in the cycle before is not taken, so that its
+pending update cannot fall on the new entry. A valid shadow entry that is
+replaced leaves the filter unused and trains its counter down.
+
+Events reach the filter from cycle 5 of the tag pipeline and from admission.
+Each is registered, compared with every entry in the next cycle (F1), and the
+one-hot match is registered. In the cycle after that (F2) the matched entry is
+invalidated and its counter trained. An F1 compare leaves out the entries that
+F2 invalidates in the same cycle, and does not see the entry inserted in that
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Source
+     - Effect on a matched entry
+   * - demand read or write with result hit or miss, at its line
+     - operation way, cycle 5
+     - counter up by one, entry removed
+   * - prefetch operation that does not take an MSHR
+     - operation way, cycle 5
+     - entry removed
+   * - prefetch fill placed
+     - either way, cycle 5
+     - entry removed
+   * - prefetch fill not placed
+     - either way, cycle 5
+     - counter down by one, entry removed
+   * - queue head dropped at admission
+     - admission, cycle 0
+     - entry removed
+
+A demand that joins or is served by a prefetch in flight therefore trains its
+signature up, and so does a demand that reaches the line of a shadow entry or
+of a prefetch still in the queue. A prefetch whose memory read fails is not
+reported, and its entry stays until it is replaced as a shadow entry would
+be, which trains its counter down. A prefetch operation that takes an MSHR
+leaves its entry in place. A placed prefetch is judged at its line from then
+on (Prefetched bit).
+
+Counters saturate at 0 and 7. The changes that fall on one counter in one
+cycle (from the op-way event, the fill-way event and a replaced shadow entry)
+are summed first and the sum is then saturated. When ``PF_CTRL.EN`` rises,
+every counter is loaded with ``ISSUE_TH`` and ``A`` with 24, and the filter,
+the queue and both registers are empty. Reset loads every counter with 4, the
+reset value of ``ISSUE_TH``, loads ``A`` with 24 and empties the filter, the
+queue and the registers.
+
+Prefetch queue and admission
+----------------------------
+
+The queue holds 8 lines in order, each with the port of its trigger. Its head
+is offered to the operation way as the lowest source. It is admitted as an
+operation of kind ``HL_OP_PREFETCH`` (the code 7) in a cycle in which all of
+the following hold:
+
+1. The operation way admits no other source and no port request is eligible.
+   No fill is offered, or the offered fill is admitted in the fill way in the
+   same cycle, and the prefetch then follows the parity and count rules of a
+   port request admitted beside it (Fill way). A fill that waits for any
+   reason therefore keeps prefetches out, so that a prefetch of its set
+   cannot hold it back by the rule that no fill follows an operation of its
+   set.
+2. ``mshr_free``, less the MSHR reservations that a port request is counted
+   against, is above ``PF_LIMIT.MSHR_RESERVE``.
+3. The MSHRs that carry the prefetch mark, together with the prefetch
+   operations in cycles 1 to 5, number fewer than ``PF_LIMIT.MSHR_MAX``.
+4. At least ``FILL_ENTRIES / 2`` fill-buffer entries are free at the start of
+   the cycle.
+5. The tag scrub places hold room for one more operation, and the half of the
+   head's set is not under the tag write-queue hold.
+
+A head that fails one of these waits. A head whose registered fill-buffer hold
+or maintenance hold is set is dropped instead, in that cycle, whatever the
+other sources do. The holds are formed in the cycle before and registered, as
+for a port, from three views: the head, the second entry and the candidate
+pushed in that cycle (``pf_second_*``, ``pf_push_*``). The prefetch operation
+is not held by the sample queue, because it takes no sample place.
+
+A prefetch operation reserves one MSHR and one place in the tag scrub queue,
+and nothing else. It takes no read target, response place, error record, data
+operation or sample place. It counts against the MSHR reservations of port
+requests in cycles 1 to 5 exactly as a read does, ``plain_hit4`` included, and
+for the tag scrub places as every admitted operation does. It is an operation
+on its set for the rule that no fill follows one in the next cycle, and the
+maintenance compare (``block_reg``) counts it with the port requests in cycles
+1 to 5.
+
+Prefetch operation
+------------------
+
+The prefetch operation reads and checks its set like a read. Its decision in
+cycle 4 writes no tag entry and no RRPV, ages nothing, takes no predictor
+lookup and makes no sample or set-dueling event.
+
+1. An uncorrectable tag error in the set is handled as for a read, with its
+   report, log entry and scrub of the faulty ways, but no response is sent.
+   The prefetch ends with the result ``tag_error``. A correctable error is
+   corrected and scrubbed, and the prefetch goes on.
+2. When its line is valid or zero in a readable way, it ends with the result
+   ``hit``.
+3. Otherwise the result is ``miss``. When the effective mask of its port read
+   in cycle 4 is empty, it ends at the MSHR stage without taking an MSHR.
+4. At the MSHR stage, a prefetch whose line an MSHR, the move stage or a
+   fill-buffer entry holds ends without taking an MSHR, because it has nothing
+   to merge and no target to serve.
+5. Otherwise it takes a new MSHR with the prefetch mark and its port, no
+   target and no written bytes, and with the compression choice of
+   ``duel_compress`` in that cycle, as a miss does. The signature field is
+   written only when a demand clears the mark.
+
+Every ending other than step 5 is a drop before memory, and the reserved MSHR
+is returned at the decision. A line therefore counts as in flight from the
+MSHR stage of its miss to the tag write of its fill, and a prefetch never
+reads memory for a line that is resident or in flight. The read of a marked
+MSHR is chosen by the same round robin as any other read and waits for an
+older write-back of its line in the same way.
+
+Prefetch mark
+-------------
+
+The mark is a bit of the MSHR, carried into the fill-buffer entry at the move
+and into the offer register. It is cleared, and the line becomes a demand
+line, by the first demand read or write that reaches the line at the MSHR
+stage: a read that adds a target to the MSHR or is answered from the move
+stage or the fill-buffer entry, and a write that merges into any of them. The
+same clearing write gives the MSHR or entry the port, the signature and the
+empty-mask flag of the demand, as if the demand had been the primary miss, so
+the demand line is placed with the demand's mask and insertion RRPV, and its
+fill record carries the demand's port and ``index=0x00``. Every request admitted before the move passes the MSHR stage
+within the fill-buffer wait, and later requests are held at admission, so the
+mark of an entry is final when the entry is offered.
+
+A demand line follows every ordinary rule from then on, including the rules
+for a failed memory read (read targets answered SLVERR, a merged write placed
+dirty and poisoned). A marked line whose memory read fails is a clean line that
+is not placed, and it is released once its fill-buffer wait is over.
+
+Prefetch fill
+-------------
+
+A fill whose entry carries the mark is a prefetch fill. It is admitted as a
+fill and takes the way of any fill of its set. It takes no place in the sample
+queue and is not held by ``sq_full``, because it is not sampled. Its
+allocation mask is the effective mask of the port of its MSHR, read in cycle
+3.
+
+The candidates, their costs and their order are those of Placement and
+replacement. A prefetch fill is placed at the first candidate whose cost is 0,
+in order of way and then of the candidate list. When such a candidate is a
+free slot of a way that holds S with class 32 B or 16 B and the free slots are
+kept for demand lines (below), it is left out. A prefetch fill with no such
+candidate, with an empty mask or with an uncorrectable tag error in its set is
+not placed, and its fill-buffer entry is freed at its tag write. A zero-cost
+candidate evicts only lines at RRPV 7. The highest RRPV of the set is then 7,
+so a prefetch fill never ages the set.
+
+The free slots are kept when ``F <= D``. ``F`` counts the free slots of the
+ways in the fill's mask that hold S with class 32 B or 16 B. ``D`` is the
+number of demand lines of S in flight, which are the lines of S whose primary
+miss, extraction or mark-clearing demand passed cycle 5 before the prefetch
+fill and whose fill did not, leaving out lines whose demand had an empty mask.
+In the log these are the lines of S with a read or write record that precedes
+the fill, has a non-empty ``alloc`` and has ``result=miss`` with ``join=0``,
+``extract=1``, or ``join=1`` on a line whose MSHR a prefetch took, with no
+fill record of the line between the two. A demand line whose memory read failed
+and whose entry is released without a fill counts until the release, which the
+log does not show.
+
+``D`` is exact at cycle 3 of the fill. A fill is never admitted in the cycle
+after an operation of its set, so every older operation of the set has reached
+cycle 5 by then, and none passes cycle 5 between cycle 3 and cycle 5 of the
+fill. In cycle 3, ``hl_mshr`` compares the fill's superblock
+with every MSHR and fill-buffer entry that has no mark and no empty-mask flag
+and is not freed by a tag write in that cycle, and with a read or write in
+cycle 5 of the operation way that has a non-empty mask and takes a new MSHR,
+extracts or clears a mark.
+The OR of the matching line indices is registered as a 4-bit mask. One
+compare serves both ways, since at most one fill is in cycle 3. In cycle 3
+``hl_repl`` keeps for each way, beside its cheapest candidate, the earliest
+zero-cost candidate and the earliest zero-cost candidate that is not such a
+free slot. In cycle 4 ``F`` is summed over the mask, saturating at 4, and compared
+with the count of the registered mask, the lowest way with a candidate of each kind is
+found, and the comparison selects one of the two.
+
+A placed prefetch line gets RRPV 6, in place of the predictor's insertion
+value, and its prefetched bit set. The fill takes no predictor lookup. It is
+clean and unpoisoned, because a line with a merged write or a failed read is
+a demand line or is not offered. It clears its line in the error records and
+in queued and in-flight poison operations, as every placed fill does. Its
+victims are written back and counted as those of any fill, and it counts as a
+fill in ``CNT[b][4]``. A prefetch operation counts in no ``CNT`` counter.
+
+Prefetched bit
+--------------
+
+Each line has a prefetched bit beside its RRPV, in the same row of the RRPV
+array. The row of a set grows from ``NUM_WAYS * 12`` to ``NUM_WAYS * 16`` bits
+(192 to 256 at 16 ways). The RRPVs keep bits ``[NUM_WAYS*12-1:0]``, and the
+prefetched bit of line ``i`` of way ``w`` is bit ``NUM_WAYS * 12 + 4w + i``,
+so ``hl_repl`` reads the RRPVs at the same place. The bits are written,
+forwarded and initialized with the row. They steer no decision, so they need
+no check bits, as the RRPVs have none.
+
+A placed prefetch fill sets the bit of its line, and every other placed fill
+clears it. A read hit or a write hit, performed in place or extracting, on a
+resident line with the bit set is a used event, and a hit that writes the row
+clears the bit. A resident line with the bit set that an evicting fill or a
+maintenance operation removes from the tags is an unused event. A line lost
+with a faulty way is not counted. The bit of a line that is not resident is
+never read, so a removal does not write it, and a maintenance operation still
+writes no RRPV row.
+
+Used and unused events come from the decision of cycle 4 and are registered
+into cycle 5, and a used-late event (a demand that clears a mark) comes from
+the MSHR stage in cycle 5. The operation way gives at most one used or
+used-late event per cycle. Only one operation per cycle evicts, and it removes
+lines of one way or of one superblock, so at most four unused events arrive in
+one cycle.
+
+Accuracy counter
+----------------
+
+The accuracy counter ``A`` (0 to 31) of the bank is trained at the line. The
+used and used-late events and the unused events of cycle 5 in one clock cycle
+are registered into ``hl_pf``, which in the next cycle sets
+``A = min(max(A + used + late - unused, 0), 31)``. An evaluation in clock cycle
+``X`` therefore sees the events of the operations that were in cycle 5 in
+cycle ``X - 2`` or earlier. Drops at the fill and before memory do not train
+``A``. The signature counters learn from the filter which signatures predict
+well, and ``A`` raises the thresholds of every signature while the placed
+prefetches of the bank are mostly evicted unread.
+
+Enable and limits
+-----------------
+
+Register fields reach the banks in the cycle after the APB access phase. The
+port mask and the enable are read in cycle 5 of a trigger, the degree and the
+thresholds at evaluation, and ``PF_LIMIT`` at admission. Lowering
+``MSHR_MAX`` below the number of marked MSHRs cancels nothing and only stops
+admission.
+
+In the first cycle with ``PF_CTRL.EN`` clear, no head is offered and no
+candidate is processed, and at the end of that cycle the trigger register,
+the candidate register, the queue, the event registers and the filter are
+emptied. The queued lines and the
+candidates to be queued are counted as dropped before memory, and the trigger
+is lost. Prefetch operations already admitted complete, marked MSHRs read
+memory and are filled by the rules above, and the prefetched bits keep their
+values and their events. While the enable is clear ``hl_pf`` takes no trigger
+and no event.
+
+Counting
+--------
+
+The six counters of ``PF_CNT[b][k]`` take these increments in one cycle, each
+from registers of the bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Source
+     - Increment per cycle
+   * - issued
+     - prefetch operation that takes an MSHR, cycle 5
+     - 0 or 1
+   * - used
+     - used event, cycle 5
+     - 0 or 1
+   * - used late
+     - used-late event, cycle 5
+     - 0 or 1
+   * - unused
+     - unused events, cycle 5
+     - 0 to 4
+   * - dropped at the fill
+     - prefetch fill not placed in either way, cycle 5, and a marked line
+       released after a failed read
+     - 0 to 2
+   * - dropped before memory
+     - prefetch operation ending without an MSHR, cycle 5, and from
+       ``hl_pf`` (full queue, no filter entry, admission drop, disable)
+     - 0 to 12
+
+Every queued line ends in one of issued and dropped before memory, and every
+issued prefetch in one of used late, dropped at the fill and placed.
+
+Ports of hl_pf
+--------------
+
+Cycles are those of the tag pipeline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Cycle
+     - Meaning
+   * - ``pf_en``, ``pf_port_mask``
+     - in
+     - 1, 4
+     - level
+     - ``PF_CTRL.EN`` and ``PF_CTRL.PORT_MASK``
+   * - ``pf_degree``, ``pf_issue_th``, ``pf_room_th``
+     - in
+     - 2, 3, 3
+     - level
+     - ``PF_CTRL.DEGREE``, ``ISSUE_TH`` and ``ROOM_TH``
+   * - ``trig_valid``, ``trig_line_addr``, ``trig_sig``, ``trig_port``,
+       ``trig_cand``, ``trig_room``
+     - in
+     - 1, 34, 16, 2, 4, 2
+     - 5
+     - trigger record
+   * - ``op_ev_valid``, ``op_ev_kind``, ``op_ev_line_addr``
+     - in
+     - 1, 2, 34
+     - 5
+     - filter event of the operation way: 0 demand, 1 prefetch ended without
+       an MSHR, 2 prefetch fill placed, 3 prefetch fill not placed
+   * - ``fill_ev_valid``, ``fill_ev_placed``, ``fill_ev_line_addr``
+     - in
+     - 1, 1, 34
+     - 5
+     - prefetch fill of the fill way
+   * - ``acc_used``, ``acc_unused``
+     - in
+     - 1, 3
+     - 5
+     - a used or used-late event, and the number of unused events
+   * - ``pf_valid``, ``pf_line_addr``, ``pf_port``
+     - out
+     - 1, 34, 2
+     - 0
+     - queue head
+   * - ``pf_second_valid``, ``pf_second_line_addr``
+     - out
+     - 1, 34
+     - 0
+     - second entry of the queue
+   * - ``pf_push_valid``, ``pf_push_line_addr``
+     - out
+     - 1, 34
+     - 0
+     - line pushed into the queue in this cycle
+   * - ``pf_take``, ``pf_drop``
+     - in
+     - 1, 1
+     - 0
+     - the head is admitted, or dropped by a hold
+   * - ``ev_pf_dropped``
+     - out
+     - 4
+     - registered
+     - lines dropped before memory inside ``hl_pf`` in the cycle before
+   * - ``busy``
+     - out
+     - 1
+     - level
+     - a register of ``hl_pf`` holds work
+   * - ``log_*``
+     - out
+     -
+     -
+     - fields of the ``pft``, ``pfcand``, ``pfdrop``, ``pfflush``, ``pfload``
+       and ``pfc`` records
+
+The MSHR count of condition 3 and the demand-line compare are in
+``hl_mshr``, and the admission conditions in ``hl_bank_adm``.
+
+Pipeline timing
+---------------
+
+Every step ends in a register, and the paths that a step adds in the tag
+pipeline run beside those it already has.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Unit
+     - Work, registered at the end of the cycle
+   * - trigger 3
+     - ``hl_tag``
+     - per way, S held, line states and free slots of class 32 B or 16 B
+   * - trigger 4
+     - ``hl_tag``
+     - candidate mask, ``F`` over the mask read in cycle 4, ``trig_room``
+   * - trigger 5
+     - ``hl_tag``, ``hl_mshr``
+     - MSHR stage, trigger record into the trigger register of ``hl_pf``,
+       events into the event registers
+   * - evaluation
+     - ``hl_pf``
+     - hash, counter read (256 to 1 of 3 bits), filter compare of S over 32
+       entries, thresholds, order and split into the candidate register
+   * - candidate
+     - ``hl_pf``
+     - filter victim choice (32-entry priority with rotation), insertion,
+       queue push, shadow-replacement training
+   * - F1
+     - ``hl_pf``
+     - compare of up to three event lines with 32 entries, one-hot matches
+       and their counter indices
+   * - F2
+     - ``hl_pf``
+     - entries invalidated, counters updated by summed, saturated changes
+   * - admission 0
+     - ``hl_bank_adm``
+     - registered holds of the head, conditions 1 to 5, take or drop
+   * - fill 3
+     - ``hl_mshr``, ``hl_repl``
+     - demand-line mask, the two zero-cost candidates of each way
+   * - fill 4
+     - ``hl_tag``
+     - ``F`` and its compare with ``D``, the two lowest-way choices and the
+       select
+
+The evaluation is the longest step, a 256-to-1 read followed by a 3-bit
+compare and the ordering of four lines, in parallel with a 32-bit compare over
+32 entries. A trigger reaches the queue in the cycle after its evaluation, so
+its first prefetch can be admitted in cycle 5 + 3 of the trigger at the
+earliest.
+
+Operation log
+-------------
+
+The prefetcher adds one operation kind and six records to the bank's
+operation log. Prefetch records of a bank and cycle follow its ``op`` and
+``duel`` records, in the order ``pfload``, ``pfflush``, ``pft``, ``pfcand``,
+``pfdrop``, ``pfc``.
+
+A prefetch operation writes an ``op`` record with ``op=pf``, its line, the port
+of its trigger, ``index=0x00``, ``result`` (``hit``, ``miss`` or
+``tag_error``), ``way`` (the hit way, else 0), ``alloc`` and, with
+``tag_error``, ``inval``. With ``result=miss`` it adds ``issued=1`` when it
+took an MSHR and ``issued=0`` otherwise. Every fill record adds ``pf``, 1 for a
+prefetch fill, and ``conv``, 1 when the fill's MSHR was taken by a prefetch and
+a demand cleared its mark. A fill with ``pf=1`` adds ``free`` (``F`` saturated at 4) and
+``keep`` (``D``), decimal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Written
+     - Fields
+   * - ``pft``
+     - for every trigger, in its evaluation cycle, or in the cycle after its
+       cycle 5 when it is lost
+     - ``line``, ``port``, ``entry`` (two hexadecimal digits), ``value``,
+       ``acc``, ``issue`` (``I``), ``roomth`` (``R``), ``degree``, ``cand``,
+       ``room``, ``held``, ``queue`` and ``shadow`` (one hexadecimal digit
+       each), or ``line``, ``port`` and ``lost=1``
+   * - ``pfcand``
+     - for every selected candidate, in its cycle in the candidate register
+     - ``line`` and ``action`` (``queue``, ``shadow``, ``full`` or
+       ``nofilter``)
+   * - ``pfdrop``
+     - for a head dropped at admission
+     - ``line`` and ``hold`` (``fill`` or ``maint``)
+   * - ``pfflush``
+     - in the first cycle with the enable clear, when it discards work
+     - ``dropped``, decimal
+   * - ``pfload``
+     - in the first cycle with the enable set
+     - ``value`` (``ISSUE_TH``), decimal
+   * - ``pfc``
+     - for every signature counter that one or more events train in a cycle,
+       also when it saturates
+     - ``entry``, ``value`` after the write and ``delta`` (signed decimal)
+
+Every record also has ``cycle`` and ``bank``. A ``pfc`` record of cycle ``C``
+applies from the evaluations of cycle ``C + 1``.
+
+Reference model
+---------------
+
+The model predicts every prefetch operation's result and ``issued`` field,
+every ``pf`` and ``conv`` field of a fill, the placement, victims and RRPVs of
+every prefetch fill, every prefetched bit and the six counters. It checks the
+rest against its own state as follows.
+
+1. Every read record that is a trigger by its own tag state, alloc mask and
+   ``PF_CTRL`` has exactly one ``pft`` record, in trigger order.
+2. ``cand`` and ``room`` equal the model's values at the trigger's record.
+   ``value`` equals its table, built from ``pfload`` and the earlier ``pfc``
+   records, and ``acc`` its own ``A``. ``issue``, ``roomth`` and ``degree``
+   follow from ``acc`` and ``PF_CTRL``, which tests change only while the
+   bank is idle.
+3. ``held`` is taken from the record. ``queue`` and ``shadow`` follow exactly
+   from the evaluation steps, and the ``pfcand`` records give those lines in
+   order in the following cycles, with actions that match.
+4. ``op=pf`` records name the lines of ``pfcand action=queue`` records in queue
+   order, less the heads named by ``pfdrop`` and the lines discarded by
+   ``pfflush``.
+5. ``free`` equals the model's ``F``, saturated at 4. ``keep`` equals its ``D``, except that a
+   line of S whose demand read failed and which has no fill record may or may
+   not be counted.
+
+The model does not recompute the filter, so it takes ``held``, the
+``pfcand`` actions and the counter values from the log and checks only that
+every ``pfc`` value is the saturated sum of the one before and ``delta``.

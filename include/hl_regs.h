@@ -31,17 +31,23 @@
 #define HL_REG_MNT_LIMIT_HI       0x09Cu
 #define HL_REG_PWR_CTRL           0x0A0u
 #define HL_REG_PWR_STATUS         0x0A4u
+#define HL_REG_PF_CTRL            0x0B0u
+#define HL_REG_PF_LIMIT           0x0B4u
 #define HL_REG_CNT(b, k)          (0x100u + 0x20u * (unsigned)(b) + 4u * (unsigned)(k))
+#define HL_REG_PF_CNT(b, k)       (0x180u + 0x20u * (unsigned)(b) + 4u * (unsigned)(k))
 
 #define HL_NUM_PORTS              4u
 #define HL_NUM_BANKS              4u
 #define HL_NUM_COUNTERS           7u
+#define HL_NUM_PF_COUNTERS        6u
 
 /* reset values */
 #define HL_ID_VALUE               0x484C4C43u
 #define HL_VERSION_VALUE          0x00010000u
 #define HL_CTRL_RESET             0x0000000Cu
 #define HL_PART_MASK_RESET        0x0000FFFFu
+#define HL_PF_CTRL_RESET          0x000243F0u
+#define HL_PF_LIMIT_RESET         0x00080008u
 
 /* VERSION */
 #define HL_VERSION_MAJOR_SHIFT    16u
@@ -165,5 +171,31 @@
 #define HL_CNT_FILL               4u
 #define HL_CNT_WRITEBACK          5u
 #define HL_CNT_HIT_MACROS         6u
+
+/* PF_CTRL */
+#define HL_PF_CTRL_EN                0x00000001u
+#define HL_PF_CTRL_PORT_MASK_SHIFT   4u
+#define HL_PF_CTRL_PORT_MASK_MASK    0x000000F0u
+#define HL_PF_CTRL_PORT(p)           (1u << (4u + (unsigned)(p)))
+#define HL_PF_CTRL_DEGREE_SHIFT      8u
+#define HL_PF_CTRL_DEGREE_MASK       0x00000300u
+#define HL_PF_CTRL_ISSUE_TH_SHIFT    12u
+#define HL_PF_CTRL_ISSUE_TH_MASK     0x00007000u
+#define HL_PF_CTRL_ROOM_TH_SHIFT     16u
+#define HL_PF_CTRL_ROOM_TH_MASK      0x00070000u
+
+/* PF_LIMIT */
+#define HL_PF_LIMIT_MSHR_MAX_SHIFT     0u
+#define HL_PF_LIMIT_MSHR_MAX_MASK      0x0000003Fu
+#define HL_PF_LIMIT_MSHR_RESERVE_SHIFT 16u
+#define HL_PF_LIMIT_MSHR_RESERVE_MASK  0x003F0000u
+
+/* PF_CNT[b][k] */
+#define HL_PF_CNT_ISSUED          0u
+#define HL_PF_CNT_USED            1u
+#define HL_PF_CNT_USED_LATE       2u
+#define HL_PF_CNT_UNUSED          3u
+#define HL_PF_CNT_DROPPED_FILL    4u
+#define HL_PF_CNT_DROPPED_EARLY   5u
 
 #endif
