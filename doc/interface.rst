@@ -1218,8 +1218,8 @@ Each bank can prefetch the other lines of a superblock in which a read misses.
 A prefetch is an extra 64 B read on the bank's master port, with an
 ``m_axi_arid`` of the same form as that of a miss, and its line is placed only
 where it displaces no line that replacement would keep. The prefetcher is
-disabled at reset. While ``PF_CTRL`` has held its reset value since reset, the
-block behaves in every cycle exactly as release 1.0 does, at every port and at
+disabled at reset. While ``PF_CTRL.EN`` has been clear since reset, the block
+behaves in every cycle exactly as release 1.0 does, at every port and at
 every register that release has, and ``PF_CNT`` reads 0.
 
 A read line request triggers a prefetch when it misses, takes a new MSHR, has a
@@ -1280,11 +1280,13 @@ bank and hold at most ``MSHR_MAX`` of them.
      - MSHRs of a bank that a prefetch never takes
 
 Other bits of both registers read 0. A write takes effect in the cycle after
-its APB access phase. Setting ``EN`` resets the prefetcher's confidence state,
-which loads every confidence counter with ``ISSUE_TH``, so thresholds should
-be written before or with ``EN``. ``PF_CTRL`` should otherwise be changed only
-while no request is in flight, because a trigger reads its fields in more
-than one cycle.
+its APB access phase. Setting ``EN`` resets the prefetcher's confidence state
+and loads every confidence counter with ``ISSUE_TH``, so the thresholds are
+written before ``EN`` or with it. ``EN`` and ``PORT_MASK`` are sampled when a
+trigger passes the tag pipeline and the other fields when the prefetcher
+evaluates it, so a trigger in flight during a write can see the old value of
+some fields and the new value of others. ``PF_LIMIT`` is sampled at each
+admission, and lowering ``MSHR_MAX`` cancels no prefetch.
 
 Outcomes
 ~~~~~~~~

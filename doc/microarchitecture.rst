@@ -191,7 +191,7 @@ the module ports.
    * - ``hl_tag``, ``hl_mshr``
      - ``hl_pf``
      - ``trig_*`` trigger record, ``op_ev_*`` and ``fill_ev_*`` filter
-       events, ``acc_*`` line events, all in cycle 5
+       events and ``acc_*`` line events in cycle 5, ``rel_ev_*`` releases
      - events, taken or dropped by ``hl_pf``
    * - ``hl_pf``
      - ``hl_bank``
@@ -2063,7 +2063,7 @@ may change at that edge. Reset opens every gate.
      - one per bank
      - a change of ``pf_en`` from its registered copy, or ``pf_en`` with
        ``busy``, ``trig_valid``, ``op_ev_valid``, ``fill_ev_valid``,
-       ``acc_used`` or a non-zero ``acc_unused``
+       ``rel_ev_valid``, ``acc_used`` or a non-zero ``acc_unused``
 
 A gated unit holds the same state across a stopped period as it would with a
 free clock. Every data register of these units loads only with the valid bit
@@ -2524,7 +2524,7 @@ Signature counters and evaluation
 
 ``hl_pf`` keeps 256 confidence counters of 3 bits in flops. The 16-bit
 signature ``G`` selects counter ``h = G[7:0] ^ G[15:8]``. The table is written
-by up to three training events in one cycle and is loaded whole when the
+by up to four training events in one cycle and is loaded whole when the
 enable is set, which a RAM behind ``hl_ram_1r1w`` does not allow, and at 768
 bits it is well below the size that the RAM wrapper keeps in flops anyway.
 
@@ -2589,7 +2589,8 @@ an entry that an event matched in the cycle before is not taken, so that its
 pending update cannot fall on the new entry. A valid shadow entry that is
 replaced leaves the filter unused and trains its counter down.
 
-Events reach the filter from cycle 5 of the tag pipeline and from admission.
+Events reach the filter from cycle 5 of the tag pipeline, from admission and
+from the fill buffer.
 Each is registered, compared with every entry in the next cycle (F1), and the
 one-hot match is registered. In the cycle after that (F2) the matched entry is
 invalidated and its counter trained. An F1 compare leaves out the entries that
@@ -2617,18 +2618,20 @@ cycle.
    * - queue head dropped at admission
      - admission, cycle 0
      - entry removed
+   * - marked line released after a failed memory read
+     - ``hl_mshr``, end of the fill-buffer wait
+     - counter down by one, entry removed
 
 A demand that joins or is served by a prefetch in flight therefore trains its
 signature up, and so does a demand that reaches the line of a shadow entry or
-of a prefetch still in the queue. A prefetch whose memory read fails is not
-reported, and its entry stays until it is replaced as a shadow entry would
-be, which trains its counter down. A prefetch operation that takes an MSHR
-leaves its entry in place. A placed prefetch is judged at its line from then
+of a prefetch still in the queue. A prefetch operation that takes an MSHR
+leaves its entry in place, and every way in which it can end removes the
+entry, so no prefetch entry outlives its prefetch. A placed prefetch is judged at its line from then
 on (Prefetched bit).
 
 Counters saturate at 0 and 7. The changes that fall on one counter in one
-cycle (from the op-way event, the fill-way event and a replaced shadow entry)
-are summed first and the sum is then saturated. When ``PF_CTRL.EN`` rises,
+cycle (from the op-way event, the fill-way event, a release and a replaced
+shadow entry) are summed first and the sum is then saturated. When ``PF_CTRL.EN`` rises,
 every counter is loaded with ``ISSUE_TH`` and ``A`` with 24, and the filter,
 the queue and both registers are empty. Reset loads every counter with 4, the
 reset value of ``ISSUE_TH``, loads ``A`` with 24 and empties the filter, the
@@ -2914,6 +2917,11 @@ Cycles are those of the tag pipeline.
      - 1, 1, 34
      - 5
      - prefetch fill of the fill way
+   * - ``rel_ev_valid``, ``rel_ev_line_addr``
+     - in
+     - 1, 34
+     - end of wait
+     - a marked line released after a failed memory read
    * - ``acc_used``, ``acc_unused``
      - in
      - 1, 3
@@ -2991,7 +2999,7 @@ pipeline run beside those it already has.
        queue push, shadow-replacement training
    * - F1
      - ``hl_pf``
-     - compare of up to three event lines with 32 entries, one-hot matches
+     - compare of up to four event lines with 32 entries, one-hot matches
        and their counter indices
    * - F2
      - ``hl_pf``
@@ -3073,7 +3081,9 @@ every prefetch fill, every prefetched bit and the six counters. It checks the
 rest against its own state as follows.
 
 1. Every read record that is a trigger by its own tag state, alloc mask and
-   ``PF_CTRL`` has exactly one ``pft`` record, in trigger order.
+   ``PF_CTRL`` has exactly one ``pft`` record of its line and port, in a later
+   cycle. The evaluated records are in trigger order, and a lost record
+   follows the evaluated record of its cycle.
 2. ``cand`` and ``room`` equal the model's values at the trigger's record.
    ``value`` equals its table, built from ``pfload`` and the earlier ``pfc``
    records, and ``acc`` its own ``A``. ``issue``, ``roomth`` and ``degree``
@@ -3082,9 +3092,9 @@ rest against its own state as follows.
 3. ``held`` is taken from the record. ``queue`` and ``shadow`` follow exactly
    from the evaluation steps, and the ``pfcand`` records give those lines in
    order in the following cycles, with actions that match.
-4. ``op=pf`` records name the lines of ``pfcand action=queue`` records in queue
-   order, less the heads named by ``pfdrop`` and the lines discarded by
-   ``pfflush``.
+4. ``op=pf`` records, taken at their admission cycle (the record's cycle
+   less 5), and ``pfdrop`` records name the lines of ``pfcand action=queue``
+   records in queue order, less the lines discarded by ``pfflush``.
 5. ``free`` equals the model's ``F``, saturated at 4. ``keep`` equals its ``D``, except that a
    line of S whose demand read failed and which has no fill record may or may
    not be counted.
