@@ -15,7 +15,8 @@ from M1. The order of promoted ports at a bank gave the rows from P1, and the
 order of compressed victims at the write-back decompressor the rows from W1,
 and the response bound for mixed AxQOS the rows from B1. The superblock
 prefetcher was reviewed in the same way before its specification was written
-and gave the rows from PF1.
+and gave the rows from PF1, and its specification was reviewed in the same way
+and gave the rows from PF6.
 Rows T1 to T5 come from tests that failed, and T6 from a proof that failed.
 Each finding that held is below, with the case that fails, its severity, the fix
 or the reason for none, and the test or run that covers it. Test names are make
@@ -958,9 +959,159 @@ targets (``make test-NAME``).
      - The trigger carries a room count, the free slots of the superblock's
        compressed ways in the mask less one for the demand line. Under the
        issue threshold at most that many candidates are queued. A prefetch
-       fill leaves the free slots of the superblock alone while they number
-       no more than the demand lines of the superblock in flight.
+       fill of class c leaves the free slots of class c in the ways of its
+       superblock alone while they number no more than the demand lines of
+       the superblock in flight (row PF8).
      - ``top_pf_room``. A 2x superblock lies in two 32 B ways of one line
        each. A miss at the room threshold queues one prefetch, which is placed
        while the demand fill still finds a free slot. With one free slot none
        is queued
+   * - PF6
+     - A placed prefetch that is used gives its signature no credit, because
+       its filter entry leaves at the placed fill. Signatures only fall. On a
+       record walk under one signature one fill without a zero-cost place
+       takes the counter below the issue threshold, every later candidate
+       becomes a shadow entry that the filter replaces before the walk
+       returns to it, and each replacement trains the counter down to 0,
+       although every placed prefetch was used.
+     - medium
+     - The first demand hit on a placed prefetched line trains the counter of
+       the demand's signature up by one. A shadow entry that is replaced
+       trains nothing, so the churn of the filter cannot take a signature
+       down.
+     - ``top_pf_record_walk``, in two passes with one set in eight filled
+       with lines at RRPV 6 or less, where the ``pfc`` records and
+       ``PF_CNT`` issued show that prefetching continues in the second pass
+   * - PF7
+     - Lines of the superblock already requested, in flight or still in
+       cycles 1 to 4, were candidates, and an F1 compare did not see the
+       entry inserted in its own cycle. A walk in 256 B bursts recorded four
+       shadow entries per superblock that no demand could match, and at the
+       issue threshold it queued prefetches that were all dropped at the MSHR
+       stage.
+     - medium
+     - In cycle 5 of the trigger the superblock is compared with the MSHRs,
+       the move stage, the fill buffer and the operation-way operations in
+       cycles 1 to 4, and the lines found are not candidates. F1 also
+       compares with the entry inserted in its cycle.
+     - ``top_pf_shadow``. Issued as four reads 8 cycles apart from a counter
+       of 0, the walk's counter must reach the room threshold within two
+       superblocks, after which prefetches are issued. Issued as 256 B bursts,
+       the walk must make no candidate
+   * - PF8
+     - The free slots kept for demand lines were summed over every class.
+       With S in a 32 B way with one free slot and a 16 B way with three, a
+       32 B prefetch took the only 32 B slot, and the 32 B demand fill then
+       evicted a line with a keep value above zero and aged the set.
+     - medium
+     - The free slots of class c are kept when those of class c in the ways
+       of S in the mask number no more than the demand lines of S in flight,
+       c being the class of the prefetched line. The fill record logs that
+       count as ``free``.
+     - ``top_pf_room``, with S in one 32 B way and one 16 B way and the
+       prefetched line returning before the demand line, where placement,
+       victims and RRPVs are checked against the model
+   * - PF9
+     - The drop count of a disable was left on a registered output of
+       ``hl_pf`` whose clock then stopped, so ``PF_CNT[b][5]`` grew in every
+       cycle until the next enable.
+     - medium
+     - The drop count and the log outputs of ``hl_pf`` are formed for the
+       cycle of the drops and registered by ``hl_bank`` on the free clock.
+       ``hl_pf_chk`` asserts that they are zero while the gate is closed.
+     - ``top_pf_disable``. The enable is cleared with a full queue and
+       prefetches in flight, and ``PF_CNT[b][5]`` must rise by exactly the
+       logged ``pfflush`` count and then hold
+   * - PF10
+     - At the proof size of 2 MSHRs the reset ``PF_LIMIT`` admits no
+       prefetch and ``EN`` is clear, so the proofs of resident-once and of
+       one MSHR per line, the properties that PF2 broke, would never reach a
+       prefetch.
+     - medium
+     - The wrappers of the ``tag`` and ``mshr`` jobs must drive the prefetch
+       kind, the mark and prefetch fills from free inputs, with covers of a
+       placed prefetch fill and of a cleared mark. The reset ``PF_LIMIT`` is
+       kept, and simulations at 8 MSHRs or fewer must write it.
+     - ``make formal`` (jobs ``tag``, ``tag_cover``, ``mshr``,
+       ``mshr_cover``) with the new covers reached
+   * - PF11
+     - A fill-buffer entry released without a fill was not logged, so the
+       model could not know whether a prefetch fill counted a failed demand
+       line of its superblock in ``D``, nor whether a prefetch found a line
+       whose miss had an empty mask still in flight.
+     - medium
+     - Every release without a fill writes an ``fbrel`` record in the last
+       cycle of the entry, which makes ``D`` and the lookup exact in the
+       model.
+     - ``top_pf_room`` with SLVERR on the demand read, swept over the memory
+       latency of the prefetch so that its fill falls on each side of the
+       release
+   * - PF12
+     - The model took the filter's ``held`` masks, the candidate actions and
+       the counter values from the hardware log, which are expected values
+       taken from the design, and it assumed that ``PF_CTRL`` changes only
+       while the bank is idle.
+     - medium
+     - The model keeps its own copy of each bank's prefetcher and predicts
+       every prefetcher record. It takes only the admission cycles from the
+       log, as for every operation. A ``pfreg`` record logs each value of
+       ``PF_CTRL`` and ``PF_LIMIT`` as it reaches a bank.
+     - The model on every ``top_pf_*`` test, and ``top_pf_random``, which
+       writes ``PF_CTRL`` under traffic and clears and sets ``EN``
+   * - PF13
+     - Lines removed by a range invalidate or a power-down sweep counted as
+       unused and drove the accuracy counter to 0, whatever the accuracy of
+       the prefetches, and it could rise again only through issued
+       prefetches.
+     - low
+     - Such lines are still counted in ``PF_CNT`` unused, but only the
+       unused events of evicting fills train the accuracy counter.
+     - ``top_pf_power``. Ways are powered down during a superblock walk,
+       and the model checks from the ``acc`` fields that the sweep's
+       removals leave the accuracy counter untrained
+   * - PF14
+     - The filter's choice of an entry allowed the entry that F2 invalidates
+       in the same cycle, which the next rule forbade, and the invalidation
+       and the insertion could write one entry at one edge.
+     - low
+     - A candidate takes only an entry that is invalid at the start of the
+       cycle and was not matched in F1 in the cycle before.
+     - ``top_pf_random`` against the model's copy of the filter, with a
+       cover of an insertion in the cycle of an F2 invalidation in
+       ``hl_pf_chk``
+   * - PF15
+     - Six ties were open: a trigger in the cycle in which ``EN`` rises, a
+       write of 1 to a set ``EN``, a mark cleared in the cycle of a failed
+       line's release, F2 invalidations seen by an evaluation, placed lines
+       lost with a faulty way, and a queued prefetch reaching the head after
+       a maintenance operation has passed.
+     - low
+     - The trigger is kept, only a change from 0 to 1 reloads, the release
+       takes the mark cleared in its cycle into account and makes a demand
+       line, an entry invalidated in the same cycle is not held, a lost line
+       is a fourth ending of a placed line, and the interface states the
+       head rule of the microarchitecture.
+     - ``top_pf_ties``, one directed case for each, checked against the
+       model, with a tag error injected into a way that holds a prefetched
+       line and a range clean that waits for a prefetch in flight while more
+       prefetches of its superblock are queued
+   * - PF16
+     - The block with ``EN`` never set differs from release 1.0 at the APB
+       port, where the new offsets no longer answer ``PSLVERR``.
+     - low
+     - The claim is limited to the slave and master ports and the registers
+       of release 1.0. ``VERSION`` is not changed, because a read of
+       ``PF_CTRL`` already tells software whether the prefetcher exists.
+     - ``top_regs``, reading every new offset after reset
+   * - PF17
+     - Eight prefetches could take every fill-buffer entry, so a demand line
+       could not move and its response came later, against the interface's
+       claim that prefetches delay line requests only through MSHRs.
+     - low
+     - Condition 4 of admission counts the marked MSHRs against the free
+       fill-buffer entries, and the interface states that a line request can
+       wait behind prefetches in MSHRs, the fill buffer, the compressor and
+       fill admission, with no bound.
+     - ``top_pf_fill_room``, with prefetches holding their half of the fill
+       buffer and a demand miss behind them, whose latency is reported
+       against the same run with ``EN`` clear

@@ -1219,8 +1219,11 @@ A prefetch is an extra 64 B read on the bank's master port, with an
 ``m_axi_arid`` of the same form as that of a miss, and its line is placed only
 where it displaces no line that replacement would keep. The prefetcher is
 disabled at reset. While ``PF_CTRL.EN`` has been clear since reset, the block
-behaves in every cycle exactly as release 1.0 does, at every port and at
-every register that release has, and ``PF_CNT`` reads 0.
+behaves in every cycle exactly as release 1.0 does at every slave and master
+port and at every register that release has, and ``PF_CNT`` reads 0. The
+offsets of ``PF_CTRL``, ``PF_LIMIT`` and ``PF_CNT`` are the only difference at
+the APB port. Release 1.0 answers them with ``PSLVERR``, which tells software
+whether the prefetcher is present, and ``VERSION`` is not changed.
 
 A read line request triggers a prefetch when it misses, takes a new MSHR, has a
 non-empty effective allocation mask and comes from a port whose bit of
@@ -1228,11 +1231,14 @@ non-empty effective allocation mask and comes from a port whose bit of
 that are neither valid nor zero in the cache, at most ``DEGREE`` of them and
 nearest the missed line first, as far as a per-signature confidence counter
 compared with ``ISSUE_TH`` and ``ROOM_TH`` allows. The exact rules are given in
-the microarchitecture specification (Superblock prefetcher). The prefetched
-lines take no slave response and no place that a line request needs apart from
-MSHRs, and a prefetch is admitted to a bank only in a cycle in which no line
-request can be. Prefetches never use the last ``MSHR_RESERVE`` free MSHRs of a
-bank and hold at most ``MSHR_MAX`` of them.
+the microarchitecture specification (Superblock prefetcher). A prefetch is
+admitted to a bank only in a cycle in which no line request can be, never
+uses the last ``MSHR_RESERVE`` free MSHRs of a bank, and the bank holds at
+most ``MSHR_MAX`` prefetches in MSHRs and never more than half of its
+fill-buffer entries for them. A prefetch sends no slave response. Its line
+does take an MSHR and a fill-buffer entry, passes the compressor, and is
+admitted as a fill ahead of line requests, so a line request can wait longer
+behind prefetches than without them, for which no bound is stated.
 
 .. list-table:: ``PF_CTRL`` fields
    :header-rows: 1
@@ -1280,9 +1286,10 @@ bank and hold at most ``MSHR_MAX`` of them.
      - MSHRs of a bank that a prefetch never takes
 
 Other bits of both registers read 0. A write takes effect in the cycle after
-its APB access phase. Setting ``EN`` resets the prefetcher's confidence state
-and loads every confidence counter with ``ISSUE_TH``, so the thresholds are
-written before ``EN`` or with it. ``EN`` and ``PORT_MASK`` are sampled when a
+its APB access phase. A change of ``EN`` from 0 to 1 resets the prefetcher's
+confidence state and loads every confidence counter with ``ISSUE_TH``, so the
+thresholds are written before ``EN`` or with it. A write of 1 to a set ``EN``
+changes nothing. ``EN`` and ``PORT_MASK`` are sampled when a
 trigger passes the tag pipeline and the other fields when the prefetcher
 evaluates it, so a trigger in flight during a write can see the old value of
 some fields and the new value of others. ``PF_LIMIT`` is sampled at each
@@ -1297,10 +1304,10 @@ the line is neither in the cache nor held by an MSHR or the fill buffer, and
 only after every earlier write-back of that line has its B response. From then
 until its line has passed the tag pipeline as a fill, every request to the
 line joins it or is held, as a miss to a line with an MSHR does (Misses to one
-line). The response order, the ordering rules and the latency of line requests
-are those of the block without the prefetcher. Prefetches take no part in the
-bounds of Latency and bandwidth, and they can make a line request wait longer
-for an MSHR, for which no bound is stated.
+line). The response order and the ordering rules of line requests are those
+of the block without the prefetcher. Prefetches take no part in the bounds of
+Latency and bandwidth, and the waits they add to line requests are given
+above.
 
 .. list-table::
    :header-rows: 1
@@ -1325,9 +1332,11 @@ for an MSHR, for which no bound is stated.
    * - a range maintenance operation on X's superblock, or a set and way
        operation on X's set
      - the operation waits for the prefetch's MSHR and fill as for a miss. A
-       prefetch of that superblock or set that is queued while the operation
-       waits is dropped. A placed prefetched line is cleaned or dropped like
-       any clean line, and a dropped one counts as unused
+       queued prefetch of that superblock or set is dropped when it reaches
+       the head of its queue while the operation waits, and is performed
+       when it reaches the head after the operation has passed. A placed
+       prefetched line is cleaned or dropped like any clean line, and a
+       dropped one counts as unused
    * - a way power-down
      - the ways leave the masks first, so no prefetch fill is placed in them.
        Prefetched lines removed by the sweep count as unused
@@ -1401,4 +1410,5 @@ bits, wrap, can be written and count whether or not ``EN`` is set.
 
 Every prefetch chosen for the queue ends as issued or dropped before memory.
 Every issued prefetch ends as used late, dropped at the fill or placed, and
-every placed line as used, unused or still in the cache.
+every placed line as used, unused, lost with a way that has an uncorrectable
+tag error, or still in the cache.

@@ -191,7 +191,8 @@ the module ports.
    * - ``hl_tag``, ``hl_mshr``
      - ``hl_pf``
      - ``trig_*`` trigger record, ``op_ev_*`` and ``fill_ev_*`` filter
-       events and ``acc_*`` line events in cycle 5, ``rel_ev_*`` releases
+       events, ``used_*``, ``late_valid`` and ``unused_count`` line events in
+       cycle 5, ``rel_ev_*`` releases
      - events, taken or dropped by ``hl_pf``
    * - ``hl_pf``
      - ``hl_bank``
@@ -2063,7 +2064,8 @@ may change at that edge. Reset opens every gate.
      - one per bank
      - a change of ``pf_en`` from its registered copy, or ``pf_en`` with
        ``busy``, ``trig_valid``, ``op_ev_valid``, ``fill_ev_valid``,
-       ``rel_ev_valid``, ``acc_used`` or a non-zero ``acc_unused``
+       ``rel_ev_valid``, ``used_valid``, ``late_valid`` or a non-zero
+       ``unused_count``
 
 A gated unit holds the same state across a stopped period as it would with a
 free clock. Every data register of these units loads only with the valid bit
@@ -2507,17 +2509,23 @@ record is driven from cycle-5 registers and the MSHR stage result, and
    * - ``trig_cand``
      - 4
      - bit ``i`` set when line ``i`` of S is neither valid nor zero in any
-       readable way holding S, and ``i`` is not ``d``
+       readable way holding S, is not in flight and is not named by a younger
+       operation (below), and ``i`` is not ``d``
    * - ``trig_room``
      - 2
      - ``min(max(F - 1, 0), 3)``, where ``F`` is the number of free slots in
        the ways of the mask that hold S with class 32 B or 16 B
 
-A line in flight in an MSHR or the fill buffer is not resident, so it can be a
-candidate. Its prefetch is dropped at the MSHR stage. ``F`` can reach 9,
-because a free way of a lower number wins over a free slot and so S can hold
-three 16 B ways of one line each, but no trigger has more than three
-candidates.
+A line of S is in flight when an MSHR, the move stage or a fill-buffer entry
+holds it in cycle 5 of the trigger, and it is named by a younger operation when
+a read, write or prefetch operation of the operation way in cycles 1 to 4 is
+to it. In cycle 5 ``hl_mshr`` compares S with every MSHR, the move stage and
+every fill-buffer entry, and ``hl_tag`` compares it with the operations in
+cycles 1 to 4. The matching line indices are removed from the mask formed in
+cycle 4 before the record is registered, so lines that a walk has already
+requested are not candidates. ``F`` can reach 9, because a free way of a lower
+number wins over a free slot and so S can hold three 16 B ways of one line
+each, but no trigger has more than three candidates.
 
 Signature counters and evaluation
 ---------------------------------
@@ -2541,7 +2549,8 @@ A trigger is evaluated in the cycle after it is registered, or later while the
 candidate register still holds candidates of an earlier trigger. In the
 evaluation cycle the counter ``v`` of ``h`` is read, and the superblock of the
 trigger is compared with every filter entry, which gives the mask of
-candidates that the filter already holds. The evaluation then follows these
+candidates that the filter already holds. An entry that F2 invalidates in the
+same cycle is not counted as held. The evaluation then follows these
 steps:
 
 1. The candidates of ``trig_cand`` are put in order of their distance
@@ -2561,7 +2570,10 @@ The selected candidates go into the candidate register in that order, each
 with its action, and the trigger register is free at the end of the cycle. A
 trigger that arrives while the trigger register is full and not evaluated in
 that cycle is lost, and its demand proceeds as any miss. A trigger with no
-selected candidate leaves the candidate register empty.
+selected candidate leaves the candidate register empty. A trigger that passes
+cycle 5 in the first cycle with ``PF_CTRL.EN`` set is kept, because the
+registers are emptied at the end of that cycle before the trigger is
+registered.
 
 The candidate register processes one candidate per cycle, starting in the
 cycle after the evaluation. A candidate to be queued is pushed into the queue
@@ -2581,21 +2593,25 @@ The filter holds 32 entries in flops. An entry holds a valid bit, its kind
 trigger. A prefetch entry stands for a queued or issued prefetch whose outcome
 is not known, and a shadow entry for a candidate that the thresholds held back.
 
-A candidate takes the lowest entry that is invalid at the start of the cycle
-or is invalidated at the end of it. When there is none, it takes the first
-shadow entry at or after the replacement pointer, counting cyclically, and the
-pointer moves to the entry after it. Prefetch entries are never replaced, and
-an entry that an event matched in the cycle before is not taken, so that its
-pending update cannot fall on the new entry. A valid shadow entry that is
-replaced leaves the filter unused and trains its counter down.
+A candidate takes the lowest entry that is invalid at the start of the cycle.
+When there is none, it takes the first shadow entry at or after the
+replacement pointer, counting cyclically, and the pointer moves to the entry
+after it. Prefetch entries are never replaced, and an entry that an event
+matched in F1 in the cycle before is not taken, so that its F2 update cannot
+fall on the new entry. A shadow entry that is replaced trains nothing, so the
+churn of the filter cannot take a signature down. A signature whose counter
+has fallen earns its way back through shadow entries that a demand reaches.
 
 Events reach the filter from cycle 5 of the tag pipeline, from admission and
 from the fill buffer.
 Each is registered, compared with every entry in the next cycle (F1), and the
 one-hot match is registered. In the cycle after that (F2) the matched entry is
 invalidated and its counter trained. An F1 compare leaves out the entries that
-F2 invalidates in the same cycle, and does not see the entry inserted in that
-cycle.
+F2 invalidates in the same cycle, and also compares with the entry that the
+candidate register inserts in that cycle, whose match then names the new
+entry. A demand that passes cycle 5 after the evaluation of its line's
+candidate therefore still finds the entry, unless the evaluation of that
+candidate waited behind an earlier trigger.
 
 .. list-table::
    :header-rows: 1
@@ -2621,21 +2637,27 @@ cycle.
    * - marked line released after a failed memory read
      - ``hl_mshr``, end of the fill-buffer wait
      - counter down by one, entry removed
+   * - used event, with the signature of the demand
+     - operation way, cycle 5
+     - no entry, counter ``h`` of the demand's signature up by one
 
 A demand that joins or is served by a prefetch in flight therefore trains its
 signature up, and so does a demand that reaches the line of a shadow entry or
-of a prefetch still in the queue. A prefetch operation that takes an MSHR
-leaves its entry in place, and every way in which it can end removes the
-entry, so no prefetch entry outlives its prefetch. A placed prefetch is judged at its line from then
-on (Prefetched bit).
+of a prefetch still in the queue. A placed prefetch has left the filter, so the
+first demand hit on its line (a used event, Prefetched bit) trains the
+counter of the demand's own signature up, which is the signature that the
+accesses of one walk share. A prefetch operation that takes an MSHR leaves
+its entry in place, and every way in which it can end removes the entry, so
+no prefetch entry outlives its prefetch. A placed prefetch is judged at its
+line from then on (Prefetched bit).
 
-Counters saturate at 0 and 7. The changes that fall on one counter in one
-cycle (from the op-way event, the fill-way event, a release and a replaced
-shadow entry) are summed first and the sum is then saturated. When ``PF_CTRL.EN`` rises,
-every counter is loaded with ``ISSUE_TH`` and ``A`` with 24, and the filter,
-the queue and both registers are empty. Reset loads every counter with 4, the
-reset value of ``ISSUE_TH``, loads ``A`` with 24 and empties the filter, the
-queue and the registers.
+Counters saturate at 0 and 7. The changes that fall on one counter in one cycle
+(from the op-way filter event, a used event, the fill-way event and a release)
+are summed first and the sum is then saturated. When ``PF_CTRL.EN`` changes
+from 0 to 1, every counter is loaded with ``ISSUE_TH`` and ``A`` with 24, and
+the filter, the queue and both registers are empty. Reset loads every counter
+with 4, the reset value of ``ISSUE_TH``, loads ``A`` with 24 and empties the
+filter, the queue and the registers.
 
 Prefetch queue and admission
 ----------------------------
@@ -2656,8 +2678,12 @@ the following hold:
    against, is above ``PF_LIMIT.MSHR_RESERVE``.
 3. The MSHRs that carry the prefetch mark, together with the prefetch
    operations in cycles 1 to 5, number fewer than ``PF_LIMIT.MSHR_MAX``.
-4. At least ``FILL_ENTRIES / 2`` fill-buffer entries are free at the start of
-   the cycle.
+4. The free fill-buffer entries at the start of the cycle, less the MSHRs
+   that carry the prefetch mark and the prefetch operations in cycles 1 to
+   5, number at least ``FILL_ENTRIES / 2``. Every marked MSHR will take an
+   entry at its move, so prefetches never hold more than half of the fill
+   buffer. At the default sizes this allows at most four marked MSHRs,
+   below the default ``MSHR_MAX``.
 5. The tag scrub places hold room for one more operation, and the half of the
    head's set is not under the tag write-queue hold.
 
@@ -2672,7 +2698,8 @@ A prefetch operation reserves one MSHR and one place in the tag scrub queue,
 and nothing else. It takes no read target, response place, error record, data
 operation or sample place. It counts against the MSHR reservations of port
 requests in cycles 1 to 5 exactly as a read does, ``plain_hit4`` included, and
-for the tag scrub places as every admitted operation does. It is an operation
+for the tag scrub places as every admitted operation does. The tag write-queue
+hold counts it as a read, because it writes no tag entry. It is an operation
 on its set for the rule that no fill follows one in the next cycle, and the
 maintenance compare (``block_reg``) counts it with the port requests in cycles
 1 to 5.
@@ -2711,21 +2738,25 @@ Prefetch mark
 -------------
 
 The mark is a bit of the MSHR, carried into the fill-buffer entry at the move
-and into the offer register. It is cleared, and the line becomes a demand
-line, by the first demand read or write that reaches the line at the MSHR
-stage: a read that adds a target to the MSHR or is answered from the move
-stage or the fill-buffer entry, and a write that merges into any of them. The
-same clearing write gives the MSHR or entry the port, the signature and the
-empty-mask flag of the demand, as if the demand had been the primary miss, so
-the demand line is placed with the demand's mask and insertion RRPV, and its
-fill record carries the demand's port and ``index=0x00``. Every request admitted before the move passes the MSHR stage
-within the fill-buffer wait, and later requests are held at admission, so the
-mark of an entry is final when the entry is offered.
+and into the offer register. It is cleared, and the line becomes a demand line,
+by the first demand read or write that reaches the line at the MSHR stage: a
+read that adds a target to the MSHR or is answered from the move stage or the
+fill-buffer entry, and a write that merges into any of them. The same clearing
+write gives the MSHR or entry the port, the signature and the empty-mask flag
+of the demand, as if the demand had been the primary miss, so the demand line
+is placed with the demand's mask and insertion RRPV, and its fill record
+carries the demand's port and ``index=0x00``. Every request admitted before the
+move passes the MSHR stage within the fill-buffer wait, and later requests are
+held at admission, so the mark of an entry is final when the entry is offered.
 
 A demand line follows every ordinary rule from then on, including the rules
 for a failed memory read (read targets answered SLVERR, a merged write placed
 dirty and poisoned). A marked line whose memory read fails is a clean line that
-is not placed, and it is released once its fill-buffer wait is over.
+is not placed, and it is released once its fill-buffer wait is over. The
+release decision takes a mark cleared in its own cycle into account, as it
+takes a write merged in that cycle. Such a line is released as a demand line,
+so it counts as used late and not as dropped at the fill, and it sends no
+release event, because the demand event removes its filter entry.
 
 Prefetch fill
 -------------
@@ -2737,42 +2768,45 @@ allocation mask is the effective mask of the port of its MSHR, read in cycle
 3.
 
 The candidates, their costs and their order are those of Placement and
-replacement. A prefetch fill is placed at the first candidate whose cost is 0,
-in order of way and then of the candidate list. When such a candidate is a
-free slot of a way that holds S with class 32 B or 16 B and the free slots are
-kept for demand lines (below), it is left out. A prefetch fill with no such
-candidate, with an empty mask or with an uncorrectable tag error in its set is
-not placed, and its fill-buffer entry is freed at its tag write. A zero-cost
-candidate evicts only lines at RRPV 7. The highest RRPV of the set is then 7,
-so a prefetch fill never ages the set.
+replacement. A prefetch fill of class c is placed at the first candidate whose
+cost is 0, in order of way and then of the candidate list. When such a
+candidate is a free slot of a way that holds S in class c (32 B or 16 B) and
+the free slots of class c are kept for demand lines (below), it is left out. A
+prefetch fill with no such candidate, with an empty mask or with an
+uncorrectable tag error in its set is not placed, and its fill-buffer entry is
+freed at its tag write. A zero-cost candidate evicts only lines at RRPV 7. The
+highest RRPV of the set is then 7, so a prefetch fill never ages the set.
 
-The free slots are kept when ``F <= D``. ``F`` counts the free slots of the
-ways in the fill's mask that hold S with class 32 B or 16 B. ``D`` is the
+The free slots of class c are kept when ``F_c <= D``. ``F_c`` counts the free
+slots of the ways in the fill's mask that hold S in class c, so a prefetch
+never takes the last slot of its class that a demand line of the same class
+could use. ``D`` is the
 number of demand lines of S in flight, which are the lines of S whose primary
 miss, extraction or mark-clearing demand passed cycle 5 before the prefetch
 fill and whose fill did not, leaving out lines whose demand had an empty mask.
 In the log these are the lines of S with a read or write record that precedes
 the fill, has a non-empty ``alloc`` and has ``result=miss`` with ``join=0``,
 ``extract=1``, or ``join=1`` on a line whose MSHR a prefetch took, with no
-fill record of the line between the two. A demand line whose memory read failed
-and whose entry is released without a fill counts until the release, which the
-log does not show.
+fill record and no ``fbrel`` record of the line between the two. A fill with
+its record in cycle ``C`` counts a line whose ``fbrel`` record is in cycle
+``C - 2`` or later, because the entry is valid in the cycle of its record and
+the compare is made in cycle 3 of the fill.
 
 ``D`` is exact at cycle 3 of the fill. A fill is never admitted in the cycle
 after an operation of its set, so every older operation of the set has reached
 cycle 5 by then, and none passes cycle 5 between cycle 3 and cycle 5 of the
-fill. In cycle 3, ``hl_mshr`` compares the fill's superblock
-with every MSHR and fill-buffer entry that has no mark and no empty-mask flag
-and is not freed by a tag write in that cycle, and with a read or write in
-cycle 5 of the operation way that has a non-empty mask and takes a new MSHR,
-extracts or clears a mark.
-The OR of the matching line indices is registered as a 4-bit mask. One
-compare serves both ways, since at most one fill is in cycle 3. In cycle 3
-``hl_repl`` keeps for each way, beside its cheapest candidate, the earliest
-zero-cost candidate and the earliest zero-cost candidate that is not such a
-free slot. In cycle 4 ``F`` is summed over the mask, saturating at 4, and compared
-with the count of the registered mask, the lowest way with a candidate of each kind is
-found, and the comparison selects one of the two.
+fill. In cycle 3, ``hl_mshr`` compares the fill's superblock with every MSHR
+and fill-buffer entry that has no mark and no empty-mask flag and is not freed
+by a tag write in that cycle, and with a read or write in cycle 5 of the
+operation way that has a non-empty mask and takes a new MSHR, extracts or
+clears a mark. The OR of the matching line indices is registered as a 4-bit
+mask. One compare serves both ways, since at most one fill is in cycle 3. In
+cycle 3 ``hl_repl`` keeps for each way, beside its cheapest candidate, the
+earliest zero-cost candidate and the earliest zero-cost candidate that is not
+such a free slot. In cycle 4 ``F_c`` is summed over the mask for the fill's
+class, saturating at 4, and compared with the count of the registered mask, the
+lowest way with a candidate of each kind is found, and the comparison selects
+one of the two.
 
 A placed prefetch line gets RRPV 6, in place of the predictor's insertion
 value, and its prefetched bit set. The fill takes no predictor lookup. It is
@@ -2797,10 +2831,12 @@ A placed prefetch fill sets the bit of its line, and every other placed fill
 clears it. A read hit or a write hit, performed in place or extracting, on a
 resident line with the bit set is a used event, and a hit that writes the row
 clears the bit. A resident line with the bit set that an evicting fill or a
-maintenance operation removes from the tags is an unused event. A line lost
-with a faulty way is not counted. The bit of a line that is not resident is
-never read, so a removal does not write it, and a maintenance operation still
-writes no RRPV row.
+maintenance operation removes from the tags is an unused event. Only the unused
+events of fills train the accuracy counter, and those of maintenance
+operations, power-down sweeps included, are only counted, because they say
+nothing about the prefetches. A line lost with a faulty way is neither. The bit
+of a line that is not resident is never read, so a removal does not write it,
+and a maintenance operation still writes no RRPV row.
 
 Used and unused events come from the decision of cycle 4 and are registered
 into cycle 5, and a used-late event (a demand that clears a mark) comes from
@@ -2813,14 +2849,14 @@ Accuracy counter
 ----------------
 
 The accuracy counter ``A`` (0 to 31) of the bank is trained at the line. The
-used and used-late events and the unused events of cycle 5 in one clock cycle
-are registered into ``hl_pf``, which in the next cycle sets
+used and used-late events and the unused events of fills in cycle 5 of one
+clock cycle are registered into ``hl_pf``, which in the next cycle sets
 ``A = min(max(A + used + late - unused, 0), 31)``. An evaluation in clock cycle
 ``X`` therefore sees the events of the operations that were in cycle 5 in
 cycle ``X - 2`` or earlier. Drops at the fill and before memory do not train
-``A``. The signature counters learn from the filter which signatures predict
-well, and ``A`` raises the thresholds of every signature while the placed
-prefetches of the bank are mostly evicted unread.
+``A``. The signature counters learn from the filter and from used events
+which signatures predict well, and ``A`` raises the thresholds of every
+signature while the placed prefetches of the bank are mostly evicted unread.
 
 Enable and limits
 -----------------
@@ -2831,7 +2867,9 @@ thresholds at evaluation, and ``PF_LIMIT`` at admission. Lowering
 ``MSHR_MAX`` below the number of marked MSHRs cancels nothing and only stops
 admission.
 
-In the first cycle with ``PF_CTRL.EN`` clear, no head is offered and no
+Only a change of ``EN`` from 0 to 1 reloads the counters, and a write of 1 to
+a set ``EN`` changes nothing. In the first cycle with ``PF_CTRL.EN`` clear, no
+head is offered and no
 candidate is processed, and at the end of that cycle the trigger register,
 the candidate register, the queue, the event registers and the filter are
 emptied. The queued lines and the
@@ -2922,11 +2960,16 @@ Cycles are those of the tag pipeline.
      - 1, 34
      - end of wait
      - a marked line released after a failed memory read
-   * - ``acc_used``, ``acc_unused``
+   * - ``used_valid``, ``used_sig``
+     - in
+     - 1, 16
+     - 5
+     - a used event and the signature of its demand
+   * - ``late_valid``, ``unused_count``
      - in
      - 1, 3
      - 5
-     - a used or used-late event, and the number of unused events
+     - a used-late event, and the unused events of an evicting fill
    * - ``pf_valid``, ``pf_line_addr``, ``pf_port``
      - out
      - 1, 34, 2
@@ -2950,8 +2993,8 @@ Cycles are those of the tag pipeline.
    * - ``ev_pf_dropped``
      - out
      - 4
-     - registered
-     - lines dropped before memory inside ``hl_pf`` in the cycle before
+     - the cycle of the drops
+     - lines dropped before memory inside ``hl_pf``
    * - ``busy``
      - out
      - 1
@@ -2966,6 +3009,12 @@ Cycles are those of the tag pipeline.
 
 The MSHR count of condition 3 and the demand-line compare are in
 ``hl_mshr``, and the admission conditions in ``hl_bank_adm``.
+``ev_pf_dropped`` and the ``log_*`` outputs are formed from the registers of
+``hl_pf`` and its inputs for the cycle in which the events are decided, and
+``hl_bank`` registers the counts on the free clock. They are zero in every
+cycle in which the gate of ``hl_pf`` is closed, because every drop is decided
+in a cycle in which ``busy`` or a change of ``pf_en`` holds the gate open, and
+the bound checker of ``hl_pf`` (``hl_pf_chk``) asserts it.
 
 Pipeline timing
 ---------------
@@ -2987,7 +3036,8 @@ pipeline run beside those it already has.
      - candidate mask, ``F`` over the mask read in cycle 4, ``trig_room``
    * - trigger 5
      - ``hl_tag``, ``hl_mshr``
-     - MSHR stage, trigger record into the trigger register of ``hl_pf``,
+     - MSHR stage, superblock compare with the MSHRs, the fill buffer and
+       cycles 1 to 4, trigger record into the trigger register of ``hl_pf``,
        events into the event registers
    * - evaluation
      - ``hl_pf``
@@ -2996,11 +3046,12 @@ pipeline run beside those it already has.
    * - candidate
      - ``hl_pf``
      - filter victim choice (32-entry priority with rotation), insertion,
-       queue push, shadow-replacement training
+       queue push
    * - F1
      - ``hl_pf``
-     - compare of up to four event lines with 32 entries, one-hot matches
-       and their counter indices
+     - compare of up to four event lines with 32 entries and the inserted
+       entry, one-hot matches and their counter indices, the hash of a used
+       event
    * - F2
      - ``hl_pf``
      - entries invalidated, counters updated by summed, saturated changes
@@ -3012,7 +3063,7 @@ pipeline run beside those it already has.
      - demand-line mask, the two zero-cost candidates of each way
    * - fill 4
      - ``hl_tag``
-     - ``F`` and its compare with ``D``, the two lowest-way choices and the
+     - ``F_c`` and its compare with ``D``, the two lowest-way choices and the
        select
 
 The evaluation is the longest step, a 256-to-1 read followed by a 3-bit
@@ -3024,10 +3075,10 @@ earliest.
 Operation log
 -------------
 
-The prefetcher adds one operation kind and six records to the bank's
+The prefetcher adds one operation kind and eight records to the bank's
 operation log. Prefetch records of a bank and cycle follow its ``op`` and
-``duel`` records, in the order ``pfload``, ``pfflush``, ``pft``, ``pfcand``,
-``pfdrop``, ``pfc``.
+``duel`` records, in the order ``pfreg``, ``pfload``, ``pfflush``, ``fbrel``,
+``pft``, ``pfcand``, ``pfdrop``, ``pfc``.
 
 A prefetch operation writes an ``op`` record with ``op=pf``, its line, the port
 of its trigger, ``index=0x00``, ``result`` (``hit``, ``miss`` or
@@ -3035,8 +3086,8 @@ of its trigger, ``index=0x00``, ``result`` (``hit``, ``miss`` or
 ``tag_error``, ``inval``. With ``result=miss`` it adds ``issued=1`` when it
 took an MSHR and ``issued=0`` otherwise. Every fill record adds ``pf``, 1 for a
 prefetch fill, and ``conv``, 1 when the fill's MSHR was taken by a prefetch and
-a demand cleared its mark. A fill with ``pf=1`` adds ``free`` (``F`` saturated at 4) and
-``keep`` (``D``), decimal.
+a demand cleared its mark. A fill with ``pf=1`` adds ``free`` (``F_c``
+saturated at 4) and ``keep`` (``D``), decimal.
 
 .. list-table::
    :header-rows: 1
@@ -3044,6 +3095,21 @@ a demand cleared its mark. A fill with ``pf=1`` adds ``free`` (``F`` saturated a
    * - Kind
      - Written
      - Fields
+   * - ``pfreg``
+     - in the first cycle in which a new value of ``PF_CTRL`` or
+       ``PF_LIMIT`` reaches the bank, and at the end of reset
+     - ``ctrl`` and ``limit``, eight hexadecimal digits each
+   * - ``pfload``
+     - in the first cycle with the enable set
+     - ``value`` (``ISSUE_TH``), decimal
+   * - ``pfflush``
+     - in the first cycle with the enable clear, when it discards work
+     - ``dropped``, decimal
+   * - ``fbrel``
+     - in the last cycle of a fill-buffer entry that leaves without a fill
+       (a line whose miss had an empty mask, or whose memory read failed),
+       marked or not
+     - ``line`` and ``pf`` (1 when the line still carries the mark)
    * - ``pft``
      - for every trigger, in its evaluation cycle, or in the cycle after its
        cycle 5 when it is lost
@@ -3053,52 +3119,52 @@ a demand cleared its mark. A fill with ``pf=1`` adds ``free`` (``F`` saturated a
        each), or ``line``, ``port`` and ``lost=1``
    * - ``pfcand``
      - for every selected candidate, in its cycle in the candidate register
-     - ``line`` and ``action`` (``queue``, ``shadow``, ``full`` or
-       ``nofilter``)
+     - ``line``, ``action`` (``queue``, ``shadow``, ``full`` or
+       ``nofilter``) and ``slot``, the filter entry taken (decimal, or ``-``
+       when none)
    * - ``pfdrop``
      - for a head dropped at admission
      - ``line`` and ``hold`` (``fill`` or ``maint``)
-   * - ``pfflush``
-     - in the first cycle with the enable clear, when it discards work
-     - ``dropped``, decimal
-   * - ``pfload``
-     - in the first cycle with the enable set
-     - ``value`` (``ISSUE_TH``), decimal
    * - ``pfc``
      - for every signature counter that one or more events train in a cycle,
        also when it saturates
      - ``entry``, ``value`` after the write and ``delta`` (signed decimal)
 
 Every record also has ``cycle`` and ``bank``. A ``pfc`` record of cycle ``C``
-applies from the evaluations of cycle ``C + 1``.
+applies from the evaluations of cycle ``C + 1``, and a lost ``pft`` record
+follows the evaluated ``pft`` record of its cycle.
 
 Reference model
 ---------------
 
-The model predicts every prefetch operation's result and ``issued`` field,
-every ``pf`` and ``conv`` field of a fill, the placement, victims and RRPVs of
-every prefetch fill, every prefetched bit and the six counters. It checks the
-rest against its own state as follows.
+The model keeps its own copy of the prefetcher of each bank: the trigger and
+candidate registers, the 256 counters, ``A``, the 32 filter entries with the
+replacement pointer, the queue, the F1 and F2 stages and the marked lines. It
+applies ``pfreg`` records from their cycle and steps the copy cycle by cycle
+by the rules of this section, with the events taken at the cycles of the
+``op`` and ``fbrel`` records that cause them. From the log it takes only what
+depends on admission timing, as it does for every operation: the cycle of
+each prefetch operation (its ``op`` record's cycle less 5) and of each
+``pfdrop`` record, which pops the head of its queue. It predicts and checks
+every other prefetcher record and field, which are the following:
 
-1. Every read record that is a trigger by its own tag state, alloc mask and
-   ``PF_CTRL`` has exactly one ``pft`` record of its line and port, in a later
-   cycle. The evaluated records are in trigger order, and a lost record
-   follows the evaluated record of its cycle.
-2. ``cand`` and ``room`` equal the model's values at the trigger's record.
-   ``value`` equals its table, built from ``pfload`` and the earlier ``pfc``
-   records, and ``acc`` its own ``A``. ``issue``, ``roomth`` and ``degree``
-   follow from ``acc`` and ``PF_CTRL``, which tests change only while the
-   bank is idle.
-3. ``held`` is taken from the record. ``queue`` and ``shadow`` follow exactly
-   from the evaluation steps, and the ``pfcand`` records give those lines in
-   order in the following cycles, with actions that match.
-4. ``op=pf`` records, taken at their admission cycle (the record's cycle
-   less 5), and ``pfdrop`` records name the lines of ``pfcand action=queue``
-   records in queue order, less the lines discarded by ``pfflush``.
-5. ``free`` equals the model's ``F``, saturated at 4. ``keep`` equals its ``D``, except that a
-   line of S whose demand read failed and which has no fill record may or may
-   not be counted.
+1. which read records are triggers, which triggers are lost, the cycle of
+   every evaluation and every field of every ``pft`` record, ``held``
+   included,
+2. every ``pfcand`` record with its action and filter entry, and the
+   ``pfload``, ``pfflush`` and ``pfc`` records,
+3. that each prefetch operation and each ``pfdrop`` names the head of the
+   queue in its admission cycle, and each prefetch operation's ``result`` and
+   ``issued``,
+4. the ``pf``, ``conv``, ``free`` and ``keep`` fields of every fill, and the
+   placement, victims and RRPVs of every prefetch fill,
+5. every prefetched bit, ``A``, and the six ``PF_CNT`` counters of every bank.
 
-The model does not recompute the filter, so it takes ``held``, the
-``pfcand`` actions and the counter values from the log and checks only that
-every ``pfc`` value is the saturated sum of the one before and ``delta``.
+The formal jobs ``tag`` and ``mshr`` must drive the prefetch operation kind,
+the prefetch mark and prefetch fills from free inputs of their wrappers, as
+they drive the other kinds, so that properties 1 and 4 (each line resident at
+most once, no two MSHRs own one line) are proved for prefetches without the
+register path. Each job must also cover a placed prefetch fill and a demand
+that clears a mark, so that the proof is seen to reach them. The reset
+``PF_LIMIT`` admits no prefetch at ``NUM_MSHRS`` of 8 or less, so a simulation
+at such a size must write ``PF_LIMIT`` before it sets ``EN``.
