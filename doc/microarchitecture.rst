@@ -758,6 +758,32 @@ memory data, and its read is dropped. A read accepted in the cycle in which the
 line is written whole is waited for, and an MSHR whose read was accepted moves
 only after its memory response.
 
+The register holds the chosen MSHR both one-hot and as a number. Its valid
+bit is formed when it is loaded, from the state that the chosen MSHR will have
+after that clock edge, so every ``mem_rd_*`` output is driven straight from a
+flop. The bit is left clear when the choice is the read accepted in the same
+cycle, when a write merged in that cycle makes the chosen line whole, and when
+the chosen MSHR moves in that cycle. A new miss loaded at its MSHR stage is
+valid unless it sets ``mq_extract_read``, which marks its read as done. The one-hot copy marks the read accepted and tells the MSHR stage
+which read the register holds. Whether an MSHR's line has been written whole
+is kept in ``full_reg`` beside its byte mask, and the two are written
+together, so neither the read choice nor the pick choice waits on a 64-input
+AND.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Contents
+   * - ``read_valid_reg``
+     - a read is offered (``mem_rd_valid``)
+   * - ``read_hot_reg``
+     - the chosen MSHR, one-hot, or zero when no MSHR was chosen
+   * - ``read_id_reg``
+     - the chosen MSHR's number (``mem_rd_mshr``)
+   * - ``read_line_reg``
+     - the chosen MSHR's line address (``mem_rd_line_addr``)
+
 The write-back unit takes a read when its AR register is free or its AR is
 accepted, and drives AR from that register in the next cycle. The AXI ID
 carries the MSHR number (Harstad-LLC interface, Master port transactions), and

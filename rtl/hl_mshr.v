@@ -125,6 +125,7 @@ module hl_mshr #(
   reg [NUM_MSHRS-1:0] extract_reg;
   reg drain_extract_reg;
   reg [`HL_MASK_W-1:0] wmask_reg[0:NUM_MSHRS-1];
+  reg [NUM_MSHRS-1:0] full_reg;
   reg [`HL_LINE_ADDR_W-1:0] line_reg[0:NUM_MSHRS-1];
   reg [`HL_PORT_W-1:0] port_reg[0:NUM_MSHRS-1];
   reg [`HL_SIG_W-1:0] signature_reg[0:NUM_MSHRS-1];
@@ -145,6 +146,7 @@ module hl_mshr #(
 
   // memory read request
   reg read_valid_reg;
+  reg [NUM_MSHRS-1:0] read_hot_reg;
   reg [MSHR_W-1:0] read_id_reg;
   reg [`HL_LINE_ADDR_W-1:0] read_line_reg;
 
@@ -254,17 +256,18 @@ module hl_mshr #(
 
   // drain selection
   wire read_fire = mem_rd_valid && mem_rd_ready;
-  reg [NUM_MSHRS-1:0] full;
+  reg [NUM_MSHRS-1:0] filled;
   reg [NUM_MSHRS-1:0] complete;
   reg [NUM_MSHRS-1:0] read_request;
 
-  // a line written whole before its read was sent needs no memory data
+  // A line written whole before its read was sent needs no memory data. Whole lines are
+  // registered in full_reg beside the byte masks, to keep a 64-input AND off the choices.
   always @* begin
     for (i = 0; i < NUM_MSHRS; i = i + 1) begin
-      full[i] = &wmask_reg[i];
+      filled[i] = &(wmask_reg[i] | mq_wmask);
       complete[i] = valid_reg[i] && !draining_reg[i] &&
-          (arrived_reg[i] || (!issued_reg[i] && full[i]));
-      read_request[i] = valid_reg[i] && !issued_reg[i] && !full[i];
+          (arrived_reg[i] || (!issued_reg[i] && full_reg[i]));
+      read_request[i] = valid_reg[i] && !issued_reg[i] && !full_reg[i];
     end
   end
 
@@ -345,8 +348,7 @@ module hl_mshr #(
   wire load_extract = pick_valid_reg && |(pick_reg & extract_reg);
   wire load_merge = merge && match_id == load_id;
 
-  assign mem_rd_valid = read_valid_reg && valid_reg[read_id_reg] && !issued_reg[read_id_reg] &&
-      !full[read_id_reg];
+  assign mem_rd_valid = read_valid_reg;
   assign mem_rd_line_addr = read_line_reg;
   assign mem_rd_mshr = {{(`HL_MSHR_ID_W - MSHR_W) {1'b0}}, read_id_reg};
 
@@ -415,6 +417,7 @@ module hl_mshr #(
       draining_reg <= {NUM_MSHRS{1'b0}};
       no_alloc_reg <= {NUM_MSHRS{1'b0}};
       free_reg <= MSHR_COUNT;
+      full_reg <= {NUM_MSHRS{1'b0}};
       for (i = 0; i < NUM_MSHRS; i = i + 1) wmask_reg[i] <= {`HL_MASK_W{1'b0}};
     end else begin
       if (alloc) begin
@@ -427,16 +430,18 @@ module hl_mshr #(
         no_alloc_reg[free_id] <= mq_no_alloc;
         extract_reg[free_id] <= mq_extract_read;
         wmask_reg[free_id] <= whole ? {`HL_MASK_W{1'b1}} : mq_write ? mq_wmask : {`HL_MASK_W{1'b0}};
+        full_reg[free_id] <= whole || (mq_write && &mq_wmask);
       end
 
       for (i = 0; i < NUM_MSHRS; i = i + 1)
       if (merge && match[i]) begin
         written_reg[i] <= 1'b1;
         wmask_reg[i]   <= wmask_reg[i] | mq_wmask;
+        full_reg[i]    <= filled[i];
       end
       if (drain_hit && mq_write) written_reg[drain_id_reg] <= 1'b1;
 
-      if (read_fire) issued_reg[read_id_reg] <= 1'b1;
+      for (i = 0; i < NUM_MSHRS; i = i + 1) if (read_fire && read_hot_reg[i]) issued_reg[i] <= 1'b1;
 
       if (response) begin
         arrived_reg[response_id] <= 1'b1;
@@ -470,10 +475,19 @@ module hl_mshr #(
   end
 
   // a new miss goes straight to the read register unless older reads wait
-  wire [NUM_MSHRS-1:0] read_current = {{(NUM_MSHRS - 1) {1'b0}}, read_valid_reg} << read_id_reg;
-  wire reads_waiting = |(read_request & ~read_current);
+  wire reads_waiting = |(read_request & ~read_hot_reg);
   wire alloc_read = alloc && !mq_extract && !(mq_write && &mq_wmask);
   wire read_direct = alloc_read && !reads_waiting;
+  wire [NUM_MSHRS-1:0] free_hot = {{(NUM_MSHRS - 1) {1'b0}}, 1'b1} << free_id;
+
+  // The read's valid is registered from the chosen MSHR's state after this edge, so that
+  // mem_rd_valid needs no select in its own cycle. A chosen MSHR stops waiting for its read
+  // when that read is accepted now, when a merge writes its line whole, or when it moves.
+  wire [NUM_MSHRS-1:0] drain_hot = {{(NUM_MSHRS - 1) {1'b0}}, 1'b1} << drain_id_reg;
+  wire read_accepted = read_fire && |(read_grant & read_hot_reg);
+  wire read_filled = merge && |(read_grant & match & filled);
+  wire read_moved = move && |(read_grant & drain_hot);
+  wire read_live = |read_grant && !read_accepted && !read_filled && !read_moved;
 
   // move and read stages
   always @(posedge clk) begin
@@ -486,6 +500,7 @@ module hl_mshr #(
       pick_reg <= {NUM_MSHRS{1'b0}};
       pick_id_reg <= {MSHR_W{1'b0}};
       read_valid_reg <= 1'b0;
+      read_hot_reg <= {NUM_MSHRS{1'b0}};
       read_id_reg <= {MSHR_W{1'b0}};
     end else begin
       if (load) begin
@@ -507,10 +522,12 @@ module hl_mshr #(
       end
 
       if (read_direct) begin
-        read_valid_reg <= 1'b1;
+        read_valid_reg <= !mq_extract_read;
+        read_hot_reg <= free_hot;
         read_id_reg <= free_id;
       end else begin
-        read_valid_reg <= |read_request;
+        read_valid_reg <= read_live;
+        read_hot_reg <= read_grant;
         read_id_reg <= read_id;
       end
     end
