@@ -54,7 +54,11 @@ module hl_mshr_chk #(
     input logic pick_valid,
     input logic [NUM_MSHRS-1:0] pick,
     input logic [MSHR_W-1:0] pick_id,
-    input logic [NUM_MSHRS-1:0] complete
+    input logic [NUM_MSHRS-1:0] complete,
+    input logic [`HL_MASK_W-1:0] wmask[NUM_MSHRS],
+    input logic [NUM_MSHRS-1:0] full,
+    input logic [NUM_MSHRS-1:0] read_hot,
+    input logic [MSHR_W-1:0] read_id
 );
 
   localparam logic [2:0] FB_FREE = 3'd0;
@@ -145,6 +149,26 @@ module hl_mshr_chk #(
   a_pick_empty :
   assert property (@(posedge clk) disable iff (!rst_n) !pick_valid |-> pick == '0)
   else $error("pick register holds an MSHR while empty");
+
+  // the read register's valid, formed a cycle ahead, agrees with its MSHR's state
+  logic [NUM_MSHRS-1:0] whole;
+  always_comb begin
+    for (int i = 0; i < NUM_MSHRS; i++) whole[i] = &wmask[i];
+  end
+
+  a_full_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) full == whole)
+  else $error("whole-line flags differ from the byte masks");
+
+  a_read_choice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_hot == '0 || read_hot == NUM_MSHRS'(1) << read_id)
+  else $error("read register holds two MSHRs or differs from its number");
+
+  a_read_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_rd_valid == |(read_hot & valid & ~issued & ~whole))
+  else $error("memory read offered for an MSHR that does not wait for it");
 
   // targets are served only during the wait of their entry, which ends after the last one
   a_serve_in_wait :
@@ -296,5 +320,9 @@ bind hl_mshr hl_mshr_chk #(
     .pick_valid(pick_valid_reg),
     .pick(pick_reg),
     .pick_id(pick_id_reg),
-    .complete(complete)
+    .complete(complete),
+    .wmask(wmask_reg),
+    .full(full_reg),
+    .read_hot(read_hot_reg),
+    .read_id(read_id_reg)
 );
