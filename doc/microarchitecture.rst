@@ -762,8 +762,9 @@ The register holds the chosen MSHR both one-hot and as a number. Its valid
 bit is formed when it is loaded, from the state that the chosen MSHR will have
 after that clock edge, so every ``mem_rd_*`` output is driven straight from a
 flop. The bit is left clear when the choice is the read accepted in the same
-cycle, when a write merged in that cycle makes the chosen line whole, and when
-the chosen MSHR moves in that cycle. A new miss loaded at its MSHR stage is
+cycle and when a write merged in that cycle makes the chosen line whole. An
+MSHR that waits for its read is never in the move stage, so a move needs no
+term. A new miss loaded at its MSHR stage is
 valid unless it sets ``mq_extract_read``, which marks its read as done. The one-hot copy marks the read accepted and tells the MSHR stage
 which read the register holds. Whether an MSHR's line has been written whole
 is kept in ``full_reg`` beside its byte mask, and the two are written

@@ -482,12 +482,10 @@ module hl_mshr #(
 
   // The read's valid is registered from the chosen MSHR's state after this edge, so that
   // mem_rd_valid needs no select in its own cycle. A chosen MSHR stops waiting for its read
-  // when that read is accepted now, when a merge writes its line whole, or when it moves.
-  wire [NUM_MSHRS-1:0] drain_hot = {{(NUM_MSHRS - 1) {1'b0}}, 1'b1} << drain_id_reg;
+  // when that read is accepted now or when a merge writes its line whole.
   wire read_accepted = read_fire && |(read_grant & read_hot_reg);
   wire read_filled = merge && |(read_grant & match & filled);
-  wire read_moved = move && |(read_grant & drain_hot);
-  wire read_live = |read_grant && !read_accepted && !read_filled && !read_moved;
+  wire read_live = |read_grant && !read_accepted && !read_filled;
 
   // move and read stages
   always @(posedge clk) begin
