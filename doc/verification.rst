@@ -4787,6 +4787,68 @@ read with OpenSTA from the routed netlist, constraints and parasitics of
 layout does not show the full-size path that the synthesis estimate of the
 block misses by 10.8 ps.
 
+MSHR read register
+------------------
+
+The read register of ``hl_mshr`` changed after the layout above, which is
+therefore of the earlier RTL. The register now holds its MSHR one-hot beside
+the number and forms its valid bit when it is loaded, and whole lines are kept
+in ``full_reg`` (Harstad-LLC microarchitecture, Memory reads). Every
+``mem_rd_*`` output is now driven straight from a flop. The unit was
+synthesized alone at 32 MSHRs before and after the change with
+``make synth TOP=hl_mshr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before the change
+     - After the change
+   * - Worst slack of the netlist report, before buffering
+     - -250.4 ps
+     - -345.0 ps
+   * - Worst slack of the synthesis estimate
+     - +0.2 ps
+     - -55.4 ps
+   * - Cells
+     - 167,644
+     - 169,613
+   * - Area
+     - 27,569 um2
+     - 27,451 um2
+
+In both runs the worst path of the netlist report runs from the
+``mq_line_addr`` input through the MSHR-stage compares into the fill buffer's
+``class_reg``, and the worst path of the estimate from ``filled_reg`` of
+``hl_mshr_tgt`` into ``sv_rsp_data``. The change did not touch the RTL of
+either path. These figures move far with changes elsewhere in the unit. The
+same RTL with two operands of one AND swapped gave -191.2 ps and -23.9 ps, and
+an earlier form of the change, which also cleared the valid bit on a move,
+gave -226.6 ps and -35.7 ps. No path into or out of the read register is among
+the 20 endpoints of the netlist report after the change. The estimate's
+latest path between registers runs through the read arbiter's mask chain
+(``hl_arb_rr``) into ``u_read_arb.mask_reg`` at -3.1 ps, where it had
++57.2 ps before. The full-size synthesis and the layout were not run on this
+RTL.
+
+On the changed RTL the MSHR unit test (``make test-miss_unit``) and the
+top-level tests ``top_smoke``, ``top_mshr_life``, ``top_hit_under_miss``,
+``top_fill_pair``, ``top_random_1``, ``top_mshr_error_full_write``,
+``top_join_held_mshr`` and ``top_miss_bw`` passed in the simulator, and the
+figures they print are those of the README: 9 and 9 cycles
+(``make test-top_mshr_life``), 1.000 hits per cycle per bank
+(``make test-top_hit_under_miss``), 73 of 128 fills
+(``make test-top_fill_pair``) and 91.9 B per cycle
+(``make test-top_miss_bw``). ``make test-miss_unit_verilator`` passed, and
+``make test-top_mshr_life_verilator`` passed with the same two figures. The
+other top-level tests and their Verilator forms were not run on this RTL.
+``make formal`` passed with property 4 proved on the changed unit. The MSHR
+checker asserts in every run that ``mem_rd_valid`` equals the state of the
+MSHR held in the read register, that the register holds at most one MSHR, in
+agreement with its number, and that ``full_reg`` equals the byte masks. The
+planted faults M002, M008 and M079 of the unit's files were killed, and M009
+stays ``line-gone``.
+
 Netlist simulation
 ------------------
 
