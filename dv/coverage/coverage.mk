@@ -4,6 +4,8 @@ COV_DATA := $(BUILD)/coverage/data
 COV_OUT := $(BUILD)/coverage
 COV_REPORT := dv/coverage/hl_cov_report.py
 COV_EXCLUDE := dv/coverage/hl_cov_exclude.tsv
+COV_UNREACHABLE := dv/coverage/hl_cov_unreachable.tsv
+COV_PLAN := doc/testplan.rst
 COV_TARGET := 90
 
 # Verilator runs whose data is merged. A known failure adds its data when it has any, and
@@ -29,7 +31,8 @@ coverage:
 	rm -rf $(COV_OUT)/annotated && \
 	verilator_coverage --annotate $(COV_OUT)/annotated $(COV_OUT)/merged.dat > /dev/null && \
 	{ python3 $(COV_REPORT) --info $(COV_OUT)/merged.info --dat $(COV_OUT)/merged.dat \
-		--files $(RTL_LIST) --exclude $(COV_EXCLUDE) --target $(COV_TARGET) > $(COV_OUT)/report.txt; status=$$?; \
+		--files $(RTL_LIST) --exclude $(COV_EXCLUDE) --unreachable $(COV_UNREACHABLE) --plan $(COV_PLAN) \
+		--target $(COV_TARGET) > $(COV_OUT)/report.txt; status=$$?; \
 	cat $(COV_OUT)/report.txt; exit $$status; }
 
 # every unit test and the Verilator form of every top-level test, outside CI

@@ -2,6 +2,7 @@
 
 import argparse
 import collections
+import re
 import sys
 
 
@@ -80,6 +81,40 @@ def read_exclusions(path):
     return excluded
 
 
+def read_unreachable(path):
+    unreachable = {}
+    problems = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            if not text.strip() or text.startswith('#'):
+                continue
+            fields = text.rstrip('\n').split('\t')
+            if len(fields) != 2 or not fields[0].strip() or not fields[1].strip():
+                problems.append(f'{path}:{number} is not a bin and a reason separated by a tab')
+            elif fields[0] in unreachable:
+                problems.append(f'{path}:{number} lists {fields[0]} again')
+            else:
+                unreachable[fields[0]] = fields[1]
+    return unreachable, problems
+
+
+# covergroups named in the first column of the tables of the plan's Cover points section
+def read_plan_groups(path):
+    groups = []
+    section = None
+    previous = ''
+    with open(path) as handle:
+        for text in handle:
+            text = text.rstrip('\n')
+            if text and set(text) <= set('=-~') and previous.strip():
+                section = previous.strip()
+            previous = text
+            match = re.match(r'\s*\* - ``(cg_\w+)``', text)
+            if section == 'Cover points' and match and match.group(1) not in groups:
+                groups.append(match.group(1))
+    return groups
+
+
 def has_processes(path):
     with open(path) as source:
         words = ' '.join(line.split('//')[0] for line in source).split()
@@ -107,6 +142,8 @@ def main():
     parser.add_argument('--dat', required=True)
     parser.add_argument('--files', required=True)
     parser.add_argument('--exclude', required=True)
+    parser.add_argument('--unreachable', required=True)
+    parser.add_argument('--plan', required=True)
     parser.add_argument('--target', type=float, required=True)
     parser.add_argument('--gaps', type=int, default=3)
     args = parser.parse_args()
@@ -170,15 +207,38 @@ def main():
             print(f'{path:32} {text}')
 
     bins = read_bins(args.dat)
+    unreachable, problems = read_unreachable(args.unreachable)
+    groups = read_plan_groups(args.plan)
     print()
+    for problem in problems:
+        print(f'FAIL {problem}')
+        failed = True
+    if not groups:
+        print(f'FAIL no covergroup found under Cover points in {args.plan}')
+        failed = True
     if not bins:
         print('FAIL no cover bins in the data')
         failed = True
     else:
+        for group in groups:
+            if not any(name.split('.')[0] == group for name in bins):
+                print(f'FAIL covergroup {group} of the test plan has no bin in the data')
+                failed = True
+        for name in sorted(unreachable):
+            if name not in bins:
+                print(f'FAIL {name} is listed as unreachable and is no bin of the data')
+                failed = True
+            elif bins[name][0]:
+                print(f'FAIL {name} is listed as unreachable and was hit {bins[name][0]} times')
+                failed = True
         never = sorted(name for name, (count, _) in bins.items() if not count)
         print(f'cover bins hit: {len(bins) - len(never)} of {len(bins)}')
         for name in never:
-            print(f'never hit {name} ({bins[name][1]})')
+            if name in unreachable:
+                print(f'unreachable {name} ({bins[name][1]}): {unreachable[name]}')
+            else:
+                print(f'FAIL never hit {name} ({bins[name][1]})')
+                failed = True
 
     print()
     for name, value in (('lines', line_percent), ('branches', branch_percent)):
