@@ -95,7 +95,8 @@ help:
 	@echo 'make test JOBS=N SEED=N TEST_SET=ci|long|all, make test-long (the LONG_TESTS outside CI)'
 	@echo 'make coverage, coverage-all (every top-level test in Verilator); make synth; make mutants'
 	@echo 'make formal-deep, formal-induct: the deeper tag proof and its induction, outside CI'
-	@echo 'every top-level test NAME also runs in Verilator as NAME_verilator'
+	@echo 'every top-level test NAME also runs in Verilator as NAME_verilator; make test runs those of'
+	@echo 'TOP_VERILATOR_CI (dv/top.mk) at any number of jobs, and VERILATOR_SCOPE=all every one'
 	@echo 'make synth-UNIT and elab-UNIT read the unit alone from rtl/UNIT.f'
 	@echo 'make pnr, pnr-UNIT: layout of the units of syn/pnr/pnr.mk; make gate-synth, gate: netlist checks'
 

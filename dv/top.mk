@@ -253,17 +253,20 @@ test-top_hit_macros:
 # as in +test=), or every test of dv/tests/hl_tests.svh and the groups of
 # dv/tests/hl_test_groups.svh when its size names none. Every task is defined in every build,
 # and only the tests listed are started, so that a build compiles no other test.
-# With fewer than eight jobs make test runs the forms of TOP_VERILATOR_CI alone, from a build at
-# 16 sets, 4 ways and 4 MSHRs that holds their tests (TOP_VERILATOR_CI_TESTS), so that CI on two
-# cores stays within its hour. With eight or more, or VERILATOR_SCOPE=all, it runs every form
-# outside LONG_TESTS from the builds of every size.
-VERILATOR_SCOPE ?= $(if $(filter 1 2 3 4 5 6 7,$(JOBS)),ci,all)
+# make test runs the forms of TOP_VERILATOR_CI alone, at any number of jobs, from a build at 16 sets,
+# 4 ways and 4 MSHRs that holds their tests (TOP_VERILATOR_CI_TESTS). These forms hit every cover
+# bin of the test plan, so that CI checks the same bins on two cores as on eight, and stays within
+# its hour on two. VERILATOR_SCOPE=all runs every form outside LONG_TESTS from the builds of every
+# size.
+VERILATOR_SCOPE ?= ci
 TOP_VERILATOR_CI := top_regs top_reset top_first_access top_bursts top_order top_random_1 \
 	top_victim_poison top_poison_race top_join_held_mshr top_pred_train_up top_pred_sample_queue \
-	top_mnt_ecc top_mnt_merge_race top_mnt_range top_mshr_error_empty_mask_write top_pwr_mask_race
+	top_mnt_ecc top_mnt_merge_race top_mnt_range top_mshr_error_empty_mask_write top_pwr_mask_race \
+	top_pred_duel_macros top_cmp_mem_error top_cmp_ecc_4x top_ecc top_mnt_set_way top_mnt_mask_race
 TOP_VERILATOR_CI_TESTS := regs reset first-access bursts order random victim-poison poison-race \
 	join-held-mshr pred-train-up pred-sample-queue mnt-ecc mnt-merge-race mnt-range \
-	mshr-error-empty-mask-write pwr-mask-race
+	mshr-error-empty-mask-write pwr-mask-race pred-duel-macros cmp-mem-error cmp-ecc-4x ecc \
+	mnt-set-way mnt-mask-race
 TOP_VERILATOR_BUILD := $(BUILD)/verilator$(if $(filter ci,$(VERILATOR_SCOPE)),-ci)
 TOP_VERILATOR_DEFAULT_SIZE := s16_w4_m4
 ifeq ($(VERILATOR_SCOPE),ci)
