@@ -697,10 +697,14 @@ Cover points
 ============
 
 The cover points are covergroups in bound checkers, sampled in every
-Verilator run of the top-level testbench. ``make coverage`` lists every bin
-that no run hit. Most bins are taken from the operation log signals of every
-bank's tag pipeline (``hl_cov_tag``), so a bin counts a decision, not a
-request.
+Verilator run of the top-level testbench. Most bins are taken from the
+operation log signals of every bank's tag pipeline (``hl_cov_tag``), so a bin
+counts a decision, not a request.
+
+Every bin must be hit by the Verilator forms that ``make test`` runs, which
+are the same at any number of jobs, unless ``dv/coverage/hl_cov_unreachable.tsv``
+lists it with the reason that no test can reach it. That list is empty.
+``make coverage`` checks the rule (``doc/verification.rst``, Cover bins).
 
 .. list-table::
    :header-rows: 1

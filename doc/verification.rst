@@ -3488,10 +3488,10 @@ checks of its operation log by the reference model. ``TOP_RUNNER=verilator``
 selects Verilator inside ``top_test`` and the workload runs, and
 ``make test-NAME_verilator`` sets it.
 
-With fewer than eight jobs, ``make test`` runs the 16 Verilator forms of
+At any number of jobs, ``make test`` runs the 22 Verilator forms of
 ``TOP_VERILATOR_CI`` alone, from a build of their tests in
-``build/verilator-ci`` (CI gives the list). With eight or more jobs, or with
-``VERILATOR_SCOPE=all``, it runs every form outside ``LONG_TESTS`` from the
+``build/verilator-ci`` (Coverage, CI gives the list). With
+``VERILATOR_SCOPE=all`` it runs every form outside ``LONG_TESTS`` from the
 builds of every size in ``build/verilator``. ``make coverage-all`` runs every
 form and every unit test and merges their coverage.
 
@@ -3893,9 +3893,9 @@ source, then merges the data of every Verilator test, writes
 ``build/coverage/merged.info`` and the annotated sources in
 ``build/coverage/annotated``, and prints ``dv/coverage/hl_cov_report.py``'s
 table. It fails when a test that it needs did not pass or left no data, when a
-file of ``rtl/hl_top.f`` has no data, when no cover bin is found, and when
-either total is under 90%. A test listed in ``KNOWN_FAIL`` is not needed, and
-its data is merged when it has any.
+file of ``rtl/hl_top.f`` has no data, when either total is under 90%, and on
+the cover bin rules under Cover bins. A test listed in ``KNOWN_FAIL`` is not
+needed, and its data is merged when it has any.
 
 ``make coverage`` merges the Verilator forms of the tests that ``make test``
 selects (``TEST_SET``), so in CI it follows ``make test`` and merges the unit
@@ -3903,18 +3903,17 @@ tests and the top-level forms that CI runs in Verilator (CI below).
 ``make coverage-all`` sets ``VERILATOR_SCOPE=all`` and ``TEST_SET=all`` and
 so merges every unit test and every top-level form, outside CI.
 
-With the earlier CI set of eight top-level forms, ``make coverage`` in CI
-measured 96.0% of the lines and 93.4% of the branches, and 57 of the 133
-cover bins were hit. The lowest files were ``hl_tag_decide`` (83.3% of
-lines, 78.9% of branches), ``hl_tag_sample`` (90.0%, 82.4%), ``hl_repl``
-(95.7%, 86.7%), ``hl_tag_mnt`` (96.1%, 86.0%) and ``hl_wb`` (92.1%, 89.3%).
-The present CI set was not measured.
+On two cores, ``make coverage`` after ``make test`` merged the 13 unit forms
+and the 22 top-level forms of CI and measured 99.5% of the lines (3,561 of
+3,578) and 98.4% of the branches (3,007 of 3,057), with 133 of the 133 cover
+bins hit (CI gives the run). The same data without the six forms added for the
+cover bins gave 99.2%, 97.4% and 99 bins.
 
 A line is a source line that carries a coverage point. A branch is one arm of
 an ``if`` or ``case``, counted once per line and arm kind over every instance
 and size, and taken when any instance took it. Two conditions written on one
 line therefore count as one branch. The report also lists the widest runs of
-missed lines of each file and every cover bin that no run hit.
+missed lines of each file.
 
 Exclusions
 ----------
@@ -4140,6 +4139,74 @@ covered, against the target of 90% each. The missed lines are in
 Cover bins
 ----------
 
+The report reads every covergroup bin of the merged data and prints the bins
+hit out of the total. ``make coverage`` fails when any of the following holds:
+
+* a bin was never hit and is not listed in ``dv/coverage/hl_cov_unreachable.tsv``
+* a row of that list names a bin that is not in the data, or one that was hit
+* a row of that list has no reason, or repeats a bin
+* a covergroup named in the Cover points table of ``doc/testplan.rst`` has no
+  bin in the data, or that table names no covergroup
+* the data holds no bin
+
+A row of the list is the bin as the report prints it (for example
+``cg_fill.cp_victims.three``), a tab and the reason that no test can reach the
+bin. The list is empty. A listed bin that is hit fails the report as well, to
+avoid a row that outlives its reason.
+
+The unit forms hold no covergroup, so every bin comes from the top-level
+forms. The 16 forms that CI ran before hit 99 of the 133 bins. Six forms were
+added to ``TOP_VERILATOR_CI`` for the other 34. They are the fewest forms
+that together hit those bins, chosen from 34 forms of the build at 16 sets,
+4 ways and 4 MSHRs that were each run alone in Verilator for the purpose. One
+set of seven forms was 2 s of CPU time cheaper. The table gives the bins that
+no other form of CI hits, with their counts, and the wall and CPU seconds of
+each form from its ``NAME.time`` in the two-core run (CI).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - Bins hit by no other form of CI
+     - Wall s
+     - CPU s
+   * - ``top_pred_duel_macros``
+     - the 14 bins of ``cg_decision``, with one plain and one compressed
+       decision in each bank
+     - 63.4
+     - 63.1
+   * - ``top_cmp_mem_error``
+     - a poisoned fill (14), fills with two (27) and three victim lines (2),
+       and write hits that extract a 32 B line (98) or a zero line (20), in
+       ``cp_extract`` and in ``x_op_class``
+     - 26.1
+     - 25.7
+   * - ``top_cmp_ecc_4x``
+     - a poison operation after a 16 B hit on its set (8), and fills with four
+       victim lines (8)
+     - 31.5
+     - 31.0
+   * - ``top_ecc``
+     - the tag error result of reads (2) and writes (2), and SLVERR on B (2)
+     - 13.5
+     - 13.1
+   * - ``top_mnt_set_way``
+     - the invalidate command (350)
+     - 34.6
+     - 34.6
+   * - ``top_mnt_mask_race``
+     - ``PART_MASK`` writes within 8 cycles (7) and within 8 to 63 cycles (1)
+       after a range ``START``
+     - 24.5
+     - 24.5
+
+The zero-line hits and fills, which the earlier forms also missed, are hit by
+several of the six. Two bins rest on very few samples,
+``cg_commands.cp_range_mask.within_64`` (one write) and
+``cg_fill.cp_victims.three`` (two fills), so a change in the timing of those
+two tests can leave them unhit, which ``make coverage`` then reports. The
+counts were the same in the build of the candidates and in the CI build.
+
 Verilator 5.052 writes, for a covergroup declared in a module, the counts of
 one instance once for every instance of that module, and the samples of the
 other instances are lost. A three-instance example gave three times the first
@@ -4164,9 +4231,11 @@ operation logs of the same run show that the two tag bins would be hit once
 the other ways are counted: ``top_mshr_wb_compressed`` and
 ``top_cmp_victim_hazard`` log fills with four victim lines, and
 ``top_mnt_ecc`` logs a maintenance operation that meets a tag error, which
-the new checkers counted in their own run. That was read from the logs and
-not measured by the coverage merge, because the forms were not run again with
-the new checkers.
+the new checkers counted in their own run. The Verilator runs made later to
+choose the forms of CI measured both with the new checkers.
+``top_mshr_wb_compressed_verilator`` and ``top_cmp_victim_hazard_verilator``
+hit ``cg_fill.cp_victims.four`` 4 and 8 times, and ``top_mnt_ecc_verilator``
+hit ``cg_maintenance.cp_result.tag_error`` once.
 
 .. list-table:: Cover bins never hit in the run above
    :header-rows: 1
@@ -4184,11 +4253,6 @@ the new checkers.
    * - ``cg_maintenance.cp_result.tag_error``
      - Counted for bank 0's operation way only. ``top_mnt_ecc`` meets the tag
        error in bank 2, and the new checkers count it.
-
-With the new checkers, the 14 top-level forms of ``TOP_VERILATOR_CI`` and no
-unit form, run from a copy of this tree, hit 96 of the 133 bins. That set
-leaves out the compression, error and power forms, so the figure is not one of
-``make coverage`` in CI, which also merges the unit forms.
 
 CI
 --
@@ -4214,29 +4278,29 @@ error injection runs about 800 s. ``make mutants`` took 1,031 s of CPU and
 to two cores on a nearly idle machine passed in 38 min 50 s with 4,378 s of
 CPU, of which ``make test`` took 2,378 s. ``make coverage`` only merges the
 data of the Verilator runs of ``make test`` and reports, in under a minute.
-The Verilator forms that CI runs depend on the jobs of make (``JOBS``, the
-number of cores by default). With fewer than eight, ``make test`` runs the 16
-forms of ``TOP_VERILATOR_CI`` from a build at 16 sets, 4 ways and 4 MSHRs in
-``build/verilator-ci`` that holds their tests alone. These are the eight forms
-run before and ``top_join_held_mshr``, ``top_pred_train_up``,
-``top_pred_sample_queue``, ``top_mnt_ecc``, ``top_mnt_merge_race`` and
-``top_mnt_range``, the cheapest forms of the join, predictor and maintenance
-groups, and ``top_mshr_error_empty_mask_write`` and ``top_pwr_mask_race``,
-which were added with their tests. The build times above were measured with
-the 14 tests before these two. With eight or more jobs it runs every form
-outside ``LONG_TESTS`` (109 of the 126 in this tree) from the five builds of
-``VERILATOR_SCOPE=all``. The Verilator
-forms of ``LONG_TESTS`` are long tests too, and ``make test-long`` runs them
-on eight or more jobs.
 
-The six forms added on two cores took 123 s of CPU time together (10.8 to 29.8
-s each, from their ``NAME.time`` files, at a load average of 30 to 45). The
-build of the CI scope, which holds 14 tests instead of the earlier build's 37
-common tests, took 285 s of CPU time with one job at a load average of about
-35 (516 s of wall time), against about 660 s for the earlier build, so the
-two-core run should stay near its 38 min 50 s. On eight cores the five builds
-add about 2,300 s of CPU time and the 90 forms about 4,509 s, at the mean of
-50.1 s of the 77 forms measured. ``.ci/run`` was not run with either set.
+``make test`` runs the same Verilator forms at any number of jobs, the 22 of
+``TOP_VERILATOR_CI`` from a build at 16 sets, 4 ways and 4 MSHRs in
+``build/verilator-ci`` that holds their tests alone, so CI checks the same
+forms and cover bins on two cores as on eight. They are the eight first forms,
+the cheapest forms of the join, predictor and maintenance groups
+(``top_join_held_mshr``, ``top_pred_train_up``, ``top_pred_sample_queue``,
+``top_mnt_ecc``, ``top_mnt_merge_race`` and ``top_mnt_range``),
+``top_mshr_error_empty_mask_write`` and ``top_pwr_mask_race``, and the six
+forms that hit the remaining cover bins (Cover bins). ``VERILATOR_SCOPE=all``
+runs every form outside ``LONG_TESTS`` from the five builds of every size,
+and ``make test-long VERILATOR_SCOPE=all`` runs the Verilator forms of
+``LONG_TESTS``. Note that on eight cores CI therefore no longer runs the other
+Verilator forms, whose assertions it ran before.
+
+``taskset -c 0,1 make test coverage``, run with an empty HOME from a clean
+build folder while other jobs loaded the machine (load average about 8 to 19),
+took 18 min 18 s of wall time with 2,137 s of CPU. ``make test`` gave 163
+passed and 0 failed, and ``make coverage`` the figures under Coverage with 133
+of 133 bins. The six added forms took 193.6 s of wall time and 192.0 s of CPU
+together, and the build of the 22 tests 235 s and 187 s
+(``build/tests/verilator-ci-s16_w4_m4.time``). ``.ci/run`` was not run with
+this set, so lint, elaboration, formal and mutants are not in that time.
 
 Layout
 ======
