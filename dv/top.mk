@@ -286,7 +286,7 @@ TOP_VERILATOR_FLAGS := --unroll-stmts 100 --output-split 20000 --output-groups 1
 TOP_VERILATOR_JOBS ?= 2
 TOP_VERILATOR_OPT := -O0
 TOP_VERILATOR_SOURCES = $(shell cat $(RTL_LIST) $(MACRO_LIST) | grep -v '^+') $(wildcard rtl/*.vh \
-	$(RTL_LIST) dv/tb/* dv/tests/*.svh dv/checkers/*.sv) $(COV_CONFIG)
+	$(RTL_LIST) dv/tb/* dv/tests/*.svh dv/checkers/*.sv) $(COV_CONFIG) dv/top.mk
 
 top_verilator_space := $(subst x,,x x)
 top_verilator_size = s$(patsubst -GNUM_SETS=%,%,$(filter -GNUM_SETS=%,$(1)))_w$(patsubst \
