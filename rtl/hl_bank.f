@@ -32,6 +32,7 @@ rtl/hl_tag_decide.v
 rtl/hl_tag_issue.v
 rtl/hl_tag_log.v
 rtl/hl_tag_mnt.v
+rtl/hl_tag_place.v
 rtl/hl_tag_read.v
 rtl/hl_tag_sample.v
 rtl/hl_tag_wq.v

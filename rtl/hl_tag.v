@@ -78,7 +78,7 @@ module hl_tag #(
     output wire [3:0] dop_backlog,
 
     // miss stage, cycle 5
-    output reg mq_valid,
+    output wire mq_valid,
     output wire mq_write,
     output wire [`HL_LINE_ADDR_W-1:0] mq_line_addr,
     output wire [`HL_PORT_W-1:0] mq_port,
@@ -89,9 +89,9 @@ module hl_tag #(
     output reg mq_no_alloc,
     output wire mq_comp,
     output reg mq_zdet,
-    output reg mq_extract,
-    output reg mq_extract_read,
-    output reg mq_poison,
+    output wire mq_extract,
+    output wire mq_extract_read,
+    output wire mq_poison,
     input wire [`HL_MSHR_ID_W-1:0] mq_alloc_id,
 
     // fills and victims of either way, cycle 5
@@ -103,15 +103,15 @@ module hl_tag #(
     output wire [`HL_LINES_PER_SB*`HL_LINE_ADDR_W-1:0] vic_alloc_line_addr,
 
     // outcome toward admission, cycle 5
-    output reg res_release,
+    output wire res_release,
     output wire [2:0] res_vb_return,
-    output reg res_rsp_error,
-    output reg res_record,
+    output wire res_rsp_error,
+    output wire res_record,
     output wire [SET_W-1:0] res_set,
-    output reg [WAY_W-1:0] res_way,
-    output reg dw_valid,
-    output reg [WAY_W-1:0] dw_way,
-    output reg [`HL_LINES_PER_SB-1:0] dw_lines,
+    output wire [WAY_W-1:0] res_way,
+    output wire dw_valid,
+    output wire [WAY_W-1:0] dw_way,
+    output wire [`HL_LINES_PER_SB-1:0] dw_lines,
 
     // fill way outcome, cycle 5
     output wire [SET_W-1:0] fres_set,
@@ -120,17 +120,17 @@ module hl_tag #(
     output wire [`HL_LINES_PER_SB-1:0] fdw_lines,
 
     // maintenance outcome, cycle 5
-    output reg mnt_done,
-    output reg mnt_tag_error,
-    output reg mnt_repeat,
+    output wire mnt_done,
+    output wire mnt_tag_error,
+    output wire mnt_repeat,
 
     // tag errors, cycle 5
-    output reg terr_valid,
-    output reg terr_uncorrectable,
-    output reg [WAY_W-1:0] terr_way,
-    output reg [`HL_SYNDROME_W-1:0] terr_syndrome,
-    output reg [`HL_ADDR_W-1:0] terr_addr,
-    output reg terr_addr_valid,
+    output wire terr_valid,
+    output wire terr_uncorrectable,
+    output wire [WAY_W-1:0] terr_way,
+    output wire [`HL_SYNDROME_W-1:0] terr_syndrome,
+    output wire [`HL_ADDR_W-1:0] terr_addr,
+    output wire terr_addr_valid,
     output wire fterr_valid,
     output wire fterr_uncorrectable,
     output wire [WAY_W-1:0] fterr_way,
@@ -140,7 +140,7 @@ module hl_tag #(
 
     // counters
     output wire [`HL_EV_W-1:0] ev_pulse,
-    output reg [`HL_HIT_MACROS_W-1:0] ev_hit_macros,
+    output wire [`HL_HIT_MACROS_W-1:0] ev_hit_macros,
 
     // tag error injection
     input wire inj_arm,
@@ -188,8 +188,6 @@ module hl_tag #(
   localparam EN_W = NUM_WAYS * ENTRY_W;
   localparam WQ_DEPTH = 5;
   localparam MNT_W = 4;
-  localparam MNT_RANGE = 2;
-  localparam MNT_CLEAR = 3;
   localparam DOP_ENTRY_W = `HL_CLASS_W + `HL_VICS_W + 1 + `HL_IDX_W + `HL_PORT_W + 1 + `HL_LINE_ADDR_W +
   `HL_MASK_W
   + `HL_LINE_W + `HL_MACROS_PER_WAY + WAY_W + SET_W + `HL_DOP_W;
@@ -205,20 +203,14 @@ module hl_tag #(
   reg [`HL_SIG_W-1:0] sig_reg[1:5];
   reg [`HL_LINE_W-1:0] wdata_reg[2:5];
   reg [`HL_MASK_W-1:0] wmask_reg[2:5];
-  reg [FB_W-1:0] fill_id_reg[1:5];
-  reg [5:1] fill_dirty_reg;
-  reg [5:1] fill_poison_reg;
-  reg [5:1] fill_comp_reg;
-  reg [`HL_CLASS_W-1:0] fill_class_reg[1:5];
-  reg [5:1] fill_zdet_reg;
   reg [WAY_W-1:0] way_reg[1:5];
   reg [1:0] macro_reg[1:5];
   reg [LINES-1:0] lines_reg[1:5];
   reg [MNT_W-1:0] mnt_reg[1:4];
 
   // decision registered into cycle 5, also the forwarding source
-  reg [NUM_WAYS-1:0] wr_ways_reg;
-  reg [EN_W-1:0] wr_entry_reg;
+  wire [NUM_WAYS-1:0] op_wr_ways;
+  wire [EN_W-1:0] op_wr_entry;
   reg wr_row_en_reg;
   reg [ROW_W-1:0] wr_row_reg;
   wire [ROW_W-1:0] row5;
@@ -273,41 +265,29 @@ module hl_tag #(
     end else begin
       valid_reg <= {valid_reg[4:1], adm_valid};
     end
-    kind_reg[1] <= adm_kind;
-    set_reg[1] <= adm_set;
-    line_reg[1] <= adm_line_addr;
-    port_reg[1] <= adm_port;
+    kind_reg[1]  <= adm_kind;
+    set_reg[1]   <= adm_set;
+    line_reg[1]  <= adm_line_addr;
+    port_reg[1]  <= adm_port;
     index_reg[1] <= adm_index;
-    sig_reg[1] <= adm_signature;
+    sig_reg[1]   <= adm_signature;
     wdata_reg[2] <= adm_wdata;
     wmask_reg[2] <= adm_wmask;
-    fill_id_reg[1] <= adm_fill_id;
-    fill_dirty_reg[1] <= adm_fill_dirty;
-    fill_poison_reg[1] <= adm_fill_poison;
-    fill_comp_reg[1] <= adm_fill_comp;
-    fill_class_reg[1] <= adm_fill_class;
-    fill_zdet_reg[1] <= adm_fill_zdet;
-    way_reg[1] <= adm_way;
+    way_reg[1]   <= adm_way;
     macro_reg[1] <= adm_macro;
     lines_reg[1] <= kept_lines[0];
-    mnt_reg[1] <= {adm_mnt_clear, adm_mnt_range, adm_mnt_op};
-    mnt_reg[2] <= mnt_reg[1];
-    mnt_reg[3] <= mnt_reg[2];
-    mnt_reg[4] <= mnt_reg[3];
+    mnt_reg[1]   <= {adm_mnt_clear, adm_mnt_range, adm_mnt_op};
+    mnt_reg[2]   <= mnt_reg[1];
+    mnt_reg[3]   <= mnt_reg[2];
+    mnt_reg[4]   <= mnt_reg[3];
     for (s = 2; s <= 5; s = s + 1) begin
-      kind_reg[s] <= kind_reg[s-1];
-      set_reg[s] <= set_reg[s-1];
-      line_reg[s] <= line_reg[s-1];
-      port_reg[s] <= port_reg[s-1];
+      kind_reg[s]  <= kind_reg[s-1];
+      set_reg[s]   <= set_reg[s-1];
+      line_reg[s]  <= line_reg[s-1];
+      port_reg[s]  <= port_reg[s-1];
       index_reg[s] <= index_reg[s-1];
-      sig_reg[s] <= sig_reg[s-1];
-      fill_id_reg[s] <= fill_id_reg[s-1];
-      fill_dirty_reg[s] <= fill_dirty_reg[s-1];
-      fill_poison_reg[s] <= fill_poison_reg[s-1];
-      fill_comp_reg[s] <= fill_comp_reg[s-1];
-      fill_class_reg[s] <= fill_class_reg[s-1];
-      fill_zdet_reg[s] <= fill_zdet_reg[s-1];
-      way_reg[s] <= way_reg[s-1];
+      sig_reg[s]   <= sig_reg[s-1];
+      way_reg[s]   <= way_reg[s-1];
       macro_reg[s] <= macro_reg[s-1];
       lines_reg[s] <= kept_lines[s-1];
     end
@@ -356,8 +336,8 @@ module hl_tag #(
       .adm_writer({fadm_valid, adm_valid && adm_kind != `HL_OP_READ}),
       .adm_odd({fadm_line_addr[`HL_LINE_IDX_W+2], adm_set[0]}),
       .new_set({fill_set5, set_reg[5]}),
-      .new_ways({fill_wr_ways, wr_ways_reg}),
-      .new_entry({fill_wr_entry, wr_entry_reg}),
+      .new_ways({fill_wr_ways, op_wr_ways}),
+      .new_entry({fill_wr_entry, op_wr_entry}),
       .half_read(half_read),
       .half_write(half_write),
       .write_set(write_set),
@@ -428,8 +408,8 @@ module hl_tag #(
       .inj_done(inj_done),
       .src_valid({fill_valid[5], valid_reg[5]}),
       .src_set({fill_set5, set_reg[5]}),
-      .src_ways({fill_wr_ways, wr_ways_reg}),
-      .src_entry({fill_wr_entry, wr_entry_reg}),
+      .src_ways({fill_wr_ways, op_wr_ways}),
+      .src_entry({fill_wr_entry, op_wr_entry}),
       .src_row_en({fill_row_en, wr_row_en_reg}),
       .src_row({fill_row, row5}),
       .set2({fill_set2, set_reg[2]}),
@@ -455,80 +435,24 @@ module hl_tag #(
 
   assign init_done = sweep_done;
 
-  // replacement state and placement
-
-  wire [NUM_WAYS-1:0] place_onehot;
-  wire [WAY_W-1:0] place_way;
-  wire [`HL_SLOT_W-1:0] place_slot;
-  wire place_any;
-  wire [`HL_PLACE_W-1:0] place_kind;
-  wire place_evict;
-  wire [LINES-1:0] place_evict_lines;
-  wire [`HL_VICS_W-1:0] place_victims;
-  wire [ROW_W-1:0] place_row;
-  wire [NUM_WAYS-1:0] port_mask3 = part_mask[port_reg[3]*`HL_WAY_MASK_W+:NUM_WAYS];
-  wire [NUM_WAYS-1:0] alloc_mask3 =
-      (valid_reg[3] && kind_reg[3] == `HL_OP_FILL) ? port_mask3 & ~way_off : {NUM_WAYS{1'b0}};
-
-  hl_repl #(
-      .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS)
-  ) u_repl (
-      .clk(clk),
-      .rst_n(rst_n),
-      .score_entry(entry3),
-      .score_row(row3),
-      .score_tag(tag3),
-      .score_class(fill_class_reg[3]),
-      .score_mask(alloc_mask3),
-      .place_any(place_any),
-      .place_onehot(place_onehot),
-      .place_way(place_way),
-      .place_slot(place_slot),
-      .place_kind(place_kind),
-      .place_evict(place_evict),
-      .place_evict_lines(place_evict_lines),
-      .place_victims(place_victims),
-      .place_row(place_row)
-  );
-
-  reg [NUM_WAYS-1:0] alloc_mask4_reg;
-  always @(posedge clk) begin
-    alloc_mask4_reg <= alloc_mask3;
-  end
-
-  // cycle 4: hit and decide
+  // placement and decision
 
   wire [`HL_OP_W-1:0] kind4 = kind_reg[4];
   wire port_op4 = kind4 == `HL_OP_READ || kind4 == `HL_OP_WRITE;
   wire [NUM_WAYS-1:0] port_mask4 = part_mask[port_reg[4]*`HL_WAY_MASK_W+:NUM_WAYS];
+  wire [LINES-1:0] lines4 = kept_lines[4];
+  wire decide = valid_reg[4];
 
-  // decision
-  wire n_uncorrectable;
-  wire [WAY_W-1:0] n_error_way;
-  wire [NUM_WAYS-1:0] n_wr_ways;
-  wire [EN_W-1:0] n_wr_entry;
+  wire fill_dirty4;
+  wire fill_poison4;
+  wire fill_comp4;
+  wire fill_zdet4;
+  wire [NUM_WAYS-1:0] alloc_mask4;
   wire n_row_en;
   wire [ROW_W-1:0] n_row;
-  wire n_dop_a;
-  wire [DOP_ENTRY_W-1:0] n_dop_a_data;
-  wire n_dop_b;
-  wire [DOP_ENTRY_W-1:0] n_dop_b_data;
-  wire n_mq;
-  wire n_fill_done;
-  wire n_placed;
-  wire n_vic;
-  wire [2:0] n_vic_count;
-  wire [LINES*`HL_LINE_ADDR_W-1:0] n_vic_lines;
-  wire n_release;
-  wire [2:0] n_vb_return;
-  wire n_rsp_error;
-  wire n_record;
   wire [WAY_W-1:0] n_way;
-  wire n_dw;
-  wire [WAY_W-1:0] n_dw_way;
-  wire [LINES-1:0] n_dw_lines;
   wire [`HL_RESULT_W-1:0] n_result;
+  wire n_placed;
   wire n_victim_valid;
   wire [`HL_SB_ADDR_W-1:0] n_victim_sb;
   wire [LINES-1:0] n_victim_lines;
@@ -538,85 +462,77 @@ module hl_tag #(
   wire [`HL_CLASS_W-1:0] n_class;
   wire [`HL_SLOT_W-1:0] n_slot;
   wire n_extract;
-  wire n_extract_read;
-  wire n_extract_poison;
   wire [NUM_WAYS-1:0] n_invalidate;
-  wire [`HL_EV_W-1:0] n_ev;
-  wire [`HL_HIT_MACROS_W-1:0] n_hit_macros;
-  wire n_terr;
-  wire [`HL_SYNDROME_W-1:0] n_syndrome;
-  wire [`HL_ADDR_W-1:0] n_terr_addr;
   wire [`HL_LINE_ADDR_W-1:0] n_mnt_line;
   wire [LINES-1:0] n_mnt_wb;
   wire [LINES-1:0] n_mnt_drop;
   wire n_mnt_repeat;
-  wire n_mnt_error;
 
-  wire [LINES-1:0] lines4 = kept_lines[4];
+  wire op_dop_a;
+  wire [DOP_ENTRY_W-1:0] op_dop_a_data;
+  wire op_dop_b;
+  wire [DOP_ENTRY_W-1:0] op_dop_b_data;
+  wire op_fill_done_valid;
+  wire [FB_W-1:0] op_fill_done_id;
+  wire op_fill_done_placed;
+  wire op_vic_alloc_valid;
+  wire [2:0] op_vic_alloc_count;
+  wire [LINES*`HL_LINE_ADDR_W-1:0] op_vic_alloc_line_addr;
+  wire [2:0] op_vb_return;
+  wire [`HL_EV_W-1:0] op_ev_pulse;
 
-  hl_tag_decide #(
+  hl_tag_place #(
       .BANK_ID (BANK_ID),
       .NUM_SETS(NUM_SETS),
-      .NUM_WAYS(NUM_WAYS)
-  ) u_decide (
-      .valid(valid_reg[4]),
-      .kind(kind_reg[4]),
-      .set(set_reg[4]),
-      .line_addr(line_reg[4]),
-      .port(port_reg[4]),
-      .index(index_reg[4]),
-      .wdata(wdata_reg[4]),
-      .wmask(wmask_reg[4]),
-      .fill_dirty(fill_dirty_reg[4]),
-      .fill_poison(fill_poison_reg[4]),
-      .fill_class(fill_class_reg[4]),
-      .way(way_reg[4]),
-      .macro(macro_reg[4]),
-      .lines(lines4),
-      .way_is_off(way_off[way_reg[4]]),
-      .mnt_op(mnt_reg[4][1:0]),
-      .mnt_range(mnt_reg[4][MNT_RANGE]),
-      .mnt_clear(mnt_reg[4][MNT_CLEAR]),
-      .entry(entry4),
-      .match(match4),
-      .corr(corr4),
-      .unc(unc4),
-      .syndrome(syn4),
-      .row(row4),
-      .place_any(place_any),
-      .place_onehot(place_onehot),
-      .place_way(place_way),
-      .place_slot(place_slot),
-      .place_kind(place_kind),
-      .place_evict(place_evict),
-      .place_evict_lines(place_evict_lines),
-      .place_victims(place_victims),
-      .place_row(place_row),
-      .dec_uncorrectable(n_uncorrectable),
-      .dec_error_way(n_error_way),
-      .dec_wr_ways(n_wr_ways),
-      .dec_wr_entry(n_wr_entry),
+      .NUM_WAYS(NUM_WAYS),
+      .FB_W    (FB_W),
+      .MNT_W   (MNT_W)
+  ) u_place (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adm_fill_id(adm_fill_id),
+      .adm_fill_dirty(adm_fill_dirty),
+      .adm_fill_poison(adm_fill_poison),
+      .adm_fill_comp(adm_fill_comp),
+      .adm_fill_class(adm_fill_class),
+      .adm_fill_zdet(adm_fill_zdet),
+      .part_mask(part_mask),
+      .way_off(way_off),
+      .valid3(valid_reg[3]),
+      .kind3(kind_reg[3]),
+      .port3(port_reg[3]),
+      .tag3(tag3),
+      .entry3(entry3),
+      .row3(row3),
+      .valid4(decide),
+      .kind4(kind4),
+      .set4(set_reg[4]),
+      .line4(line_reg[4]),
+      .port4(port_reg[4]),
+      .index4(index_reg[4]),
+      .wdata4(wdata_reg[4]),
+      .wmask4(wmask_reg[4]),
+      .way4(way_reg[4]),
+      .macro4(macro_reg[4]),
+      .lines4(lines4),
+      .way_is_off4(way_off[way_reg[4]]),
+      .mnt4(mnt_reg[4]),
+      .entry4(entry4),
+      .match4(match4),
+      .corr4(corr4),
+      .unc4(unc4),
+      .syn4(syn4),
+      .row4(row4),
+      .fill_dirty4(fill_dirty4),
+      .fill_poison4(fill_poison4),
+      .fill_comp4(fill_comp4),
+      .fill_zdet4(fill_zdet4),
+      .alloc_mask4(alloc_mask4),
       .dec_row_en(n_row_en),
       .dec_row(n_row),
-      .dec_dop_a(n_dop_a),
-      .dec_dop_a_data(n_dop_a_data),
-      .dec_dop_b(n_dop_b),
-      .dec_dop_b_data(n_dop_b_data),
-      .dec_mq(n_mq),
-      .dec_fill_done(n_fill_done),
-      .dec_placed(n_placed),
-      .dec_vic(n_vic),
-      .dec_vic_count(n_vic_count),
-      .dec_vic_lines(n_vic_lines),
-      .dec_release(n_release),
-      .dec_vb_return(n_vb_return),
-      .dec_rsp_error(n_rsp_error),
-      .dec_record(n_record),
       .dec_way(n_way),
-      .dec_dw(n_dw),
-      .dec_dw_way(n_dw_way),
-      .dec_dw_lines(n_dw_lines),
       .dec_result(n_result),
+      .dec_placed(n_placed),
       .dec_victim_valid(n_victim_valid),
       .dec_victim_sb(n_victim_sb),
       .dec_victim_lines(n_victim_lines),
@@ -626,19 +542,46 @@ module hl_tag #(
       .dec_class(n_class),
       .dec_slot(n_slot),
       .dec_extract(n_extract),
-      .dec_extract_read(n_extract_read),
-      .dec_extract_poison(n_extract_poison),
       .dec_invalidate(n_invalidate),
-      .dec_ev(n_ev),
-      .dec_hit_macros(n_hit_macros),
-      .dec_terr(n_terr),
-      .dec_syndrome(n_syndrome),
-      .dec_terr_addr(n_terr_addr),
       .dec_mnt_line(n_mnt_line),
       .dec_mnt_wb(n_mnt_wb),
       .dec_mnt_drop(n_mnt_drop),
       .dec_mnt_repeat(n_mnt_repeat),
-      .dec_mnt_error(n_mnt_error)
+      .wr_ways(op_wr_ways),
+      .wr_entry(op_wr_entry),
+      .dop_a(op_dop_a),
+      .dop_a_data(op_dop_a_data),
+      .dop_b(op_dop_b),
+      .dop_b_data(op_dop_b_data),
+      .mq_valid(mq_valid),
+      .mq_extract(mq_extract),
+      .mq_extract_read(mq_extract_read),
+      .mq_poison(mq_poison),
+      .fill_done_valid(op_fill_done_valid),
+      .fill_done_id(op_fill_done_id),
+      .fill_done_placed(op_fill_done_placed),
+      .vic_alloc_valid(op_vic_alloc_valid),
+      .vic_alloc_count(op_vic_alloc_count),
+      .vic_alloc_line_addr(op_vic_alloc_line_addr),
+      .res_release(res_release),
+      .res_vb_return(op_vb_return),
+      .res_rsp_error(res_rsp_error),
+      .res_record(res_record),
+      .res_way(res_way),
+      .dw_valid(dw_valid),
+      .dw_way(dw_way),
+      .dw_lines(dw_lines),
+      .mnt_done(mnt_done),
+      .mnt_tag_error(mnt_tag_error),
+      .mnt_repeat(mnt_repeat),
+      .terr_valid(terr_valid),
+      .terr_uncorrectable(terr_uncorrectable),
+      .terr_way(terr_way),
+      .terr_syndrome(terr_syndrome),
+      .terr_addr(terr_addr),
+      .terr_addr_valid(terr_addr_valid),
+      .ev_pulse(op_ev_pulse),
+      .ev_hit_macros(ev_hit_macros)
   );
 
   // predictor lookup and samples
@@ -680,83 +623,19 @@ module hl_tag #(
 
   assign mq_comp = duel_compress;
 
-  // cycle 5
+  assign mq_comp = duel_compress;
 
-  reg dop_a_reg;
-  reg [DOP_ENTRY_W-1:0] dop_a_data_reg;
-  reg dop_b_reg;
-  reg [DOP_ENTRY_W-1:0] dop_b_data_reg;
-  reg op_fill_done_valid;
-  reg op_fill_done_placed;
-  reg op_vic_alloc_valid;
-  reg [2:0] op_vic_alloc_count;
-  reg [LINES*`HL_LINE_ADDR_W-1:0] op_vic_alloc_line_addr;
-  reg [2:0] op_vb_return;
-  reg [`HL_EV_W-1:0] op_ev_pulse;
-
-  wire decide = valid_reg[4];
-  wire maint4 = kind4 == `HL_OP_MAINT;
+  // RRPV row, cycle 5
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_ways_reg <= {NUM_WAYS{1'b0}};
       wr_row_en_reg <= 1'b0;
-      dop_a_reg <= 1'b0;
-      dop_b_reg <= 1'b0;
-      mq_valid <= 1'b0;
-      op_fill_done_valid <= 1'b0;
-      op_vic_alloc_valid <= 1'b0;
-      res_release <= 1'b0;
-      op_vb_return <= 3'd0;
-      res_rsp_error <= 1'b0;
-      res_record <= 1'b0;
-      dw_valid <= 1'b0;
-      terr_valid <= 1'b0;
-      op_ev_pulse <= {`HL_EV_W{1'b0}};
-      ev_hit_macros <= {`HL_HIT_MACROS_W{1'b0}};
-      mnt_done <= 1'b0;
-      mnt_tag_error <= 1'b0;
-      mnt_repeat <= 1'b0;
     end else begin
-      wr_ways_reg <= decide ? n_wr_ways : {NUM_WAYS{1'b0}};
       wr_row_en_reg <= decide && n_row_en;
-      dop_a_reg <= decide && n_dop_a;
-      dop_b_reg <= decide && n_dop_b;
-      mq_valid <= decide && n_mq;
-      op_fill_done_valid <= decide && n_fill_done;
-      op_vic_alloc_valid <= decide && n_vic;
-      res_release <= decide && n_release;
-      op_vb_return <= decide ? n_vb_return : 3'd0;
-      res_rsp_error <= decide && n_rsp_error;
-      res_record <= decide && n_record;
-      dw_valid <= decide && n_dw;
-      terr_valid <= decide && n_terr;
-      op_ev_pulse <= decide ? n_ev : {`HL_EV_W{1'b0}};
-      ev_hit_macros <= decide ? n_hit_macros : {`HL_HIT_MACROS_W{1'b0}};
-      mnt_done <= decide && maint4;
-      mnt_tag_error <= decide && maint4 && n_mnt_error;
-      mnt_repeat <= decide && maint4 && n_mnt_repeat;
     end
-    wr_entry_reg <= n_wr_entry;
     wr_row_reg <= n_row;
-    dop_a_data_reg <= n_dop_a_data;
-    dop_b_data_reg <= n_dop_b_data;
     mq_no_alloc <= port_mask4 == {NUM_WAYS{1'b0}};
     mq_zdet <= zero_en;
-    mq_extract <= n_extract;
-    mq_extract_read <= n_extract_read;
-    mq_poison <= n_extract_poison;
-    op_fill_done_placed <= n_placed;
-    op_vic_alloc_count <= n_vic_count;
-    op_vic_alloc_line_addr <= n_vic_lines;
-    res_way <= n_way;
-    dw_way <= n_dw_way;
-    dw_lines <= n_dw_lines;
-    terr_uncorrectable <= n_uncorrectable;
-    terr_way <= n_error_way;
-    terr_syndrome <= n_syndrome;
-    terr_addr <= n_terr_addr;
-    terr_addr_valid <= !n_uncorrectable;
   end
 
   // log of every decision, read by the bound logger
@@ -777,11 +656,11 @@ module hl_tag #(
       .mnt(mnt_reg[4]),
       .wmask(wmask_reg[4]),
       .wdata(wdata_reg[4]),
-      .fill_dirty(fill_dirty_reg[4]),
-      .fill_poison(fill_poison_reg[4]),
-      .fill_comp(fill_comp_reg[4]),
-      .fill_zdet(fill_zdet_reg[4]),
-      .alloc_mask(port_op4 ? port_mask4 : alloc_mask4_reg),
+      .fill_dirty(fill_dirty4),
+      .fill_poison(fill_poison4),
+      .fill_comp(fill_comp4),
+      .fill_zdet(fill_zdet4),
+      .alloc_mask(port_op4 ? port_mask4 : alloc_mask4),
       .result(n_result),
       .way(n_way),
       .placed(n_placed),
@@ -891,7 +770,7 @@ module hl_tag #(
   // One fill is admitted per cycle and never beside a maintenance operation, so at most one way
   // reports a fill or victims in a cycle.
   assign fill_done_valid = op_fill_done_valid || fill_done_valid_f;
-  assign fill_done_id = fill_done_valid_f ? fill_done_id_f : fill_id_reg[5];
+  assign fill_done_id = fill_done_valid_f ? fill_done_id_f : op_fill_done_id;
   assign fill_done_placed = fill_done_valid_f ? fill_done_placed_f : op_fill_done_placed;
   assign vic_alloc_valid = op_vic_alloc_valid || vic_alloc_valid_f;
   assign vic_alloc_count = vic_alloc_valid_f ? vic_alloc_count_f : op_vic_alloc_count;
@@ -917,10 +796,10 @@ module hl_tag #(
   ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
-      .a_valid(dop_a_reg),
-      .a_data(dop_a_data_reg),
-      .b_valid(dop_b_reg),
-      .b_data(dop_b_data_reg),
+      .a_valid(op_dop_a),
+      .a_data(op_dop_a_data),
+      .b_valid(op_dop_b),
+      .b_data(op_dop_b_data),
       .c_valid(fill_dop_a),
       .c_data(fill_dop_a_data),
       .d_valid(fill_dop_b),

@@ -322,11 +322,11 @@ module hl_tag_prove #(
   // set state after a decision
   wire valid4 = dut.valid_reg[4];
   wire [NUM_WAYS-1:0] unc4 = dut.unc4;
-  wire [NUM_WAYS*ENTRY_W-1:0] state_after = dut.n_wr_entry;
+  wire [NUM_WAYS*ENTRY_W-1:0] state_after = dut.u_place.n_wr_entry;
 
   wire fvalid4 = dut.fill_valid[4];
   wire [NUM_WAYS-1:0] func4 = dut.way_unc4[NUM_WAYS+:NUM_WAYS];
-  wire [NUM_WAYS*ENTRY_W-1:0] fstate_after = dut.u_fill_way.n_wr_entry;
+  wire [NUM_WAYS*ENTRY_W-1:0] fstate_after = dut.u_fill_way.u_place.n_wr_entry;
 
   reg resident_once;
   reg fit;
@@ -497,7 +497,7 @@ module hl_tag_prove #(
   end
 
   // cycle-5 writes and the stages of both ways
-  wire [NUM_WAYS-1:0] write_ways = dut.wr_ways_reg;
+  wire [NUM_WAYS-1:0] write_ways = dut.op_wr_ways;
   wire [NUM_WAYS-1:0] fwrite_ways = dut.fill_wr_ways;
   wire [SET_W-1:0] stage_set[1:5];
   wire [SET_W-1:0] fstage_set[1:5];
@@ -533,7 +533,7 @@ module hl_tag_prove #(
       if (q < queue_count[watch_set] && queue_ways[watch_set*QUEUE_DEPTH+q][a])
         latest[a] = queue_entry[watch_set*QUEUE_DEPTH+q][a*ENTRY_W+:ENTRY_W];
       if (write_ways[a] && stage_set[5] == watch_set)
-        latest[a] = dut.wr_entry_reg[a*ENTRY_W+:ENTRY_W];
+        latest[a] = dut.op_wr_entry[a*ENTRY_W+:ENTRY_W];
       if (fwrite_ways[a] && fstage_set[5] == watch_set)
         latest[a] = dut.fill_wr_entry[a*ENTRY_W+:ENTRY_W];
     end
