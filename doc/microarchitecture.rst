@@ -292,9 +292,10 @@ Cycle numbers count from the admission cycle of an operation.
      - write
      - tag write, RRPV write, data operation issued, MSHR stage
 
-``hl_tag`` holds the operation registers of cycles 1 to 5 of both ways, the
-cancel of poison lines and the cycle-5 result registers. The rest of the pipeline is
-placed in the following modules.
+``hl_tag`` holds the operation registers of cycles 1 to 5 of the operation
+way, the cancel of poison lines, the RRPV row written in cycle 5 and the merge
+of the two ways' cycle-5 results. The rest of the pipeline is placed in the
+following modules.
 
 .. list-table::
    :header-rows: 1
@@ -310,16 +311,20 @@ placed in the following modules.
    * - ``hl_tag_wq``
      - 5
      - tag write queues and their admission hold
+   * - ``hl_tag_place``
+     - 1 to 5
+     - fill fields of the operation, allocation mask, placement, decision
+       and the cycle-5 decision registers, one instance per way
    * - ``hl_repl``
      - 3 to 4
-     - placement scoring and aging, one copy per way
-   * - ``hl_tag_fill``
-     - 1 to 5
-     - operation registers, placement, decision, lookup and cycle-5 result
-       registers of the fill way
+     - placement scoring and aging, in ``hl_tag_place``
    * - ``hl_tag_decide``
      - 4
-     - decision by operation kind, with ``hl_tag_mnt`` for maintenance
+     - decision by operation kind, with ``hl_tag_mnt`` for maintenance, in
+       ``hl_tag_place``
+   * - ``hl_tag_fill``
+     - 1 to 5
+     - operation registers, predictor lookup and RRPV row of the fill way
    * - ``hl_tag_sample``
      - 3 to 5
      - predictor lookup, predicted RRPV in the written row, samples and
@@ -334,6 +339,53 @@ placed in the following modules.
 Every tag and RRPV write decided in cycle 4 is forwarded to the younger
 operations in cycles 1 to 4 of the same set, in both ways, so none decides on a
 stale copy. A forwarded entry carries no error.
+
+Placement and decision
+----------------------
+
+Both ways instantiate ``hl_tag_place``, which holds every stage the two ways
+have in common after the RAMs, so a change to placement or to the decision
+reaches both ways with the same timing. The fill way ties the inputs that
+only other operation kinds use to constants (kind fill, a full byte mask, no
+way, lines or maintenance command) and leaves their outputs open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Inputs
+     - Outputs
+   * - 0
+     - fill fields of the admitted operation (``adm_fill_id``,
+       ``adm_fill_dirty``, ``adm_fill_poison``, ``adm_fill_comp``,
+       ``adm_fill_class``, ``adm_fill_zdet``)
+     -
+   * - 3
+     - ``valid3``, ``kind3``, ``port3``, ``tag3``, set state ``entry3`` and
+       ``row3``, with ``part_mask`` and ``way_off``
+     -
+   * - 4
+     - operation fields (``valid4`` to ``mnt4``) and checked set state
+       (``entry4`` to ``row4``)
+     - decision for the log and the predictor (``dec_*``), fill fields and
+       ``alloc_mask4`` for the log
+   * - 5
+     -
+     - tag write (``wr_ways``, ``wr_entry``), data operations, MSHR stage,
+       fill and victim reports, admission outcome, maintenance outcome, tag
+       error report and event pulses
+
+The allocation mask of cycle 3 is the partition mask of the operation's port
+without the ways that are off, and is zero unless the operation is a fill.
+It is registered into cycle 4 for the log.
+
+The RRPV row and its write enable are registered next to the logic that puts
+the predicted RRPV into the row, outside ``hl_tag_place``, because that logic
+differs between the ways. The operation way inserts and promotes through
+``hl_tag_sample``, and the fill way only inserts. The decision's own row
+(``dec_row``) and write enable (``dec_row_en``) leave ``hl_tag_place`` in
+cycle 4 for that reason. Each way also keeps its own decision log
+(``u_log``), which the bound logger and the tag unit test read.
 
 Fill way
 --------
@@ -383,8 +435,9 @@ cycles. A read miss needs two of them, which gives a ceiling of 0.8 read
 misses per cycle and bank, above the 0.5 that 128 B per cycle needs.
 
 Each way has its own copy of the logic after the RAMs: the check and
-correction, forwarding, the tag compare, the placement scorer and aging of
-``hl_repl``, the decision and the predictor lookup. The operation kind of the
+correction, forwarding, the tag compare, its instance of ``hl_tag_place``
+(the placement scorer and aging of ``hl_repl`` and the decision) and the
+predictor lookup. The operation kind of the
 fill way is the constant fill, so its logic for other kinds is left unused.
 Only the operation way has the MSHR stage, the error records, the responses,
 the samples and the set-dueling events. A read miss of

@@ -2382,15 +2382,15 @@ must be followed in ``dv/formal``.
        ``extract_reg``, ``line_reg``, ``u_fill.state_reg``,
        ``u_fill.line_reg``
    * - ``tag``
-     - ``hl_tag``: ``valid_reg``, ``unc4``, ``n_wr_entry``, ``fill_valid``,
-       ``way_unc4``, ``u_fill_way.n_wr_entry``, and the parameter
-       ``u_read.WAKE_CYCLES``
+     - ``hl_tag``: ``valid_reg``, ``unc4``, ``u_place.n_wr_entry``,
+       ``fill_valid``, ``way_unc4``, ``u_fill_way.u_place.n_wr_entry``, and
+       the parameter ``u_read.WAKE_CYCLES``
    * - ``tag_induct``
      - the names of ``tag``, and ``hl_tag``: ``set_reg``, ``line_reg``, ``kind_reg``, ``fill_valid``,
        ``fill_set1`` to ``fill_set5``, ``way_entry3``, ``way_entry4``,
-       ``way_unc4``, ``wr_ways_reg``, ``wr_entry_reg``, ``fill_wr_ways``,
+       ``way_unc4``, ``op_wr_ways``, ``op_wr_entry``, ``fill_wr_ways``,
        ``fill_wr_entry``, ``u_fill_way.line_reg``,
-       ``u_fill_way.n_wr_entry``, ``u_read.init_done_reg``,
+       ``u_fill_way.u_place.n_wr_entry``, ``u_read.init_done_reg``,
        ``u_read.init_set_reg``, the ``mem`` and ``rdata_reg`` of every tag
        RAM (``u_read.g_way[*].g_half[*].u_ram.g_flops``), and
        ``u_write_queue.count_reg``, ``set_reg``, ``ways_reg`` and
@@ -3123,6 +3123,43 @@ in sleep and return X for it, so the test shows that a clear and ``way_off``
 hide the lost content. The unit test does not bind ``hl_ram_chk``, so it does
 not check the wake-up time.
 
+Placement module
+----------------
+
+The placement and decision stages that the two ways share moved from
+``hl_tag.v`` and ``hl_tag_fill.v`` into ``hl_tag_place.v``, one instance per
+way, with the same registers in the same cycles. These checks were run on the
+design after the move.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - ``make lint``
+     - pass, both sizes, Verilator and slang
+   * - ``make elab``
+     - pass
+   * - ``make test-tag_unit``, ``make test-tag_unit_verilator``
+     - pass
+   * - ``make test-NAME`` for ``top_smoke``, ``top_fill_pair``,
+       ``top_fill_rate``, ``top_random_1``, ``top_mnt_ecc``,
+       ``top_tag_scrub``, ``top_pred_train_up``, ``top_pred_sample_queue``,
+       ``top_victim_poison`` and ``top_cmp_victim_order``
+     - 10 of 10 pass, ``top_fill_rate`` reports 0.400 fills per cycle in
+       each bank
+   * - ``make test-NAME_verilator`` for ``top_random_1``, ``top_mnt_ecc`` and
+       ``top_victim_poison`` (``JOBS=2``, the CI build)
+     - 3 of 3 pass
+   * - ``make formal``
+     - every job passes at its stated depth, and every cover is reached
+   * - planted faults of the three files
+     - see Results under Planted faults
+
+The other top-level tests, their other Verilator forms, ``make coverage``,
+``make formal-deep``, ``make formal-induct``, ``make synth`` and the layout of
+``hl_tag`` were not run after the move.
+
 Planted faults
 ==============
 
@@ -3268,6 +3305,31 @@ first cycle after reset, which ``tag_unit`` rejects. M079 stops the
 compression of allocating fills, and only a test with compressed fills sees
 it, so it runs against ``top_mshr_wb_compressed``, where the fill waits until
 the watchdog stops the test. The MSHR unit test requests no compression.
+
+The placement and decision stages of both ways then moved into
+``hl_tag_place.v``, which each way instantiates. The text of M077 moved with
+them, so its row names that file. The cycle-4 valid of those stages is called
+``valid4`` there, so the texts of M073 and M074 left the design and both rows
+are ``line-gone``. M080 still finds its text in ``hl_tag_fill.v``, where the
+nearest match is now the reset of the fill way's RRPV row register, and it
+tests that line. Two rows were drawn from ``hl_tag_place.v`` in place of
+M073 and M074, with seed 42 (``dv/mutants/draw.sh -n 2 -s 42 -m
+dv/mutants/tests.tsv rtl/hl_tag_place.v``), so the tag pipeline keeps the
+number of rows it was drawn for. They run against ``tag_unit``, as the file
+map gives, because the operation way's instance holds the same lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+   * - M081
+     - ``mnt_tag_error`` of cycle 5
+     - ``&&`` to ``||``
+   * - M082
+     - reset of ``mq_valid``
+     - ``1'b0`` to ``1'b1``
 
 Equivalence proofs
 ------------------
@@ -3478,6 +3540,50 @@ reports a corrected tag error on every decision of the fill way and survived
 ``ERR_CORRECTED`` at its end and expect both clear. Both forms of the test,
 ``top_fill_pair`` and ``top_fill_pair_verilator``, pass on the design with
 that check.
+
+After the move to ``hl_tag_place.v``, the rows of ``hl_tag.v``,
+``hl_tag_fill.v`` and ``hl_tag_place.v`` were run again with
+``MUTANT_JOBS=2 dv/mutants/run.sh dv/mutants/table.tsv M006 M073 M074 M075
+M076 M077 M080 M081 M082``. The baselines of ``tag_unit`` and
+``top_fill_pair`` passed.
+
+.. list-table:: Rows of the tag fill stages after the move
+   :header-rows: 1
+
+   * - Row
+     - Verdict
+     - Failing check
+   * - M077
+     - ``killed``
+     - ``tag_unit``: the tag checker and the testbench see a data operation
+       in the cycle after reset
+   * - M080
+     - ``killed``
+     - ``top_fill_pair``: the reference model places a fill in another way,
+       because the fill way never writes its RRPV row
+   * - M081
+     - ``killed``
+     - ``tag_unit``: a tag error reported without a finished maintenance
+       operation
+   * - M082
+     - ``killed``
+     - ``tag_unit``: a miss-stage output without a decision after reset
+   * - M075
+     - ``survived-known``
+     - none, as before
+   * - M006, M073, M074
+     - ``line-gone``
+     - not run
+   * - M076
+     - ``no-build``
+     - not run
+
+The proof row of M074 in ``dv/mutants/proofs/proofs.tsv`` still names a row
+whose text is gone, so ``make mutant-proofs`` fails at M074 (``old text not
+found``) until that proof row is removed. ``make mutants`` was not run in
+full after the move, so the Row verdicts table above is still that of
+c38718e. By the statuses in the table, the 82 rows are now 51 killed, 13
+proven, 1 listed survivor (M075), 13 ``line-gone`` and 4 ``no-build``.
 
 Verilator runs
 ==============
