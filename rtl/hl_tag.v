@@ -625,7 +625,7 @@ module hl_tag #(
 
   assign mq_comp = duel_compress;
 
-  // RRPV row, cycle 5
+  // RRPV row and miss stage fields, cycle 5
 
   always @(posedge clk) begin
     if (!rst_n) begin
