@@ -623,8 +623,6 @@ module hl_tag #(
 
   assign mq_comp = duel_compress;
 
-  assign mq_comp = duel_compress;
-
   // RRPV row and miss stage fields, cycle 5
 
   always @(posedge clk) begin
