@@ -3156,6 +3156,16 @@ design after the move.
    * - planted faults of the three files
      - see Results under Planted faults
 
+The move was also checked by equivalence with Yosys, outside the make
+targets, at 2 sets and 4 ways. The design before the move and the design after
+it were each flattened, the moved registers of the old design were renamed to
+their new names, and ``equiv_make``, ``equiv_struct``, ``equiv_simple`` and
+``equiv_induct -seq 1`` proved every matched signal equal, 23,828 of them for
+``hl_tag`` (35 minutes) and 3,325 for ``hl_tag_fill`` alone. The same check of
+``hl_tag_fill`` with the fault ``terr_valid <= valid4 || n_terr;`` placed in
+``hl_tag_place.v`` left one signal unproven, so the check can see a change in
+the moved logic. The script is not part of the project.
+
 The other top-level tests, their other Verilator forms, ``make coverage``,
 ``make formal-deep``, ``make formal-induct``, ``make synth`` and the layout of
 ``hl_tag`` were not run after the move.
