@@ -3277,13 +3277,15 @@ A surviving row is settled by a proof when no test can kill it.
 ``dv/mutants/proofs/proofs.tsv``, which names the module, its parameters, the
 modules above it that are copied with it, the clocking, the engine, the depth
 and, for a changed reset value, the register that may differ and the invariant
-that bounds the difference. ``make mutant-proofs`` runs every listed proof and
+that bounds the difference. An invariant too long for its field is kept in a
+file of ``dv/mutants/proofs/``, one term a line, and the field names it as
+``@FILE``. ``make mutant-proofs`` runs every listed proof and
 fails when one of them fails or does not finish within ``PROOF_TIMEOUT``
 seconds (600). The proofs are independent, so ``make -j2 mutant-proofs`` runs
 two at once. The runner runs the proof of a listed row that survives its
 test.
 
-Three engines are used:
+Four engines are used:
 
 * ``shared``: the registers and memories of the design module and of its
   faulty copy become one set of shared inputs, and the proof shows that one
@@ -3311,6 +3313,16 @@ Three engines are used:
   such as a latch that is not a clock gate. It checks one step, so its rows
   give depth 1, and it finds clock gates itself, whatever the clocking column
   says.
+* ``step``: as ``cut``, but no RAM is replaced, so every RAM word becomes a
+  register that the two copies share. It is used where the copy writes a RAM
+  word with the value that the word already holds, which only an invariant
+  over the pipeline and the RAM contents can show. Such an invariant does not
+  hold in every common state, so the start task checks instead that one cycle
+  with reset asserted, from any common state, leaves the copies equal outside
+  the free list and leaves the invariant true. A cover task then checks that
+  under the invariant every register of the free list can still differ
+  between the copies. The engine solves with Bitwuzla, because the step of
+  M075 took 219 s with Yices and 34 s with Bitwuzla on the same files.
 
 Unknown values become free inputs in every engine, so a read past the end of a
 vector proves the row for any value it may take. The shared engine reads the
@@ -3318,8 +3330,13 @@ design with the Verilog reader of Yosys, because the SystemVerilog reader turns
 the variables of a function called in a clocked block into registers that drive
 the nets of real registers (``advance`` in ``hl_bank_mpq``). The induction
 engine needs the SystemVerilog reader for its references into both copies, and
-the cut engine uses it too, so every engine stops when the read design has a
-net with two drivers.
+the cut and step engines use it too, so every engine stops when the read design
+has a net with two drivers. The induction, cut and step engines delete those
+registers, and the latches that the reader makes of the same kind of locals
+(``state_bits`` in ``hl_tag_mnt``), before the proof is built, as the formal
+jobs do. In the step engine, a memory of fewer words than a power of two
+leaves the read branches of the missing words undriven, and they become
+unknown values.
 
 .. list-table:: Proven rows
    :header-rows: 1

@@ -128,6 +128,18 @@ def run(command, work, log):
             return 1
 
 
+# an invariant of the form @FILE is read from dv/mutants/proofs/FILE, one term a line, and
+# the terms are joined with &&
+def invariant_text(invariant):
+    if not invariant.startswith("@"):
+        return invariant
+    with open(os.path.join(PROOF_RTL, invariant[1:])) as handle:
+        terms = [text.strip() for text in handle if text.strip() and not text.startswith("#")]
+    if not terms:
+        raise SystemExit(f"no terms in {invariant[1:]}")
+    return " && ".join(f"({term})" for term in terms)
+
+
 def slang_params(params):
     return " ".join(f"-G {item}" for item in params)
 
@@ -140,6 +152,7 @@ def prove(row_id, table, proofs):
     params = [] if params == "-" else params.split(",")
     chain = [] if chain == "-" else chain.split(",")
     free = [] if free == "-" else free.split(",")
+    invariant = invariant_text(invariant)
     work = os.path.join(OUT, "miter-" + row_id)
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -217,7 +230,9 @@ def prove(row_id, table, proofs):
     if cuts and not instances:
         raise SystemExit(f"{row_id}: no RAM to cut in {top}")
     for name in free:
-        if name not in registers:
+        word = re.fullmatch(r"(.+)\[(\d+)\]", name)
+        if name not in registers and not (word and int(word.group(2)) in registers.get(
+                word.group(1), [])):
             raise SystemExit(f"{row_id}: free register {name} is not a register of {top}")
 
     def reference(copy, name, index):
@@ -273,18 +288,18 @@ def prove(row_id, table, proofs):
         handle.write("\n".join(text) + "\n")
 
     engines = {"pdr": "abc pdr", "induction": "smtbmc yices", "shared": "smtbmc yices",
-               "cut": "smtbmc yices"}
+               "cut": "smtbmc yices", "step": "smtbmc bitwuzla"}
     if engine not in engines:
         raise SystemExit(f"{row_id}: unknown engine {engine}")
     all_files = sources + gate_files + [os.path.join(work, "hl_miter.sv")]
     if engine == "shared":
         passed = prove_shared(work, include, top, params, sources, gate_files, renamed,
                               clocks == "gated")
-    elif engine == "cut":
+    elif engine in ("cut", "step"):
         if depth != "1":
-            raise SystemExit(f"{row_id}: the cut engine checks one step, so its depth is 1")
+            raise SystemExit(f"{row_id}: the {engine} engine checks one step, so its depth is 1")
         passed = prove_cut(work, include, top, params, sources, gate_files, renamed, instances,
-                           free, invariant)
+                           free, invariant, engines[engine], engine == "step")
     else:
         passed = prove_miter(work, include, clocks, engines[engine], depth, all_files)
     kind = f"{engine}, {engines[engine]}, depth {depth}"
@@ -306,6 +321,7 @@ def sby_run(work, task, options, script):
 def prove_miter(work, include, clocks, engine, depth, all_files):
     script = [
         f"read_slang {include} --top hl_miter " + " ".join(all_files),
+        STATIC_LOCALS,
         "prep -top hl_miter",
         "check -assert",
         "flatten",
@@ -439,20 +455,26 @@ def open_copy(source, target, name, reads):
 # copy, and the invariant is assumed of the present values and asserted of the next ones. The
 # invariant must hold wherever the two copies are equal, which the start task checks, so it
 # holds from any common start, reset included.
+# The step engine (from_reset) cuts no RAM, so RAM words are registers like the others, and its
+# invariant may tie them to the pipeline. Such an invariant need not hold in every common state,
+# so the start task checks it after one cycle of reset from any common state instead.
 def prove_cut(work, include, top, params, sources, gate_files, renamed, instances, free,
-              invariant):
+              invariant, solver, from_reset):
     gate_top = top + "_mutant" if top in renamed else top
     modules = {}
     for copy, files, module in (("gold", sources, top), ("gate", sources + gate_files, gate_top)):
         script = [
             f"read_slang {include} --top {module} {slang_params(params)} " + " ".join(files),
+            STATIC_LOCALS,
             f"prep -top {module}",
             "flatten",
         ]
         for path, ram in instances:
             pattern = re.sub(r"[][]", "?", path)
             script += [f"expose w:{pattern}.{port}" for port in ram["inputs"]]
-        script += ["memory_map", "opt_clean", "dffunmap", f"write_json {copy}_read.json"]
+        # the read data of a cut RAM is left undriven here, and becomes an input below
+        script += ["memory_map"] + (["setundef -undriven -undef"] if from_reset else []) + [
+            "opt_clean", "dffunmap", f"write_json {copy}_read.json"]
         if run(["yosys", "-q", "-p", "; ".join(script)], work, copy + "_read.log") != 0:
             return False
         open_copy(os.path.join(work, copy + "_read.json"), os.path.join(work, copy + "_open.json"),
@@ -497,9 +519,29 @@ def prove_cut(work, include, top, params, sources, gate_files, renamed, instance
             value = f"({copy}{signals[base + '.e']} ? {value} : {present(copy, base)})"
         return value
 
+    # A name may hold indices of generate blocks and memory words, and a trailing index that is
+    # no part of a net name selects a bit, counted from the net's lowest index.
     def side(expression, value):
-        return re.sub(r"\b(gold|gate)\.([A-Za-z_][\w.]*)",
-                      lambda found: value(found.group(1), register(found.group(2))), expression)
+        nets = modules["gold"]["netnames"]
+
+        def replace(found):
+            name = found.group(2)
+            selects = []
+            while name not in nets:
+                tail = re.fullmatch(r"(.+)\[(\d+)\]", name)
+                if not tail:
+                    break
+                name = tail.group(1)
+                selects.insert(0, int(tail.group(2)))
+            text = value(found.group(1), register(name))
+            if len(selects) > 1 or selects and not re.fullmatch(r"\w+", text):
+                raise SystemExit(f"{found.group(0)}: one bit select of a register at most")
+            if selects:
+                text += f"[{selects[0] - nets[name].get('offset', 0)}]"
+            return text
+
+        return re.sub(r"\b(gold|gate)\.([A-Za-z_][\w.]*(?:\[\d+\][\w.]*)*)", replace,
+                      expression)
 
     def escaped(name):
         return name if re.fullmatch(r"[A-Za-z_]\w*", name) else "\\" + name + " "
@@ -512,27 +554,62 @@ def prove_cut(work, include, top, params, sources, gate_files, renamed, instance
                 declarations.append(f"    input wire [{width - 1}:0] {copy}{signals[port]}")
     header = ",\n".join(declarations) + "\n);"
 
-    # the invariant holds wherever the two copies are equal
-    start = side(invariant, lambda copy, base: present("gold", base)) \
-        if invariant != "-" else "1'b1"
-    with open(os.path.join(work, "hl_start.sv"), "w") as handle:
-        handle.write(f"module hl_start (\n{header}\n  always @* assert ({start});\nendmodule\n")
-
-    text = ["module hl_step (", header]
-    for port, (direction, width) in sorted(ports.items()):
-        if direction == "output":
-            text.append(f"  wire [{width - 1}:0] gold{signals[port]};")
-            text.append(f"  wire [{width - 1}:0] gate{signals[port]};")
-    for copy in ("gold", "gate"):
-        connections = []
+    def copies(header, split):
+        text = [header]
         for port, (direction, width) in sorted(ports.items()):
             if direction == "output":
-                connections.append(f".{escaped(port)}({copy}{signals[port]})")
-            elif port.endswith(".q") and port[:-2] in free_registers:
-                connections.append(f".{escaped(port)}({copy}{signals[port]})")
-            else:
-                connections.append(f".{escaped(port)}({signals[port]})")
-        text.append(f"  {copy}_open {copy} (\n    " + ",\n    ".join(connections) + "\n  );")
+                text.append(f"  wire [{width - 1}:0] gold{signals[port]};")
+                text.append(f"  wire [{width - 1}:0] gate{signals[port]};")
+        for copy in ("gold", "gate"):
+            connections = []
+            for port, (direction, width) in sorted(ports.items()):
+                if direction == "output":
+                    connections.append(f".{escaped(port)}({copy}{signals[port]})")
+                elif split and port.endswith(".q") and port[:-2] in free_registers:
+                    connections.append(f".{escaped(port)}({copy}{signals[port]})")
+                else:
+                    connections.append(f".{escaped(port)}({signals[port]})")
+            text.append(f"  {copy}_open {copy} (\n    " + ",\n    ".join(connections) + "\n  );")
+        return text
+
+    if from_reset:
+        # From any common state, a cycle with reset asserted leaves the copies equal outside the
+        # free registers, and leaves the invariant true.
+        if "rst_n" not in ports:
+            raise SystemExit("the step engine needs a rst_n input")
+        common = ",\n".join(f"    input wire [{width - 1}:0] {signals[port]}"
+                             for port, (direction, width) in sorted(ports.items())
+                             if direction == "input") + "\n);"
+        text = copies("module hl_start (\n" + common, False)
+        text.append("  always @* begin")
+        text.append(f"    assume (!{signals['rst_n']});")
+        for port, (direction, width) in sorted(ports.items()):
+            if port.endswith(".d") and port[:-2] not in free_registers:
+                text.append(f"    assert (gold{signals[port]} == gate{signals[port]});")
+        if invariant != "-":
+            text.append(f"    assert ({side(invariant, following)});")
+        text.append("  end")
+        text.append("endmodule")
+        start_script = [
+            f"read_rtlil {os.path.join(work, 'gold_open.il')}",
+            f"read_rtlil {os.path.join(work, 'gate_open.il')}",
+            f"read_verilog -sv -formal {os.path.join(work, 'hl_start.sv')}",
+            "hierarchy -top hl_start",
+            "proc",
+            "flatten",
+            "setundef -anyseq",
+        ]
+    else:
+        # the invariant holds wherever the two copies are equal
+        start = side(invariant, lambda copy, base: present("gold", base)) \
+            if invariant != "-" else "1'b1"
+        text = [f"module hl_start (\n{header}\n  always @* assert ({start});", "endmodule"]
+        start_script = [f"read_verilog -sv -formal {os.path.join(work, 'hl_start.sv')}",
+                        "prep -top hl_start"]
+    with open(os.path.join(work, "hl_start.sv"), "w") as handle:
+        handle.write("\n".join(text) + "\n")
+
+    text = copies("module hl_step (\n" + header, True)
     text.append("  always @* begin")
     if invariant != "-":
         text.append(f"    assume ({side(invariant, present)});")
@@ -546,9 +623,21 @@ def prove_cut(work, include, top, params, sources, gate_files, renamed, instance
     with open(os.path.join(work, "hl_step.sv"), "w") as handle:
         handle.write("\n".join(text) + "\n")
 
-    options = ["mode prove", "depth 1", "", "[engines]", "smtbmc yices"]
-    start_script = [f"read_verilog -sv -formal {os.path.join(work, 'hl_start.sv')}",
-                    "prep -top hl_start"]
+    # under the invariant, each free register can still differ between the copies, so the
+    # assumptions leave the fault room to show
+    if from_reset:
+        text = copies("module hl_reach (\n" + header, True)
+        text.append("  always @* begin")
+        if invariant != "-":
+            text.append(f"    assume ({side(invariant, present)});")
+        for base in sorted(free_registers):
+            text.append(f"    cover (gold{signals[base + '.q']} != gate{signals[base + '.q']});")
+        text.append("  end")
+        text.append("endmodule")
+        with open(os.path.join(work, "hl_reach.sv"), "w") as handle:
+            handle.write("\n".join(text) + "\n")
+
+    options = ["mode prove", "depth 1", "", "[engines]", solver]
     # logic that the two copies share merges, and opt_expr then folds its comparisons, once
     # setundef has left no unknown value
     step_script = [
@@ -565,8 +654,11 @@ def prove_cut(work, include, top, params, sources, gate_files, renamed, instance
         "opt_merge",
         "opt_clean",
     ]
+    reach_script = [text.replace("hl_step", "hl_reach") for text in step_script]
+    reach = ["mode cover", "depth 1", "", "[engines]", solver]
     return (sby_run(work, "start", options, start_script)
-            and sby_run(work, "prove", options, step_script))
+            and sby_run(work, "prove", options, step_script)
+            and (not from_reset or sby_run(work, "reach", reach, reach_script)))
 
 
 # registers and memories of both copies become shared inputs, and one state and
