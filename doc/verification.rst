@@ -3404,6 +3404,14 @@ unknown values.
      - shared
      - the fill way decides fills alone, so the decision reports a finished
        fill exactly when it is valid, at any size
+   * - M075
+     - ``hl_tag_fill`` with ``hl_tag_read`` in ``hl_fill_rrpv``, 4 sets, 4
+       ways
+     - step, 16 registers free
+     - the invariant ties the row of every valid stage to the RRPV word of its
+       set. With 4 sets each half holds two sets, so stages of one half and of
+       different sets are included, and forwarding compares whole sets and
+       moves whole rows at any number of sets and ways
 
 M060 and M064 differ at the ports of their module, so each is proven over the
 module together with the modules that drive or read the difference in
@@ -3411,6 +3419,49 @@ module together with the modules that drive or read the difference in
 (``hl_mnt_path.v`` and ``hl_csr_pwr.v``). The invariant of M064 states that a
 differing stage register comes with an empty stage, an idle generator, no
 register selected for a write and an idle power sequencer.
+
+M075 makes the fill way write its RRPV row back after every decision. A fill
+that places nothing (an uncorrectable tag error or an empty allocation mask)
+keeps the row it read, so the copy writes that row with the values the RAM
+already holds and forwards the same values to the younger stages. The proof
+top ``dv/mutants/proofs/hl_fill_rrpv.v`` holds the fill way and ``hl_tag_read``, which holds
+the RRPV RAMs and the forwarding of both ways. The operation way is modeled by
+its valid bits and sets through cycles 1 to 5, and its tag lookups, tag and
+row writes, write queues and error injection are free inputs. The rows of
+empty stages are not compared, because every stage forwards to the younger
+stages of its set whether they are valid or not, so the copy changes the rows
+of empty stages. Such rows reach only registers that count for a valid stage
+(the stage rows of ``hl_tag_read``, the registers of ``hl_repl`` and the
+cycle-5 row of the fill way), which the proof leaves free. The operation way of
+``hl_tag`` passes its rows through the same modules to its own cycle-5 row,
+which is written and forwarded only with its write enable. That part was read
+and not proven. The free inputs are constrained by two admission rules of
+``doc/microarchitecture.rst``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Rule
+   * - an operation and a fill admitted in one cycle have sets of different
+       parity
+     - both ways can admit in one cycle only when their sets differ in parity
+       (Fill way)
+   * - a fill is admitted only while ``init_done`` is high
+     - no data operation is admitted before ``init_done`` (Way power, under
+       Maintenance operations), and a fill reserves two data operations
+       (Admission)
+
+Removing either constraint, together with the terms of the invariant that
+rest on it, makes the step fail. The rule that no fill follows an operation of its
+set by one cycle is not assumed, and the operation way is admitted freely. The
+invariant is in ``dv/mutants/proofs/hl_fill_rrpv.inv``. It states that the
+two ways hold sets of different parity in every cycle, that every valid fill
+stage follows the initialization sweep, that the copy's write enable is the
+cycle-5 valid bit, and that the row of every valid stage equals the RAM word
+of its set, with the writes of the cycle before and of cycle 5 in place. A
+stage of the operation way is bound only while a fill is ahead of it, because
+only a fill admitted after the sweep makes the copy forward.
 
 The invariant of M048 lets the two values of ``issue_ready_reg`` differ only
 while ``phase_reg`` is low and ``init_busy_reg`` is set, and that of M024 lets
@@ -3475,17 +3526,16 @@ proven, none waived, 1 listed survivor (M075), 11 ``line-gone`` and 4
    * - total
      - 80
 
-M075 makes the fill way write its RRPV row back after a decision that places
-nothing, with the values it read, which no test can see. No engine takes it.
-The copy adds a write to the RRPV RAM, so the cut engine, which compares the
-port activity of every RAM, cannot prove it. The shared engine cannot either,
-because the row written equals the stored one only through the forwarding of
-the whole tag pipeline. The cut engine was run on ``hl_tag`` (2 sets, 4 ways)
-and stopped while reading it, because the SystemVerilog reader makes latches
-of the victim-list block of ``hl_tag_mnt.v``. The shared engine was not run. A miter of ``hl_tag`` would also need
-the admission rules of the bank, under which the two ways never write the same
-half in one cycle, and none was written. The reason is given in
-``dv/mutants/known.tsv``, and M075 counts as a survivor of the target.
+M075 was the one listed survivor of that run, because no engine took it
+then. It is now proven by the step engine over ``hl_fill_rrpv`` (Equivalence
+proofs) and has left ``dv/mutants/known.tsv``. ``make mutant-proof-M075``
+proved it in 54 s, and ``dv/mutants/run.sh dv/mutants/table.tsv M075`` with
+``MUTANT_JOBS=1`` ran ``top_fill_pair`` on the unchanged design and on the
+copy, both passed, and the proof then gave ``proven``, in 95 s altogether. The
+rows of the induction and cut engines (M024, M048, M064 and M070) and M074
+were proven again with the changed ``dv/mutants/miter.py``, one row at a time.
+``make mutants`` and ``make mutant-proofs`` have not been run over every row
+since, so the table above is still that of the CI run.
 
 M062 (a range command of one superblock dropped) and M072 (a power-up from
 every way off skipped) survived the first run, because ``csr_unit`` made
