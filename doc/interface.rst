@@ -523,11 +523,54 @@ again for up to ``L`` cycles. ``T_RM`` and ``T_WM`` are at least ``T_R`` and
 ``T_W``, so they also hold when every burst has the same AxQOS. The AxQOS
 values of the other ports act on the port only through ``L``.
 
-No bound is stated for ``L``. After ``QOS_WAIT_LIMIT`` cycles at a bank a port
-is served ahead of every port that is not promoted, but a request can still
-wait for an MSHR, for a place in the response queue, behind maintenance and
-internal operations and behind other promoted ports. Other traffic has no
-stated bound, and no bound is stated for the block as a whole.
+A line request is answered when the response crossbar takes its response
+from the bank. Every source of a bank is admitted within a bound in cycles
+under any traffic, and a port request within ``W_P`` cycles of reaching the
+head of its bank queue (microarchitecture, Wait limits). A request has at most
+three older requests of its port ahead of it in that queue. After admission a
+miss reaches the fill buffer within ``M + 15`` cycles. Its read target is
+served after at most 63 others, and a target waits at most 52 cycles for the
+reserved responses ahead of it and four cycles for each place, so it is served
+within 308 cycles and its response leaves the queue within 64 more. A hit is
+answered sooner. Therefore
+
+.. code-block:: none
+
+   L = 4W_P + M + 387
+
+At the default parameters (4 banks, 1,024 sets, 16 ways, 32 MSHRs, 8
+fill-buffer entries, 64 read targets, 16 victim-buffer entries, a 16-place
+response queue and ``QOS_WAIT_LIMIT`` = 32) this gives, in cycles,
+
+.. code-block:: none
+
+   L = 59303 + 21M + 672V
+
+Two terms depend on the memory and hold once the master ports drain. ``M`` is
+the most cycles from the MSHR stage of a miss to its memory response, and
+``V`` the most cycles a bank waits for four victim-buffer entries to be
+written back. With ``L`` in the formulas above, the bounds for bursts of any
+length are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bound
+     - Cycles at the default parameters
+   * - ``T_R``
+     - 30,572,520 + 10,773M + 344,736V
+   * - ``T_W``
+     - 35,405,652 + 12,537M + 401,184V
+   * - ``T_RM``
+     - 516,390,632 + 182,805M + 5,849,760V
+   * - ``T_WM``
+     - 673,042,260 + 238,329M + 7,626,528V
+
+These bounds leave out the cycles taken by poison and scrub operations after
+data or tag errors, by maintenance operations that a bank takes during the
+wait, and by the drain of a way power-down, as the microarchitecture lists.
+They are derived from the admission rules and are not proved. No bound is
+stated for the block as a whole.
 
 Master port transactions
 ========================

@@ -371,11 +371,8 @@ the other half wins only when it has the highest priority among the eligible
 heads, and the round robin moves only on a grant. The port choice therefore
 takes the fill choice at the same point as with one way.
 
-A fill that is held by the counts alone gives way to port requests for seven
-cycles. From the eighth such cycle no port request and no maintenance
-operation is admitted until the fill is, so requests admitted beside a waiting
-fill cannot keep the counts up for as long as they last. The counter restarts
-when the fill is admitted or the offer is withdrawn.
+A fill that waits is bounded by the fill's wait count, which Wait limits
+describes for both ways.
 
 Every admitted operation holds a place in the tag scrub queue from admission to
 cycle 5, so the two ways together admit at most eight operations in any five
@@ -502,9 +499,11 @@ included, clears on a grant or while the port has no request, and saturates
 at ``QOS_WAIT_LIMIT``. The port is promoted while its count equals
 ``QOS_WAIT_LIMIT``. A port's priority is its promotion bit above its AxQOS,
 and the AxQOS field of a promoted port reads as 0, so promoted ports tie and
-share the one round-robin pointer of the port grant. The fill way takes every other fill as Fill way
-describes. A maintenance operation waits while the fill way admits, and an
-urgent one stops both ways' fills. An operation is
+share the one round-robin pointer of the port grant. The fill way takes every
+other fill as Fill way describes. A maintenance operation waits while the fill
+way admits. Fills, maintenance operations and promoted ports that have waited
+too long hold the sources that could keep them out, as Wait limits describes.
+An operation is
 admitted only when it can reserve every place it may fill, as listed below.
 Reservations not used are returned at the decision.
 
@@ -579,6 +578,175 @@ either way, because that operation's RRPV write would change costs the fill
 has already used. A
 request whose line is in the fill buffer is held, and so is any later request
 to that line, so the hold is age-ordered.
+
+Wait limits
+-----------
+
+Every source that can wait has a wait count, and a source whose count has
+reached its limit is urgent. While a source is urgent, the bank admits nothing
+that could keep it out, apart from the sources ranked above it in the table.
+All counts and the urgent flags are registers, so the choice reads only
+registers, the AxQOS fields and the reservation counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Count
+     - Counted cycles
+     - Limit
+     - Held while the source is urgent
+   * - poison and scrub operations
+     - none
+     - none
+     - none
+     - none, they rank first
+   * - maintenance operation
+     - ``count_reg`` of ``hl_bank_mnt``
+     - the operation waits, its registered compare meets no line of its
+       superblock or set, no fill is urgent, and it is not admitted
+     - ``MAINT_WAIT_LIMIT`` (7)
+     - fills of both ways and port requests
+   * - fill of either way
+     - ``fill_wait_reg``
+     - the offer is valid and not admitted
+     - ``FILL_WAIT_LIMIT`` (8)
+     - port requests and maintenance operations
+   * - port request
+     - ``wait_reg`` of the port
+     - the port has a request that is not granted
+     - ``QOS_WAIT_LIMIT`` (32)
+     - every grant to a port that is not promoted, and every grant in a cycle
+       in which a promoted port is not a candidate
+
+A maintenance operation that is urgent outranks a fill that has reached its
+limit, and the fill is then urgent only from the cycle after the operation is
+admitted. The maintenance count stops while a fill is urgent, so the next
+operation cannot pass the fill again. At most one maintenance operation is
+therefore admitted ahead of an urgent fill, and at most one urgent fill ahead
+of a maintenance operation.
+
+A fill that is urgent is no longer held by the rule on the set admitted in the
+cycle before, because no port request and no maintenance operation that is
+not urgent is admitted. Only a poison or scrub operation or the one urgent
+maintenance operation can still precede it on its set.
+
+While any port is promoted, only promoted ports are granted, and a grant is
+made only in a cycle in which every promoted port is a candidate (eligible,
+with the counts open and not masked by a fill of its half). Every grant made
+while a port is promoted is therefore a round-robin choice among a set that
+contains it, so each other port passes it at most once, and a promoted port
+is granted after at most three grants to other ports, whether or not it is
+held in between. A promoted port that is held, or masked by the fill way,
+holds every port grant until its hold ends. Every hold of a port request ends
+without a port grant, because it waits for a fill, a maintenance operation,
+the tag write queue or the sample queue.
+
+The bound of each source is counted from the cycle in which it reaches the
+head of its source (for a port request, the head of its bank queue, and for a
+maintenance operation, its handshake) to its admission. The memory enters
+through two terms, which hold once the master ports drain:
+
+* ``M``, the most cycles from the MSHR stage of a miss to its memory
+  response.
+* ``V``, the most cycles from a cycle in which the bank has fewer than four
+  victim-buffer credits to the cycle in which it has four again, with no
+  eviction admitted in between.
+
+Without admission, every other hold and count clears within ``G`` = 64
+cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hold or count
+     - Clears within (cycles)
+     - Because
+   * - tag write queue (``wq_hold``)
+     - 12
+     - five queued writes, one cycle-5 write and four operations in cycles 1
+       to 4 are written one per cycle, and the registered hold ends a cycle
+       later
+   * - tag scrub queue places
+     - 5
+     - each place is returned by cycle 5
+   * - data operations owed
+     - 48
+     - every owed data operation issues within 48 cycles (Way power sequencer)
+   * - error records and data error queue places
+     - 52
+     - each is returned at the check of its data operation, in s2
+   * - sample queue (``sq_full``)
+     - 40
+     - the sampler drains without admission (Signature predictor and set
+       dueling)
+   * - response queue
+     - 64
+     - 16 places, and the crossbar takes a bank's head within four cycles while
+       R is ready
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Bound
+     - Full size (cycles)
+   * - poison or scrub operation
+     - ``G``
+     - 64
+   * - fill, from the offer
+     - ``W_F = FILL_WAIT_LIMIT + 2G + 2V + 2``
+     - 138 + 2V
+   * - maintenance operation, from the first cycle without a line of its
+       superblock or set in the pipeline, the MSHRs and the fill buffer
+     - ``MAINT_WAIT_LIMIT + 2G + 2V + 1``
+     - 136 + 2V
+   * - maintenance operation, from its handshake
+     - ``17 + M + (NUM_MSHRS + FILL_ENTRIES)W_F + MAINT_WAIT_LIMIT + 2G + 2V + 1``
+     - 5,673 + M + 82V
+   * - port request
+     - ``W_P``, below
+     - 14,729 + 5M + 168V
+
+The fill bound is its counted cycles, one urgent maintenance operation with
+its own holds and counts (``G + V + 1``), one cycle for that operation's set,
+and the fill's own holds and counts (``G + V``). A maintenance operation waits
+first for every line of its scope to be filled. Those lines reach the fill
+buffer within ``M + 10`` cycles of the last MSHR stage, five cycles after the
+handshake at the latest, and at most ``NUM_MSHRS + FILL_ENTRIES`` fills are
+offered before the last of them.
+
+A port request waits ``QOS_WAIT_LIMIT`` cycles before it is promoted. After
+that, with ``N`` = ``NUM_MSHRS + FILL_ENTRIES + 3`` = 43 fills that can be
+admitted meanwhile (those in flight and those of the three grants to other
+ports), its wait is at most the sum of:
+
+* three grants to other ports
+* ``N(W_F - FILL_WAIT_LIMIT + 1)`` cycles taken by fills
+* one maintenance operation, from its handshake
+* ``(N + 5)G`` cycles of holds and counts, one drain for each admission in
+  the wait and one for the state at promotion
+* ``4(M + 72)`` cycles without a free MSHR or read target, once for each of
+  the four grants that can take one
+* seven cycles in the fill-buffer hold of each of the four ports' lines
+
+These waits are outside the bound:
+
+* Poison and scrub operations admitted during the wait. Each takes one cycle
+  and can hold a fill of its set for one more, and the internal queues hold at
+  most 88 of them when the wait begins (Maintenance commands in the
+  interface).
+* Maintenance operations that the bank takes after the waiting operation
+  reached its head. Each adds at most its own bound.
+* The drain of a way power-down, which holds both halves for at most 52
+  cycles (Way power sequencer).
+* The memory terms ``M`` and ``V``.
+* A lower admission source that the superblock prefetcher will add. It will
+  take only cycles in which no other source is admitted, and no source waits
+  for it.
+
+The bound is derived from these rules. It is not proved, and the bank checker
+asserts each source's limit in every top-level test.
 
 Registered holds
 ----------------
@@ -679,15 +847,16 @@ After a repeat it waits again under the same rules, and the compare, which went
 on during the pass, is already current. Every other operation leaves the
 register when it is admitted.
 
-Maintenance operations rank below fills. A counter of the cycles in which the
-waiting operation was admissible but not admitted raises it above fills after
-seven such cycles, so it is admitted in its eighth admissible cycle at the
-latest unless a poison or scrub operation takes that cycle. The operation is
-urgent while the counter holds seven and the operation is admissible, so an
-operation that stops being admissible stops no fill. A cycle in which a fill
-of either way is admitted and the admissible operation is not counts as one of
-the seven. The counter restarts with each pass. A maintenance operation is an operation on its
-set for the rule that no fill follows one in the next cycle. Each operation
+Maintenance operations rank below fills. The wait count (``count_reg``)
+counts every cycle in which the waiting operation meets no line of its scope
+in the registered compare, no fill is urgent and the operation is not
+admitted, whether or not it has room. At ``MAINT_WAIT_LIMIT`` (7) it is
+urgent, and no fill and no port request is admitted until it is (Wait limits).
+The places it needs then come free, because only poison and scrub operations
+can be admitted while it waits. An urgent operation with room is therefore admitted in that cycle
+unless a poison or scrub operation takes it. The count restarts with each
+pass. A maintenance operation is an operation on its set for the rule that no
+fill follows one in the next cycle. Each operation
 raises ``mnt_passed`` in cycle 5 of its last pass, the cycle of its tag write,
 together with ``mnt_error`` when any of its passes met a tag error. The bank
 passes ``way_off`` and ``way_sleep`` to the tag unit and ``way_sleep`` to the
