@@ -220,16 +220,18 @@ module hl_bank_adm #(
       && (iq_go && iq_kind != `HL_OP_SCRUB_TAG ? iq_tag_room_fill : iq_tag_room);
   assign fill_way_go = fill_way_ready && fill_way_room;
 
-  // A fill held by the counts alone for seven cycles holds the port requests and maintenance
-  // until it goes, because requests admitted beside it could otherwise keep the counts up.
-  localparam [2:0] FILL_PATIENCE = 3'd7;
-  reg [2:0] fill_short_reg;
-  wire fill_way_wait = fill_way_ready && !fill_way_room && fill_short_reg == FILL_PATIENCE;
+  // A fill offered for FILL_WAIT_LIMIT cycles holds the port requests and maintenance until it
+  // goes, because operations admitted beside it, on its set or not, can otherwise keep it out for
+  // as long as they last. An urgent maintenance operation still goes first.
+  localparam FILL_WAIT_W = $clog2(`HL_FILL_WAIT_LIMIT + 1);
+  localparam [FILL_WAIT_W-1:0] FILL_WAIT_LIMIT = `HL_FILL_WAIT_LIMIT;
+  reg [FILL_WAIT_W-1:0] fill_wait_reg;
+  wire fill_urgent = fill_valid && fill_wait_reg == FILL_WAIT_LIMIT && !maint_urgent;
   always @(posedge clk) begin
     if (!rst_n || !fill_valid || fill_go || fill_way_go) begin
-      fill_short_reg <= 3'd0;
-    end else if (fill_way_ready && !fill_way_room && fill_short_reg != FILL_PATIENCE) begin
-      fill_short_reg <= fill_short_reg + 3'd1;
+      fill_wait_reg <= {FILL_WAIT_W{1'b0}};
+    end else if (fill_wait_reg != FILL_WAIT_LIMIT) begin
+      fill_wait_reg <= fill_wait_reg + 1'b1;
     end
   end
 
@@ -239,9 +241,9 @@ module hl_bank_adm #(
   wire [SET_W-1:0] maint_set;
   wire [WAY_W-1:0] maint_way;
   wire maint_room = open_slot && !wq_hold[maint_set[0]] && fill_credit && dq_one && iq_tag_room;
-  assign maint_go = open_slot && !iq_go && !fill_go && !fill_way_go && !fill_way_wait
+  assign maint_go = open_slot && !iq_go && !fill_go && !fill_way_go && !fill_urgent
       && maint_request;
-  wire port_open = open_slot && !iq_go && !fill_go && !maint_go && !fill_way_wait
+  wire port_open = open_slot && !iq_go && !fill_go && !maint_go && !fill_urgent && !maint_urgent
       && (fill_way_go ? dq_three && iq_tag_room_fill : dq_one && iq_tag_room) && rsp_ok && mshr_ok
       && target_ok && record_ok && iq_data_room;
 
@@ -249,6 +251,7 @@ module hl_bank_adm #(
   reg [PRIO_W-1:0] top_prio;
   reg [`HL_NUM_PORTS-1:0] top;
   wire [`HL_NUM_PORTS-1:0] grant;
+  wire [`HL_NUM_PORTS-1:0] candidate;
 
   // holds of the port requests
 
@@ -360,13 +363,18 @@ module hl_bank_adm #(
     end
   end
 
+  // A promoted port that is not a candidate stops every grant, so that no other port passes it
+  // while it is held or masked by the fill way.
+  wire promoted_ready = (promoted & req_valid & ~top) == {`HL_NUM_PORTS{1'b0}};
+  assign candidate = top & {`HL_NUM_PORTS{promoted_ready}};
+
   hl_arb_rr #(
       .N(`HL_NUM_PORTS)
   ) u_port_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .request(top),
-      .advance(|top),
+      .request(candidate),
+      .advance(|candidate),
       .grant(grant)
   );
 
@@ -400,6 +408,7 @@ module hl_bank_adm #(
       .probe_hit(maint_probe_hit),
       .room(maint_room),
       .go(maint_go),
+      .fill_urgent(fill_urgent),
       .request(maint_request),
       .urgent(maint_urgent),
       .op(maint_op),

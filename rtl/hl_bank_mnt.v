@@ -40,6 +40,7 @@ module hl_bank_mnt #(
     // admission
     input wire room,
     input wire go,
+    input wire fill_urgent,
     output wire request,
     output wire urgent,
     output wire [1:0] op,
@@ -59,8 +60,8 @@ module hl_bank_mnt #(
   localparam LINE_ADDR_W = `HL_LINE_ADDR_W;
   localparam SET_LSB = `HL_LINE_IDX_W + 2;
   localparam STAGES = `HL_TAG_WRITE_STAGE;
-  localparam COUNT_W = 3;
-  localparam [COUNT_W-1:0] URGENT_WAIT = 3'd7;
+  localparam COUNT_W = $clog2(`HL_MAINT_WAIT_LIMIT + 1);
+  localparam [COUNT_W-1:0] URGENT_WAIT = `HL_MAINT_WAIT_LIMIT;
   localparam [LINE_ADDR_W-1:0] SUPERBLOCK_MASK = {
     {(LINE_ADDR_W - `HL_LINE_IDX_W) {1'b1}}, {`HL_LINE_IDX_W{1'b0}}
   };
@@ -168,19 +169,22 @@ module hl_bank_mnt #(
     end
   end
 
-  assign request = waiting_reg && probed_reg && !block_reg && room;
+  wire clear_of_lines = waiting_reg && probed_reg && !block_reg;
+  assign request = clear_of_lines && room;
 
-  // cycles admissible but passed over, raising the operation above fills at the seventh
+  // Count every cycle clear of the scope's lines, with or without room, because the port requests
+  // and fills admitted meanwhile are what keep the room away. The count stops while a fill is
+  // urgent, so that an operation passes an urgent fill at most once.
   reg [COUNT_W-1:0] count_reg;
   always @(posedge clk) begin
     if (!rst_n || go) begin
       count_reg <= {COUNT_W{1'b0}};
-    end else if (request && count_reg != URGENT_WAIT) begin
+    end else if (clear_of_lines && !fill_urgent && count_reg != URGENT_WAIT) begin
       count_reg <= count_reg + 1'b1;
     end
   end
 
-  assign urgent = request && count_reg == URGENT_WAIT;
+  assign urgent = clear_of_lines && count_reg == URGENT_WAIT;
 
   // holds of the port queue heads
   genvar p;

@@ -154,6 +154,10 @@
 // tag pipeline timing, in cycles after admission
 `define HL_TAG_WRITE_STAGE 5
 
+// admission wait limits in cycles, after which a source holds the ones that could keep it out
+`define HL_FILL_WAIT_LIMIT 8
+`define HL_MAINT_WAIT_LIMIT 7
+
 
 // register port
 `define HL_APB_ADDR_W 12

@@ -15,7 +15,7 @@ module tb;
   localparam STAGES = `HL_TAG_WRITE_STAGE;
   localparam HOLDERS = 40;
   localparam ADMIT_LIMIT = 8;
-  localparam URGENT_WAIT = 7;
+  localparam URGENT_WAIT = `HL_MAINT_WAIT_LIMIT;
   localparam WAIT_LIMIT = 600;
   localparam WATCHDOG = RANDOM_CYCLES + LOAD_CYCLES + 2000;
   localparam MAX_REPORTS = 20;
@@ -58,6 +58,7 @@ module tb;
   reg probe_hit = 1'b0;
   reg room = 1'b0;
   reg go = 1'b0;
+  reg fill_urgent = 1'b0;
   wire request;
   wire urgent;
   wire [1:0] op;
@@ -98,6 +99,7 @@ module tb;
       .probe_hit(probe_hit),
       .room(room),
       .go(go),
+      .fill_urgent(fill_urgent),
       .request(request),
       .urgent(urgent),
       .op(op),
@@ -176,6 +178,7 @@ module tb;
   int port_pct;
   int holder_pct;
   int offer_pct;
+  int fill_urgent_pct;
 
   function automatic bit holder_meets(input mnt_t m);
     for (int h = 0; h < HOLDERS; h++) if (holder_valid[h] && meets(m, holder_line[h])) return 1;
@@ -211,6 +214,8 @@ module tb;
   task automatic step();
     bit [LINE_ADDR_W-1:0] probe_line;
     bit expect_request;
+    bit clear_model;
+    bit fill_urgent_wanted;
     bit fill_want;
     bit iq_want;
     bit slot_taken;
@@ -231,6 +236,7 @@ module tb;
     mnt_set = offered.set;
     mnt_way = offered.way;
     room = $urandom_range(99) < room_pct;
+    fill_urgent_wanted = $urandom_range(99) < fill_urgent_pct;
     done = pass_valid[STAGES];
     repeat_pass = pass_valid[STAGES] && pass_repeat[STAGES];
     tag_error = pass_valid[STAGES] && pass_error[STAGES];
@@ -242,33 +248,38 @@ module tb;
     end
     #1;
 
+    // the bank makes a fill urgent only while no maintenance operation is
+    fill_urgent = fill_urgent_wanted && !urgent;
+    #1;
+
     // cycle-exact model of the request and the holds
-    expect_request = waiting_valid && probed && room && !block_model;
+    clear_model = waiting_valid && probed && !block_model;
+    expect_request = clear_model && room;
     if (request !== expect_request)
       report($sformatf("request %b, expected %b", request, expect_request));
-    if (urgent !== (expect_request && passed_over == URGENT_WAIT))
-      report($sformatf("urgent %b after %0d cycles passed over", urgent, passed_over));
+    if (urgent !== (clear_model && passed_over == URGENT_WAIT))
+      report($sformatf("urgent %b after %0d cycles clear of lines", urgent, passed_over));
     for (int p = 0; p < NUM_PORTS; p++)
       expect_hold[p] = (waiting_valid || flight) && meets(waiting, head[p]);
     if (req_hold !== expect_hold) report($sformatf("holds %b, expected %b", req_hold, expect_hold));
     if (next_checked && next_hold_before !== req_hold)
       report($sformatf("holds %b, formed a cycle before as %b", req_hold, next_hold_before));
-    if (urgent && !request) report("urgent without a request");
     if (mnt_ready !== !(waiting_valid || flight)) report("ready while an operation is held");
     if (mnt_passed !== (done && !repeat_pass)) report("mnt_passed differs from the last pass");
     if (mnt_error !== (done && !repeat_pass && (tag_error || pass_own[STAGES] && error_seen)))
       report("mnt_error differs from the errors of the passes");
     if (done && !repeat_pass) passed++;
 
-    // the bank's admission order, with the operation above fills once urgent
+    // the bank's admission order: an urgent operation above fills and holding the ports, an
+    // urgent fill above maintenance and holding the ports
     iq_want = $urandom_range(99) < iq_pct;
     fill_want = $urandom_range(99) < fill_pct;
     go = 1'b0;
     port_go = 1'b0;
-    slot_taken = iq_want || fill_want && !urgent;
+    slot_taken = iq_want || (fill_want || fill_urgent) && !urgent;
     if (!slot_taken && request) begin
       go = 1'b1;
-    end else if (!slot_taken && $urandom_range(99) < port_pct) begin
+    end else if (!slot_taken && !urgent && $urandom_range(99) < port_pct) begin
       candidates = 0;
       for (int p = 0; p < NUM_PORTS; p++) if (!req_hold[p]) candidates++;
       if (candidates > 0) begin
@@ -289,7 +300,7 @@ module tb;
     next_checked = 1;
 
     // admission is safe against what holds a line in this very cycle
-    if (request && !iq_want) admissible_cycles++;
+    if (request && !iq_want && !fill_urgent) admissible_cycles++;
     if (go) begin
       if (stages_meet(waiting, 1)) report("admitted over a request in cycles 1 to 5");
       if (holder_meets(waiting)) report("admitted while an MSHR or fill-buffer entry holds a line");
@@ -336,7 +347,7 @@ module tb;
       flight = pass_own[1];
     end
     if (go) passed_over = 0;
-    else if (request && passed_over != URGENT_WAIT) passed_over++;
+    else if (clear_model && !fill_urgent && passed_over != URGENT_WAIT) passed_over++;
     block_model = holder_meets(waiting) || stages_meet(waiting, 1);
     if (go) waiting_valid = 0;
     if (mnt_valid && mnt_ready) begin
@@ -391,6 +402,7 @@ module tb;
     port_pct = 90;
     holder_pct = 50;
     offer_pct = 40;
+    fill_urgent_pct = 10;
     repeat (RANDOM_CYCLES) begin
       @(negedge clk);
       step();
@@ -403,6 +415,7 @@ module tb;
     port_pct = 100;
     holder_pct = 30;
     offer_pct = 100;
+    fill_urgent_pct = 5;
     repeat (LOAD_CYCLES) begin
       @(negedge clk);
       step();
