@@ -61,7 +61,15 @@ module hl_bank_chk #(
     input logic [5:0] dop_flight,
     input logic [5:0] older_dops,
     input logic fill_way_go,
-    input logic fill_way_half
+    input logic fill_way_half,
+    input logic iq_valid,
+    input logic fill_valid,
+    input logic fill_credit,
+    input logic fill_urgent,
+    input logic maint_urgent,
+    input logic maint_waiting,
+    input logic maint_clear,
+    input logic miss_room
 );
 
   // the granted port has the highest priority among eligible ports, promotion included
@@ -110,6 +118,92 @@ module hl_bank_chk #(
     a_promoted_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
         passed_over[p] |-> passed_reg[p] != 2'd3);
+  end
+
+  // wait limits
+
+  // Derived bounds with the memory terms left out: a cycle without victim-buffer credit, MSHR or
+  // read target is not counted, nor is a cycle taken by a poison or scrub operation or the cycle
+  // after one.
+  localparam int DRAIN_CYCLES = 64;
+  localparam int INTERNAL_WAIT_BOUND = DRAIN_CYCLES;
+  localparam int FILL_WAIT_BOUND = `HL_FILL_WAIT_LIMIT + 2 * DRAIN_CYCLES + 2;
+  localparam int MAINT_WAIT_BOUND = `HL_MAINT_WAIT_LIMIT + 2 * DRAIN_CYCLES + 1;
+  localparam int PORT_WAIT_BOUND = 14729;
+  localparam int COUNT_W = 16;
+
+  logic internal_before_reg;
+  always_ff @(posedge clk) internal_before_reg <= rst_n && iq_go;
+  wire internal_cycle = iq_go || internal_before_reg;
+
+  logic [COUNT_W-1:0] internal_wait_reg;
+  logic [COUNT_W-1:0] fill_wait_reg;
+  logic [COUNT_W-1:0] maint_wait_reg;
+  logic [COUNT_W-1:0] port_wait_reg[`HL_NUM_PORTS];
+  always_ff @(posedge clk) begin
+    if (!rst_n || !iq_valid || iq_go) internal_wait_reg <= '0;
+    else internal_wait_reg <= internal_wait_reg + 1'b1;
+
+    if (!rst_n || !fill_valid || fill_go || fill_way_go) fill_wait_reg <= '0;
+    else if (fill_credit && !internal_cycle) fill_wait_reg <= fill_wait_reg + 1'b1;
+
+    if (!rst_n || !maint_waiting || maint_go) maint_wait_reg <= '0;
+    else if (maint_clear && fill_credit && !internal_cycle) maint_wait_reg <= maint_wait_reg + 1'b1;
+
+    for (int p = 0; p < `HL_NUM_PORTS; p++) begin
+      if (!rst_n || !req_valid[p] || req_ready[p]) port_wait_reg[p] <= '0;
+      else if (miss_room && fill_credit && !internal_cycle)
+        port_wait_reg[p] <= port_wait_reg[p] + 1'b1;
+    end
+  end
+
+  a_internal_wait_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) internal_wait_reg <= INTERNAL_WAIT_BOUND)
+  else $error("poison or scrub operation waits %0d cycles", $sampled(internal_wait_reg));
+
+  a_fill_wait_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_wait_reg <= FILL_WAIT_BOUND)
+  else $error("fill waits %0d counted cycles", $sampled(fill_wait_reg));
+
+  a_maint_wait_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_wait_reg <= MAINT_WAIT_BOUND)
+  else $error("maintenance operation waits %0d counted cycles", $sampled(maint_wait_reg));
+
+  for (genvar p = 0; p < `HL_NUM_PORTS; p++) begin : g_port_wait
+    a_port_wait_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) port_wait_reg[p] <= PORT_WAIT_BOUND)
+    else $error("port %0d waits %0d counted cycles", p, $sampled(port_wait_reg[p]));
+  end
+
+  // an urgent source holds the sources that could keep it out
+  a_fill_urgent_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_urgent |-> !port_go && !maint_go);
+
+  a_maint_urgent_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      maint_urgent |-> !port_go && !fill_go && !fill_way_go);
+
+  // while a port is promoted, a grant goes to a promoted port, and only when every promoted port
+  // was a candidate, so that no grant passes a promoted port while it is held
+  wire [`HL_NUM_PORTS-1:0] promoted_waiting = promoted & req_valid;
+  a_promoted_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |req_ready && |promoted_waiting |-> (req_ready & ~promoted_waiting) == '0
+      && (promoted_waiting & ~port_top) == '0);
+
+  // a promoted port is passed by at most three grants, held cycles included
+  logic [2:0] passes_reg[`HL_NUM_PORTS];
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < `HL_NUM_PORTS; p++) begin
+      if (!rst_n || !promoted_waiting[p] || req_ready[p]) passes_reg[p] <= '0;
+      else if (|req_ready) passes_reg[p] <= passes_reg[p] + 1'b1;
+    end
+  end
+
+  for (genvar p = 0; p < `HL_NUM_PORTS; p++) begin : g_promoted_passes
+    a_promoted_pass_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        promoted_waiting[p] && |req_ready && !req_ready[p] |-> passes_reg[p] < 3'd3);
   end
 
   // one operation per cycle from one source
@@ -301,5 +395,13 @@ bind hl_bank hl_bank_chk #(
     .dop_flight(dop_flight),
     .older_dops(older_dops_reg),
     .fill_way_go(fill_way_go),
-    .fill_way_half(fill_line_addr[`HL_LINE_IDX_W+2])
+    .fill_way_half(fill_line_addr[`HL_LINE_IDX_W+2]),
+    .iq_valid(u_adm.iq_valid),
+    .fill_valid(u_adm.fill_valid),
+    .fill_credit(u_adm.fill_credit),
+    .fill_urgent(u_adm.fill_urgent),
+    .maint_urgent(u_adm.maint_urgent),
+    .maint_waiting(u_adm.u_mnt.waiting_reg),
+    .maint_clear(u_adm.u_mnt.clear_of_lines),
+    .miss_room(u_adm.mshr_ok && u_adm.target_ok)
 );
