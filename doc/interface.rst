@@ -544,7 +544,7 @@ response queue and ``QOS_WAIT_LIMIT`` = 32) this gives, in cycles,
 
 .. code-block:: none
 
-   L = 59303 + 21M + 672V
+   L = 64279 + 21M + 672V
 
 Two terms depend on the memory and hold once the master ports drain. ``M`` is
 the most cycles from the MSHR stage of a miss to its memory response, and
@@ -558,13 +558,13 @@ length are:
    * - Bound
      - Cycles at the default parameters
    * - ``T_R``
-     - 30,572,520 + 10,773M + 344,736V
+     - 33,125,208 + 10,773M + 344,736V
    * - ``T_W``
-     - 35,405,652 + 12,537M + 401,184V
+     - 38,376,324 + 12,537M + 401,184V
    * - ``T_RM``
-     - 516,390,632 + 182,805M + 5,849,760V
+     - 559,706,712 + 182,805M + 5,849,760V
    * - ``T_WM``
-     - 673,042,260 + 238,329M + 7,626,528V
+     - 729,514,884 + 238,329M + 7,626,528V
 
 These bounds leave out the cycles taken by poison and scrub operations after
 data or tag errors, by maintenance operations that a bank takes during the

@@ -706,7 +706,7 @@ cycles.
      - 5,673 + M + 82V
    * - port request
      - ``W_P``, below
-     - 14,729 + 5M + 168V
+     - 15,973 + 5M + 168V
 
 The fill bound is its counted cycles, one urgent maintenance operation with
 its own holds and counts (``G + V + 1``), one cycle for that operation's set,
@@ -726,8 +726,13 @@ ports), its wait is at most the sum of:
 * one maintenance operation, from its handshake
 * ``(N + 5)G`` cycles of holds and counts, one drain for each admission in
   the wait and one for the state at promotion
-* ``4(M + 72)`` cycles without a free MSHR or read target, once for each of
-  the four grants that can take one
+* ``4(NUM_TARGETS + 3)`` cycles in which the free places of the response
+  queue go to read targets, which take them first, four cycles for each
+  target that can be served in the wait
+* ``4(M + 316)`` cycles without a free MSHR or read target, once for each of
+  the four grants that can take one, where an MSHR is free ``M + 8`` cycles
+  after its MSHR stage and its last read target is served within 308 cycles
+  of the move (interface, Latency and bandwidth)
 * seven cycles in the fill-buffer hold of each of the four ports' lines
 
 These waits are outside the bound:
