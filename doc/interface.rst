@@ -544,7 +544,7 @@ response queue and ``QOS_WAIT_LIMIT`` = 32) this gives, in cycles,
 
 .. code-block:: none
 
-   L = 64279 + 21M + 672V
+   L = 67359 + 21M + 696V
 
 Two terms depend on the memory and hold once the master ports drain. ``M`` is
 the most cycles from the MSHR stage of a miss to its memory response, and
@@ -558,13 +558,13 @@ length are:
    * - Bound
      - Cycles at the default parameters
    * - ``T_R``
-     - 33,125,208 + 10,773M + 344,736V
+     - 34,705,248 + 10,773M + 357,048V
    * - ``T_W``
-     - 38,376,324 + 12,537M + 401,184V
+     - 40,215,084 + 12,537M + 415,512V
    * - ``T_RM``
-     - 559,706,712 + 182,805M + 5,849,760V
+     - 586,518,112 + 182,805M + 6,058,680V
    * - ``T_WM``
-     - 729,514,884 + 238,329M + 7,626,528V
+     - 764,469,804 + 238,329M + 7,898,904V
 
 These bounds leave out the cycles taken by poison and scrub operations after
 data or tag errors, by maintenance operations that a bank takes during the

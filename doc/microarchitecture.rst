@@ -701,20 +701,27 @@ cycles.
        superblock or set in the pipeline, the MSHRs and the fill buffer
      - ``MAINT_WAIT_LIMIT + 2G + 2V + 1``
      - 136 + 2V
-   * - maintenance operation, from its handshake
-     - ``17 + M + (NUM_MSHRS + FILL_ENTRIES)W_F + MAINT_WAIT_LIMIT + 2G + 2V + 1``
-     - 5,673 + M + 82V
+   * - maintenance operation, from its handshake, every pass included
+     - ``W_M``, below
+     - 6,099 + M + 88V
    * - port request
      - ``W_P``, below
-     - 15,973 + 5M + 168V
+     - 16,743 + 5M + 174V
 
 The fill bound is its counted cycles, one urgent maintenance operation with
 its own holds and counts (``G + V + 1``), one cycle for that operation's set,
 and the fill's own holds and counts (``G + V``). A maintenance operation waits
 first for every line of its scope to be filled. Those lines reach the fill
-buffer within ``M + 10`` cycles of the last MSHR stage, five cycles after the
-handshake at the latest, and at most ``NUM_MSHRS + FILL_ENTRIES`` fills are
-offered before the last of them.
+buffer within ``M + 10`` cycles of the last MSHR stage, which is at most five
+cycles after the handshake, the registered compare adds two cycles, and at most ``NUM_MSHRS + FILL_ENTRIES`` fills are
+offered before the last of them. A range clean needs at most four passes,
+because the four lines of a superblock lie in at most four ways, and each
+later pass waits again, six cycles after the one before. With ``W_O`` =
+``MAINT_WAIT_LIMIT + 2G + 2V + 1``,
+
+.. code-block:: none
+
+   W_M = 17 + M + (NUM_MSHRS + FILL_ENTRIES)W_F + W_O + 3(W_O + 6)
 
 A port request waits ``QOS_WAIT_LIMIT`` cycles before it is promoted. After
 that, with ``N`` = ``NUM_MSHRS + FILL_ENTRIES + 3`` = 43 fills that can be
@@ -722,8 +729,9 @@ admitted meanwhile (those in flight and those of the three grants to other
 ports), its wait is at most the sum of:
 
 * three grants to other ports
-* ``N(W_F - FILL_WAIT_LIMIT + 1)`` cycles taken by fills
-* one maintenance operation, from its handshake
+* ``N(W_F + 1)`` cycles taken by fills, each counted in full because a port
+  held by the fill buffer waits for every fill ahead of its own
+* ``W_M``, for one maintenance operation
 * ``(N + 5)G`` cycles of holds and counts, one drain for each admission in
   the wait and one for the state at promotion
 * ``4(NUM_TARGETS + 3)`` cycles in which the free places of the response
@@ -733,7 +741,8 @@ ports), its wait is at most the sum of:
   the four grants that can take one, where an MSHR is free ``M + 8`` cycles
   after its MSHR stage and its last read target is served within 308 cycles
   of the move (interface, Latency and bandwidth)
-* seven cycles in the fill-buffer hold of each of the four ports' lines
+* seven cycles in the fill-buffer hold of each of the four ports' lines,
+  while the line waits to be offered
 
 These waits are outside the bound:
 
@@ -743,8 +752,9 @@ These waits are outside the bound:
   interface).
 * Maintenance operations that the bank takes after the waiting operation
   reached its head. Each adds at most its own bound.
-* The drain of a way power-down, which holds both halves for at most 52
-  cycles (Way power sequencer).
+* The drain of a way power-down, which holds a half until its older tag
+  writes are made, by six cycles after the drain starts (Way power
+  sequencer).
 * The memory terms ``M`` and ``V``.
 * A lower admission source that the superblock prefetcher will add. It will
   take only cycles in which no other source is admitted, and no source waits
