@@ -363,10 +363,21 @@ module hl_bank_adm #(
     end
   end
 
-  // A promoted port that is not a candidate stops every grant, so that no other port passes it
-  // while it is held or masked by the fill way.
-  wire promoted_ready = (promoted & req_valid & ~top) == {`HL_NUM_PORTS{1'b0}};
-  assign candidate = top & {`HL_NUM_PORTS{promoted_ready}};
+  // A promoted port that is held or masked by the fill way stops every grant, so that no other
+  // port passes it meanwhile. Both terms come from registers except the fill-way choice, which
+  // enters last, as it does in the top set.
+  reg [`HL_NUM_PORTS-1:0] in_fill_half;
+  integer h;
+  always @* begin
+    for (h = 0; h < `HL_NUM_PORTS; h = h + 1) begin
+      in_fill_half[h] = odd_reg[h] == fill_set[0];
+    end
+  end
+
+  wire [`HL_NUM_PORTS-1:0] promoted_waiting = promoted & req_valid;
+  wire promoted_held = |(promoted_waiting & ~eligible);
+  wire promoted_masked = fill_way_go && |(promoted_waiting & in_fill_half);
+  assign candidate = top & {`HL_NUM_PORTS{!promoted_held && !promoted_masked}};
 
   hl_arb_rr #(
       .N(`HL_NUM_PORTS)
