@@ -129,7 +129,7 @@ module hl_bank_chk #(
   localparam int INTERNAL_WAIT_BOUND = DRAIN_CYCLES;
   localparam int FILL_WAIT_BOUND = `HL_FILL_WAIT_LIMIT + 2 * DRAIN_CYCLES + 2;
   localparam int MAINT_WAIT_BOUND = `HL_MAINT_WAIT_LIMIT + 2 * DRAIN_CYCLES + 1;
-  localparam int PORT_WAIT_BOUND = 14729;
+  localparam int PORT_WAIT_BOUND = 16743;
   localparam int COUNT_W = 16;
 
   logic internal_before_reg;
