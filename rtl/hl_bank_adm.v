@@ -222,7 +222,8 @@ module hl_bank_adm #(
 
   // A fill offered for FILL_WAIT_LIMIT cycles holds the port requests and maintenance until it
   // goes, because operations admitted beside it, on its set or not, can otherwise keep it out for
-  // as long as they last. An urgent maintenance operation still goes first.
+  // as long as they last. An urgent maintenance operation still goes first, so that maintenance
+  // keeps its share of the slots.
   localparam FILL_WAIT_W = $clog2(`HL_FILL_WAIT_LIMIT + 1);
   localparam [FILL_WAIT_W-1:0] FILL_WAIT_LIMIT = `HL_FILL_WAIT_LIMIT;
   reg [FILL_WAIT_W-1:0] fill_wait_reg;
@@ -419,7 +420,6 @@ module hl_bank_adm #(
       .probe_hit(maint_probe_hit),
       .room(maint_room),
       .go(maint_go),
-      .fill_urgent(fill_urgent),
       .request(maint_request),
       .urgent(maint_urgent),
       .op(maint_op),

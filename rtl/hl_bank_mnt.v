@@ -40,7 +40,6 @@ module hl_bank_mnt #(
     // admission
     input wire room,
     input wire go,
-    input wire fill_urgent,
     output wire request,
     output wire urgent,
     output wire [1:0] op,
@@ -173,13 +172,12 @@ module hl_bank_mnt #(
   assign request = clear_of_lines && room;
 
   // Count every cycle clear of the scope's lines, with or without room, because the port requests
-  // and fills admitted meanwhile are what keep the room away. The count stops while a fill is
-  // urgent, so that an operation passes an urgent fill at most once.
+  // and fills admitted meanwhile are what keep the room away.
   reg [COUNT_W-1:0] count_reg;
   always @(posedge clk) begin
     if (!rst_n || go) begin
       count_reg <= {COUNT_W{1'b0}};
-    end else if (clear_of_lines && !fill_urgent && count_reg != URGENT_WAIT) begin
+    end else if (clear_of_lines && count_reg != URGENT_WAIT) begin
       count_reg <= count_reg + 1'b1;
     end
   end

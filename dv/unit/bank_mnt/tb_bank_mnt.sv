@@ -99,7 +99,6 @@ module tb;
       .probe_hit(probe_hit),
       .room(room),
       .go(go),
-      .fill_urgent(fill_urgent),
       .request(request),
       .urgent(urgent),
       .op(op),
@@ -300,7 +299,7 @@ module tb;
     next_checked = 1;
 
     // admission is safe against what holds a line in this very cycle
-    if (request && !iq_want && !fill_urgent) admissible_cycles++;
+    if (request && !iq_want) admissible_cycles++;
     if (go) begin
       if (stages_meet(waiting, 1)) report("admitted over a request in cycles 1 to 5");
       if (holder_meets(waiting)) report("admitted while an MSHR or fill-buffer entry holds a line");
@@ -347,7 +346,7 @@ module tb;
       flight = pass_own[1];
     end
     if (go) passed_over = 0;
-    else if (clear_model && !fill_urgent && passed_over != URGENT_WAIT) passed_over++;
+    else if (clear_model && passed_over != URGENT_WAIT) passed_over++;
     block_model = holder_meets(waiting) || stages_meet(waiting, 1);
     if (go) waiting_valid = 0;
     if (mnt_valid && mnt_ready) begin
