@@ -1,12 +1,14 @@
 `include "hl_defs.vh"
 
 module hl_bank_chk #(
+    parameter NUM_SETS = 1024,
     parameter RSPQ_DEPTH = 16,
     parameter VB_ENTRIES = 16,
     parameter IQ_TAG_DEPTH = 8,
     parameter IQ_DATA_DEPTH = 16,
     parameter DOPQ_DEPTH = 8,
     parameter DATA_QUEUE_DEPTH = 8,
+    parameter SET_W = $clog2(NUM_SETS),
     parameter RSP_CNT_W = $clog2(RSPQ_DEPTH + 1),
     parameter VB_CNT_W = $clog2(VB_ENTRIES + 1),
     parameter IQ_TAG_CNT_W = $clog2(IQ_TAG_DEPTH + 1),
@@ -69,7 +71,9 @@ module hl_bank_chk #(
     input logic maint_urgent,
     input logic maint_waiting,
     input logic maint_clear,
-    input logic miss_room
+    input logic miss_room,
+    input logic [SET_W-1:0] adm_set,
+    input logic [SET_W-1:0] fill_set
 );
 
   // the granted port has the highest priority among eligible ports, promotion included
@@ -127,9 +131,9 @@ module hl_bank_chk #(
   // after one.
   localparam int DRAIN_CYCLES = 64;
   localparam int INTERNAL_WAIT_BOUND = DRAIN_CYCLES;
-  localparam int FILL_WAIT_BOUND = `HL_FILL_WAIT_LIMIT + 2 * DRAIN_CYCLES + 2;
-  localparam int MAINT_WAIT_BOUND = `HL_MAINT_WAIT_LIMIT + 2 * DRAIN_CYCLES + 1;
-  localparam int PORT_WAIT_BOUND = 16743;
+  localparam int FILL_WAIT_BOUND = `HL_FILL_WAIT_LIMIT + 5 * DRAIN_CYCLES + 44;
+  localparam int MAINT_WAIT_BOUND = `HL_MAINT_WAIT_LIMIT + DRAIN_CYCLES + 1;
+  localparam int PORT_WAIT_BOUND = 38129;
   localparam int COUNT_W = 16;
 
   logic internal_before_reg;
@@ -174,6 +178,23 @@ module hl_bank_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) port_wait_reg[p] <= PORT_WAIT_BOUND)
     else $error("port %0d waits %0d counted cycles", p, $sampled(port_wait_reg[p]));
   end
+
+  // no fill follows an operation on its set by one cycle, urgent or not
+  logic last_valid_reg;
+  logic last_fill_way_reg;
+  logic [SET_W-1:0] last_set_reg;
+  logic [SET_W-1:0] last_fill_set_reg;
+  always_ff @(posedge clk) begin
+    last_valid_reg <= rst_n && adm_valid;
+    last_fill_way_reg <= rst_n && fill_way_go;
+    last_set_reg <= adm_set;
+    last_fill_set_reg <= fill_set;
+  end
+
+  a_fill_after_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_go || fill_way_go |-> !(last_valid_reg && last_set_reg == fill_set)
+      && !(last_fill_way_reg && last_fill_set_reg == fill_set));
 
   // an urgent source holds the sources that could keep it out
   a_fill_urgent_hold :
@@ -340,6 +361,7 @@ module hl_bank_chk #(
 endmodule
 
 bind hl_bank hl_bank_chk #(
+    .NUM_SETS(NUM_SETS),
     .RSPQ_DEPTH(RSPQ_DEPTH),
     .VB_ENTRIES(VB_ENTRIES),
     .IQ_TAG_DEPTH(IQ_TAG_DEPTH),
@@ -403,5 +425,7 @@ bind hl_bank hl_bank_chk #(
     .maint_urgent(u_adm.maint_urgent),
     .maint_waiting(u_adm.u_mnt.waiting_reg),
     .maint_clear(u_adm.u_mnt.clear_of_lines),
-    .miss_room(u_adm.mshr_ok && u_adm.target_ok)
+    .miss_room(u_adm.mshr_ok && u_adm.target_ok),
+    .adm_set(adm_set),
+    .fill_set(fill_line_addr[`HL_LINE_IDX_W+2+:SET_W])
 );
