@@ -528,15 +528,17 @@ from the bank. Every source of a bank is admitted within a bound in cycles
 under any traffic, and a port request within ``W_P`` cycles of reaching the
 head of its bank queue (microarchitecture, Wait limits). A request has at most
 three older requests of its port ahead of it in that queue. After admission a
-miss reaches the fill buffer within ``M + 15`` cycles. Its read target is
-served after at most 63 others, and a target waits at most 52 cycles for the
-reserved responses ahead of it and four cycles for each place, so it is served
-within 308 cycles and its response leaves the queue within 64 more. A hit is
-answered sooner. Therefore
+miss reaches its MSHR stage within 5 cycles and has its memory response ``M``
+cycles later. Its line moves into the fill buffer within 10 cycles once an
+entry is free. Entries are freed, after the read targets of the fill buffer
+have taken up to 308 cycles, by the tag writes of up to ``NUM_MSHRS`` fills
+ahead of it, each within ``W_F + 6`` cycles. Its read
+target is then served within 308 cycles, and the response leaves the queue
+within 64 more. A hit is answered sooner. Therefore
 
 .. code-block:: none
 
-   L = 4W_P + M + 387
+   L = 4W_P + M + 695 + NUM_MSHRS(W_F + 6)
 
 At the default parameters (4 banks, 1,024 sets, 16 ways, 32 MSHRs, 8
 fill-buffer entries, 64 read targets, 16 victim-buffer entries, a 16-place
@@ -544,13 +546,13 @@ response queue and ``QOS_WAIT_LIMIT`` = 32) this gives, in cycles,
 
 .. code-block:: none
 
-   L = 67359 + 21M + 696V
+   L = 165307 + 21M + 1916V
 
 Two terms depend on the memory and hold once the master ports drain. ``M`` is
-the most cycles from the MSHR stage of a miss to its memory response, and
-``V`` the most cycles a bank waits for four victim-buffer entries to be
-written back. With ``L`` in the formulas above, the bounds for bursts of any
-length are:
+the most cycles from the MSHR stage of a miss to its memory response (for an
+extraction, to its old data), and ``V`` the most cycles the master port takes
+to write back ``NUM_MSHRS + FILL_ENTRIES + 4`` lines of the bank. With ``L``
+in the formulas above, the bounds for bursts of any length are:
 
 .. list-table::
    :header-rows: 1
@@ -558,13 +560,13 @@ length are:
    * - Bound
      - Cycles at the default parameters
    * - ``T_R``
-     - 34,705,248 + 10,773M + 357,048V
+     - 84,952,572 + 10,773M + 982,908V
    * - ``T_W``
-     - 40,215,084 + 12,537M + 415,512V
+     - 98,690,040 + 12,537M + 1,143,852V
    * - ``T_RM``
-     - 586,518,112 + 182,805M + 6,058,680V
+     - 1,439,155,452 + 182,805M + 16,678,780V
    * - ``T_WM``
-     - 764,469,804 + 238,329M + 7,898,904V
+     - 1,876,081,656 + 238,329M + 21,744,684V
 
 These bounds leave out the cycles taken by poison and scrub operations after
 data or tag errors, by maintenance operations that a bank takes during the

@@ -584,9 +584,10 @@ Wait limits
 
 Every source that can wait has a wait count, and a source whose count has
 reached its limit is urgent. While a source is urgent, the bank admits nothing
-that could keep it out, apart from the sources ranked above it in the table.
-All counts and the urgent flags are registers, so the choice reads only
-registers, the AxQOS fields and the reservation counts.
+that could keep it out, apart from poison and scrub operations and an urgent
+source ranked above it in the table. All counts and urgent flags are
+registers, so the choice reads only registers, the AxQOS fields and the
+reservation counts.
 
 .. list-table::
    :header-rows: 1
@@ -604,14 +605,14 @@ registers, the AxQOS fields and the reservation counts.
    * - maintenance operation
      - ``count_reg`` of ``hl_bank_mnt``
      - the operation waits, its registered compare meets no line of its
-       superblock or set, no fill is urgent, and it is not admitted
+       superblock or set, and it is not admitted
      - ``MAINT_WAIT_LIMIT`` (7)
      - fills of both ways and port requests
    * - fill of either way
      - ``fill_wait_reg``
      - the offer is valid and not admitted
      - ``FILL_WAIT_LIMIT`` (8)
-     - port requests and maintenance operations
+     - port requests and maintenance operations that are not urgent
    * - port request
      - ``wait_reg`` of the port
      - the port has a request that is not granted
@@ -619,17 +620,15 @@ registers, the AxQOS fields and the reservation counts.
      - every grant to a port that is not promoted, and every grant in a cycle
        in which a promoted port is not a candidate
 
-A maintenance operation that is urgent outranks a fill that has reached its
-limit, and the fill is then urgent only from the cycle after the operation is
-admitted. The maintenance count stops while a fill is urgent, so the next
-operation cannot pass the fill again. At most one maintenance operation is
-therefore admitted ahead of an urgent fill, and at most one urgent fill ahead
-of a maintenance operation.
+A fill at its limit is urgent only while no maintenance operation is urgent.
+The maintenance count goes on while a fill is urgent, so a waiting operation
+is still admitted in its eighth admissible cycle at the latest, as the
+interface states.
 
-A fill that is urgent is no longer held by the rule on the set admitted in the
-cycle before, because no port request and no maintenance operation that is
-not urgent is admitted. Only a poison or scrub operation or the one urgent
-maintenance operation can still precede it on its set.
+An urgent fill still obeys the rule that no fill follows an operation on its
+set by one cycle. Because nothing but poison and scrub operations and an
+urgent maintenance operation is admitted while it is urgent, that rule holds
+it for at most one cycle after each of them.
 
 While any port is promoted, only promoted ports are granted, and a grant is
 made only in a cycle in which every promoted port is a candidate (eligible,
@@ -642,19 +641,24 @@ holds every port grant until its hold ends. Every hold of a port request ends
 without a port grant, because it waits for a fill, a maintenance operation,
 the tag write queue or the sample queue.
 
+A read target served from the fill buffer takes a free place of the response
+queue ahead of the port requests (``sv_take``), and a port request is admitted
+only when a place is left after it.
+
 The bound of each source is counted from the cycle in which it reaches the
 head of its source (for a port request, the head of its bank queue, and for a
 maintenance operation, its handshake) to its admission. The memory enters
 through two terms, which hold once the master ports drain:
 
 * ``M``, the most cycles from the MSHR stage of a miss to its memory
-  response.
-* ``V``, the most cycles from a cycle in which the bank has fewer than four
-  victim-buffer credits to the cycle in which it has four again, with no
-  eviction admitted in between.
+  response, or for an extraction to its old data.
+* ``V``, the most cycles the master port of the bank pair takes to write back
+  ``NUM_MSHRS + FILL_ENTRIES + 4`` lines of the bank, which covers four
+  victim-buffer entries and the whole-line write-backs that can take entries
+  first.
 
-Without admission, every other hold and count clears within ``G`` = 64
-cycles.
+Without admission, every other hold and count except the response places
+taken by read targets clears within ``G`` = 64 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -680,10 +684,15 @@ cycles.
      - 40
      - the sampler drains without admission (Signature predictor and set
        dueling)
-   * - response queue
+   * - response queue, places reserved by port requests
      - 64
      - 16 places, and the crossbar takes a bank's head within four cycles while
        R is ready
+
+The read targets of the fill buffer are served one per cycle when a place is
+free, so with at most ``NUM_TARGETS`` of them and a place freed every four
+cycles, every target is served within ``52 + 4NUM_TARGETS`` = 308 cycles. An
+entry is offered only after its targets are served.
 
 .. list-table::
    :header-rows: 1
@@ -695,33 +704,38 @@ cycles.
      - ``G``
      - 64
    * - fill, from the offer
-     - ``W_F = FILL_WAIT_LIMIT + 2G + 2V + 2``
-     - 138 + 2V
-   * - maintenance operation, from the first cycle without a line of its
+     - ``W_F = FILL_WAIT_LIMIT + 5G + 5V + 44``
+     - 372 + 5V
+   * - maintenance pass, from the first cycle without a line of its
        superblock or set in the pipeline, the MSHRs and the fill buffer
-     - ``MAINT_WAIT_LIMIT + 2G + 2V + 1``
-     - 136 + 2V
+     - ``W_O = MAINT_WAIT_LIMIT + G + V + 1``
+     - 72 + V
    * - maintenance operation, from its handshake, every pass included
      - ``W_M``, below
-     - 6,099 + M + 88V
+     - 15,551 + M + 204V
    * - port request
      - ``W_P``, below
-     - 16,743 + 5M + 174V
+     - 38,129 + 5M + 439V
 
-The fill bound is its counted cycles, one urgent maintenance operation with
-its own holds and counts (``G + V + 1``), one cycle for that operation's set,
-and the fill's own holds and counts (``G + V``). A maintenance operation waits
-first for every line of its scope to be filled. Those lines reach the fill
-buffer within ``M + 10`` cycles of the last MSHR stage, which is at most five
-cycles after the handshake, the registered compare adds two cycles, and at most ``NUM_MSHRS + FILL_ENTRIES`` fills are
-offered before the last of them. A range clean needs at most four passes,
-because the four lines of a superblock lie in at most four ways, and each
-later pass waits again, six cycles after the one before. With ``W_O`` =
-``MAINT_WAIT_LIMIT + 2G + 2V + 1``,
+A fill waits for its counted cycles, for the maintenance operation that waits
+when it is offered, and then for its own holds and counts (``G + V``). That
+operation can take up to four passes, each urgent for at most ``G + V + 1``
+cycles and the next one counted 13 cycles later (six for the pass, seven
+counted), and each pass can hold the fill for one more cycle on its set. An
+operation taken after the offer is outside the fill's bound.
+
+A maintenance operation waits first for every line of its scope to be filled.
+Those lines reach the fill buffer within ``M + 10`` cycles of the last MSHR
+stage, which is at most five cycles after the handshake, the registered
+compare adds two cycles, the targets of the fill buffer take up to 308, and at
+most ``NUM_MSHRS + FILL_ENTRIES`` fills are offered before the last of them.
+A range clean needs at most four passes, because the four lines of a
+superblock lie in at most four ways, and each later pass waits again, six
+cycles after the one before.
 
 .. code-block:: none
 
-   W_M = 17 + M + (NUM_MSHRS + FILL_ENTRIES)W_F + W_O + 3(W_O + 6)
+   W_M = 325 + M + (NUM_MSHRS + FILL_ENTRIES)(W_F + 1) + 4W_O + 18
 
 A port request waits ``QOS_WAIT_LIMIT`` cycles before it is promoted. After
 that, with ``N`` = ``NUM_MSHRS + FILL_ENTRIES + 3`` = 43 fills that can be
@@ -731,30 +745,32 @@ ports), its wait is at most the sum of:
 * three grants to other ports
 * ``N(W_F + 1)`` cycles taken by fills, each counted in full because a port
   held by the fill buffer waits for every fill ahead of its own
-* ``W_M``, for one maintenance operation
-* ``(N + 5)G`` cycles of holds and counts, one drain for each admission in
-  the wait and one for the state at promotion
-* ``4(NUM_TARGETS + 3)`` cycles in which the free places of the response
-  queue go to read targets, which take them first, four cycles for each
-  target that can be served in the wait
-* ``4(M + 316)`` cycles without a free MSHR or read target, once for each of
-  the four grants that can take one, where an MSHR is free ``M + 8`` cycles
-  after its MSHR stage and its last read target is served within 308 cycles
-  of the move (interface, Latency and bandwidth)
-* seven cycles in the fill-buffer hold of each of the four ports' lines,
-  while the line waits to be offered
+* ``W_M``, for one maintenance operation and all its passes
+* ``(N + 8)G`` cycles of holds and counts, one drain for each admission in
+  the wait (fills, four maintenance passes, three grants) and one for the
+  state at promotion
+* ``4(NUM_TARGETS + 3) + 52`` cycles in which the free places of the response
+  queue go to read targets
+* ``4(M + W_F + 327)`` cycles without a free MSHR or read target, once for
+  each of the four grants that can take one, because an MSHR is freed at the
+  move of its line, which waits for a fill-buffer entry to be freed by its
+  fill's tag write
+* ``4(11 + 2(FILL_ENTRIES - 1) + 6)`` cycles of the fill-buffer hold of the
+  four ports' lines outside their fills, from the move through the
+  compressor (one line every two cycles, six cycles of latency) to the offer,
+  and from the admission to the tag write and the registered hold
 
 These waits are outside the bound:
 
-* Poison and scrub operations admitted during the wait. Each takes one cycle
-  and can hold a fill of its set for one more, and the internal queues hold at
-  most 88 of them when the wait begins (Maintenance commands in the
-  interface).
+* Poison and scrub operations admitted during the wait. Each takes one or two
+  cycles, because tag writers to one half are admitted in at most two cycles
+  of four while its queue is full, and can hold a fill of its set for one
+  more. The internal queues hold at most 88 of them when the wait begins
+  (Maintenance commands in the interface).
 * Maintenance operations that the bank takes after the waiting operation
   reached its head. Each adds at most its own bound.
-* The drain of a way power-down, which holds a half until its older tag
-  writes are made, by six cycles after the drain starts (Way power
-  sequencer).
+* The drain of a way power-down, which holds a half for at most seven cycles
+  (Way power sequencer).
 * The memory terms ``M`` and ``V``.
 * A lower admission source that the superblock prefetcher will add. It will
   take only cycles in which no other source is admitted, and no source waits
@@ -864,13 +880,12 @@ register when it is admitted.
 
 Maintenance operations rank below fills. The wait count (``count_reg``)
 counts every cycle in which the waiting operation meets no line of its scope
-in the registered compare, no fill is urgent and the operation is not
-admitted, whether or not it has room. At ``MAINT_WAIT_LIMIT`` (7) it is
-urgent, and no fill and no port request is admitted until it is (Wait limits).
-The places it needs then come free, because only poison and scrub operations
-can be admitted while it waits. An urgent operation with room is therefore admitted in that cycle
-unless a poison or scrub operation takes it. The count restarts with each
-pass. A maintenance operation is an operation on its set for the rule that no
+in the registered compare and is not admitted, whether or not it has room. At
+``MAINT_WAIT_LIMIT`` (7) it is urgent, and no fill and no port request is
+admitted until it is (Wait limits). The places it needs then come free,
+because only poison and scrub operations can be admitted while it waits. An
+urgent operation with room is therefore admitted in that cycle unless a
+poison or scrub operation takes it. The count restarts with each pass. A maintenance operation is an operation on its set for the rule that no
 fill follows one in the next cycle. Each operation
 raises ``mnt_passed`` in cycle 5 of its last pass, the cycle of its tag write,
 together with ``mnt_error`` when any of its passes met a tag error. The bank
