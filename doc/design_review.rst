@@ -13,7 +13,9 @@ shorter MSHR life (an MSHR freed at the move of its line into the fill buffer,
 reads issued from the MSHR stage, registered write-back picks) gave the rows
 from M1. The order of promoted ports at a bank gave the rows from P1, and the
 order of compressed victims at the write-back decompressor the rows from W1,
-and the response bound for mixed AxQOS the rows from B1.
+and the response bound for mixed AxQOS the rows from B1. The wait limits of
+the admission sources gave the rows from P9, and a review of them the rows
+from A1.
 Rows T1 to T5 come from tests that failed, and T6 from a proof that failed.
 Each finding that held is below, with the case that fails, its severity, the fix
 or the reason for none, and the test or run that covers it. Test names are make
@@ -665,19 +667,28 @@ targets (``make test-NAME``).
        which the counts hold it, so a fill of that set, and every fill behind
        it in the offer register, can wait as long as the stream lasts.
      - high
-     - No change in this release. Listed as a known issue.
-     - ``top_set_stream_fill`` measures a miss to the set under two such
-       streams, but its streams issued 59 reads in the miss's 85 cycles, so
-       the case of one hit to the set in every cycle was not made
+     - The fill's wait count (``fill_wait_reg``) counts every cycle in which
+       it is offered and not admitted. From ``FILL_WAIT_LIMIT`` (8) cycles no
+       port request and no maintenance operation that is not urgent is
+       admitted until the fill is, so its set is free in the next cycle
+       (microarchitecture, Wait limits).
+     - ``top_set_stream_fill``, with one admission on the stream's set in
+       every cycle for at least the old give-way window, and ``hl_bank_chk``
+       (``a_fill_wait_limit``, ``a_fill_urgent_hold``) in every top-level test
    * - P2
      - The wait of a port request at its bank is bounded in admissions of
        other ports, not in cycles. Poison, scrub, sampled fills, maintenance,
        the fill-half mask, the sample-queue hold and the reservation counts
        all take cycles first, so no figure for ``L`` follows.
      - high
-     - Not resolved. The interface states the response bound in ``L`` and
-       says that no bound is stated for ``L`` (rows B1 and B2).
-     - None
+     - Every source has a wait limit, and a source at its limit holds the
+       sources that could keep it out (microarchitecture, Wait limits). The
+       interface states ``L = 4W_P + M + 387``, which is 165,307 + 21M + 1,916V
+       cycles at the default parameters, where ``M`` and ``V`` are the memory
+       terms. The bound is derived from the rules and is not proved (row P12).
+     - ``hl_bank_chk`` (``a_internal_wait_limit``, ``a_fill_wait_limit``,
+       ``a_maint_wait_limit``, ``a_port_wait_limit``) in every top-level
+       test, with the cycles of the memory terms left out of the counts
    * - P3
      - The limit of three admissions of other ports holds only while the
        promoted port can be admitted in consecutive cycles. Grants made while
@@ -685,13 +696,15 @@ targets (``make test-NAME``).
        promoted again in the meantime, so a port held between its admissible
        cycles can be passed again.
      - medium
-     - The interface states the limit over consecutive admissible cycles and
-       the microarchitecture states the shared pointer. Serving promoted ports
-       in promotion order was not done.
-     - ``hl_bank_chk`` (``a_promoted_wait``) in every top-level test, and
-       ``top_qos_promoted``: a QoS 0 miss under three QoS 15 miss streams at
-       2 MSHRs took 5,092 cycles with promoted ports ranked by AxQOS and 332
-       with the tie, against a test limit of 1,116
+     - While any port is promoted, only promoted ports are granted, and only
+       in a cycle in which every promoted port is a candidate. Every grant
+       then passes over a set that contains the waiting port, so the round
+       robin lets each other port pass it at most once, held cycles included.
+     - ``top_qos_promoted_held``, ``hl_bank_chk`` (``a_promoted_only``,
+       ``a_promoted_pass_limit``, ``a_promoted_wait``) in every top-level
+       test, and ``top_qos_promoted``: a QoS 0 miss under three QoS 15 miss
+       streams at 2 MSHRs took 5,092 cycles with promoted ports ranked by
+       AxQOS and 332 with the tie, against a test limit of 1,116
    * - P4
      - The wait count was not defined: which cycles count, when promotion
        takes effect, and its reset.
@@ -730,6 +743,151 @@ targets (``make test-NAME``).
      - low
      - The microarchitecture keeps the implementation only.
      - None
+   * - P9
+     - A waiting maintenance operation counted only the cycles in which it
+       had room. Port requests to its half of the sets could keep the tag
+       write queue hold or the data-operation count up, and so keep it out
+       for as long as they lasted.
+     - high
+     - The count now covers every cycle in which the operation meets no line
+       of its scope, with or without room, and an urgent operation holds the
+       port requests as well as the fills.
+     - ``bank_mnt_unit`` models the count, and ``hl_bank_chk``
+       (``a_maint_wait_limit``, ``a_maint_urgent_hold``) in every top-level
+       test. No top-level test keeps the room away from an operation
+   * - P10
+     - An urgent maintenance operation stops fills, and a fill at its limit
+       stops maintenance, so the two could hold each other.
+     - high
+     - The urgent maintenance operation goes first, and a fill at its limit is
+       urgent only while no maintenance operation is (row A3).
+     - ``bank_mnt_unit`` models an urgent fill beside the operation.
+       ``hl_bank_chk`` (``a_fill_urgent_hold``, ``a_maint_urgent_hold``)
+   * - P11
+     - Poison and scrub operations after errors, maintenance operations taken
+       during a wait and the drain of a way power-down lengthen every other
+       source's wait and are left out of the bound.
+     - medium
+     - Not changed. The microarchitecture lists them with their own bounds.
+     - None
+   * - P12
+     - The drain time ``G`` (64 cycles) and the terms of ``W_P`` are derived
+       by reading. No proof covers them, and no test comes near the port
+       bound. The checker leaves out every cycle without victim-buffer
+       credit, MSHR or read target instead of bounding those waits by ``M``
+       and ``V``.
+     - medium
+     - Not resolved.
+     - ``hl_bank_chk`` (``a_*_wait_limit``)
+   * - P13
+     - A promoted port that is held stops every grant of its bank, so a port
+       whose next request waits for a fill holds the hits of the other ports
+       until that fill is admitted.
+     - medium
+     - Kept, because any grant made while the port is held can pass it.
+     - ``top_miss_bw``, ``top_qos``, ``top_qos_mix``, ``top_qos_split``
+   * - P14
+     - The checker's port bound is the full-size figure, also in the runs at
+       the smaller sizes, where the bound is lower.
+     - low
+     - Not changed.
+     - None
+   * - P15
+     - An urgent maintenance operation that lacks only victim-buffer credit
+       still holds every port request of its bank, although port requests
+       take no such credit, so hits wait for the master write channel.
+     - low
+     - Not changed. Holding ports only while the operation lacks a place that
+       they also take would keep the bound but was not done.
+     - A probe outside the project counted 79 to 103 urgent cycles per bank
+       in ``top_mnt_range``
+   * - A1
+     - Served read targets and new port requests compete for the free places
+       of the response queue, and the text did not say which goes first. With
+       targets first, 64 targets take every freed place for up to 312 cycles,
+       far above the 64 of the drain table, and they keep their fill-buffer
+       entries from being offered while a promoted port held by the fill
+       buffer stops every grant. The MSHR term did not count the wait for a
+       free fill-buffer entry either.
+     - high
+     - Targets go first (``sv_take``), as the RTL does, and the
+       microarchitecture now says so. Their share of the response queue is
+       counted apart from ``G`` (``4(NUM_TARGETS + 3) + 52``), and an MSHR
+       wait is ``M + W_F + 327``.
+     - ``hl_bank_chk`` (``a_port_wait_limit``), whose count leaves out cycles
+       without an MSHR or read target. No test serves 64 targets of one bank
+   * - A2
+     - The text said an urgent fill is no longer held by the rule on its set,
+       which reads as an urgent fill admitted in the cycle after a hit on its
+       set. Its costs, aging and victim list would then miss that hit, and a
+       write hit could be lost.
+     - high
+     - The RTL never waived the rule. The text now says that an urgent fill
+       still obeys it and is held by it for at most one cycle after an urgent
+       maintenance operation or a poison or scrub operation.
+     - ``hl_bank_chk`` (``a_fill_after_set``, added) in every top-level test,
+       and ``top_set_stream_fill``
+   * - A3
+     - An urgent fill held maintenance and stopped its count, which broke the
+       interface's rule of one maintenance operation in every eight cycles
+       while one waits and is admissible. A fill held by its half's write
+       queue or by the sample queue could keep an admissible operation out
+       for 20 cycles or more.
+     - medium
+     - The maintenance count goes on while a fill is urgent, so the operation
+       becomes urgent on time and goes first. The fill bound now counts every
+       pass of the operation that waits at the offer, which gives ``W_F`` =
+       372 + 5V cycles.
+     - ``bank_mnt_unit`` (at most eight admissible cycles with urgent fills
+       in the random phase), the reference model's admission share in
+       ``top_mnt_load``
+   * - A4
+     - A range clean-and-invalidate can take four passes and keeps its holds
+       until the last, and the port bound counted one admission.
+     - medium
+     - ``W_M`` counts four passes, and the drains count them as admissions
+       (``(N + 8)G``).
+     - None. No test holds a promoted port on a four-pass clean
+   * - A5
+     - The miss term of ``L`` left out the wait for a free fill-buffer entry,
+       which can last for the fills of every MSHR ahead, and the old data of
+       an extraction, which comes from the data arrays.
+     - medium
+     - The miss term is ``M + 695 + NUM_MSHRS(W_F + 6)``, and ``M`` covers
+       the old data of an extraction.
+     - None
+   * - A6
+     - The fill-buffer hold of a port's line outside its fill was given as
+       seven cycles, but the line waits for the compressor, one line every
+       two cycles with six cycles of latency, and for its tag write after
+       admission.
+     - low
+     - The term is ``11 + 2(FILL_ENTRIES - 1) + 6`` cycles for each of the
+       four ports.
+     - None
+   * - A7
+     - ``V`` counted four victim-buffer entries, but whole-line write-backs
+       from the fill buffer take entries without an admission, so an urgent
+       fill can wait for up to 44 write-backs.
+     - low
+     - ``V`` is now the time to write back ``NUM_MSHRS + FILL_ENTRIES + 4``
+       lines of the bank.
+     - None
+   * - A8
+     - The power-down drain was said to hold both halves for 52 cycles (it
+       holds one half for at most seven), and each poison or scrub operation
+       to take one cycle (tag writers of a full half take two).
+     - low
+     - Corrected in the microarchitecture. Both waits stay outside the bound.
+     - None
+   * - A9
+     - The rule that an urgent source holds everything apart from the sources
+       ranked above it let a maintenance operation that is not urgent pass an
+       urgent fill.
+     - low
+     - Reworded to poison and scrub operations and an urgent source ranked
+       above it, which is what the RTL does.
+     - ``hl_bank_chk`` (``a_fill_urgent_hold``)
    * - W1
      - The head of the decompressor order may leave only when no older entry
        holds a write-back of its line. While it waits for that write's B, no
