@@ -2113,11 +2113,9 @@ counts a write line that takes the freed place as one cycle, which needs a
 bank queue of at least two entries (four in the microarchitecture, Slave
 port). With ``K`` = 1 the mixed steps are larger than the one-AxQOS steps,
 because they allow every loss to refill the queue. The AxQOS values of other
-ports are not part of the derivation. They change ``L`` alone, and the
-interface states no bound on ``L``, because the waits for bank resources are
-not stated. The order among ports promoted at one bank is now stated (they
-share the round robin, design review P1 to P8), but a port held between its
-admissible cycles can still be passed again.
+ports are not part of the derivation. They change ``L`` alone, which the
+interface now bounds from the wait limits of the bank's admission sources
+(Admission wait limits). The proofs do not cover that bound.
 
 The ``port_bound`` job drives the wrapper under the conditions of the bound
 from reset, with every AxQOS 0, at 2 reorder-buffer lines, 2 write lines,
@@ -3122,6 +3120,117 @@ several slots are left to the top-level tests. The RAM models lose every word
 in sleep and return X for it, so the test shows that a clear and ``way_off``
 hide the lost content. The unit test does not bind ``hl_ram_chk``, so it does
 not check the wake-up time.
+
+Admission wait limits
+=====================
+
+The wait limits of the bank's admission sources (microarchitecture, Wait
+limits) are asserted by ``hl_bank_chk``, which is bound into every bank of
+every top-level test in both simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Checks
+   * - ``a_internal_wait_limit``
+     - a poison or scrub operation at the head of its queue is admitted
+       within 64 cycles
+   * - ``a_fill_wait_limit``
+     - the offered fill is admitted within 372 counted cycles
+   * - ``a_maint_wait_limit``
+     - a maintenance pass is admitted within 72 counted cycles of the first
+       cycle in which it meets no line of its scope
+   * - ``a_port_wait_limit``
+     - a port request at the head of its bank queue is granted within 38,129
+       counted cycles
+   * - ``a_fill_after_set``
+     - no fill of either way is admitted in the cycle after an operation of
+       either way on its set, urgent or not
+   * - ``a_fill_urgent_hold``, ``a_maint_urgent_hold``
+     - no source that an urgent fill or maintenance operation holds is
+       admitted
+   * - ``a_promoted_only``
+     - while a port is promoted, a grant goes to a promoted port and only in a
+       cycle in which every promoted port is a candidate
+   * - ``a_promoted_pass_limit``
+     - a promoted port is passed by at most three grants, held cycles
+       included
+
+A counted cycle leaves out the memory terms and the waits outside the bound.
+The counts skip every cycle in which the bank lacks victim-buffer credit for
+a fill, and for a port request also every cycle without a free MSHR or read
+target, and every cycle with a poison or scrub admission and the cycle after
+it. The port bound is the full-size figure at every size (design review P14).
+
+The rules were run with these targets on the RTL of 619bfcc and the checker
+of 6c90334. Every run passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make lint``, ``make elab``
+     - pass, with the same elaboration warnings as before the change
+   * - ``make test-bank_mnt_unit``
+     - pass at 16, 1,024 and 2 sets, at most 8 admissible cycles before an
+       admission
+   * - ``make test-NAME`` for ``top_smoke``, ``top_qos``,
+       ``top_qos_promoted``, ``top_qos_mix``, ``top_qos_split``,
+       ``top_set_stream_fill``, ``top_mnt_load``, ``top_mnt_range``,
+       ``top_fill_pair``, ``top_random_1``, ``top_pred_sample_queue``,
+       ``top_tag_scrub``, ``top_poison_race``, ``top_hit_latency``,
+       ``top_hit_bw``, ``top_cmp_hit_latency``, ``top_miss_bw``
+     - pass
+   * - ``make test-NAME`` for ``top_mnt_use_case_1``,
+       ``top_mnt_use_case_stress``, ``top_mnt_mask_race``,
+       ``top_mnt_merge_race``, ``top_mnt_load_replay``,
+       ``top_mnt_victim_wait``, ``top_mnt_set_way``, ``top_mnt_power``,
+       ``top_pwr_mask_race``, ``top_mnt_reset``, ``top_mnt_ecc``,
+       ``top_fill_under_hits``, ``top_fill_write_race``,
+       ``top_fill_after_reset``, ``top_fill_mnt_slot``,
+       ``top_fill_tag_errors``, ``top_mshr_life``, ``top_scrub_write``,
+       ``top_scrub_queue``, ``top_pwr_traffic``, ``top_stress_1``,
+       ``top_cmp_stress``, ``top_cmp_random_1``, ``top_mnt_rate_short``,
+       ``top_poison_stream``
+     - pass
+   * - ``make test-NAME_verilator`` for ``bank_mnt_unit``,
+       ``top_set_stream_fill``, ``top_qos_promoted``, ``top_mnt_load``
+     - pass
+   * - ``make pnr-hl_bank_adm``
+     - pass, WC setup slack 81.3 ps (Layout)
+
+The figures of these tests did not fall. ``make test-top_miss_bw`` gave 92.5
+B per cycle (91.9 before the change), ``make test-top_hit_latency`` 14 cycles,
+``make test-top_hit_bw`` 100% of R cycles busy, and ``top_qos_promoted``,
+``top_qos_mix``, ``top_qos_split``, ``top_set_stream_fill`` and
+``top_mnt_load`` gave the same waits as the design before the change.
+
+The form of ``top_set_stream_fill`` that admits an operation on the stream's
+set in every cycle, and ``top_qos_promoted_held``, were run in the simulator
+on the same RTL and checker outside the project and passed. The set was
+admitted in up to 92 consecutive cycles, and the fill 94 cycles after the
+miss's admission. The held promoted port waited 286 cycles and was passed by
+at most two grants.
+
+A copy of the checker with counters added was run outside the project on
+nine top-level tests (``top_set_stream_fill``, ``top_qos_promoted``,
+``top_mnt_load``, ``top_qos_mix``, ``top_random_1``, ``top_tag_scrub``,
+``top_poison_race``, ``top_stress_1``, ``top_mnt_range``) at b3bd1c8, whose
+maintenance count still stopped while a fill was urgent. A fill was urgent in
+``top_qos_mix`` and ``top_mnt_load`` for at most two cycles in a bank. A
+maintenance operation was urgent in ``top_mnt_load`` and ``top_mnt_range``,
+in the latter for 79 to 103 cycles per bank, most of them without
+victim-buffer credit (design review P15). The promoted-port stop acted in
+``top_random_1``, ``top_mnt_load`` and ``top_stress_1``, for up to 116 cycles
+in a bank. The longest counted waits were 9 cycles for a fill, 2 for
+maintenance, 37 for a port request and none for a poison or scrub operation,
+so these tests come nowhere near the bounds.
+
+``make formal`` was not run, because no proof reads ``hl_bank_adm`` or
+``hl_bank_mnt``, and ``hl_defs.vh`` gained only two defines that no proved
+module reads. The whole test set and the long tests were not run.
 
 Planted faults
 ==============
@@ -4400,8 +4509,10 @@ and no DRC violation, and the second passed in 270 s on a lightly loaded
 machine. ``hl_cmp`` and ``hl_dcmp`` gave the same figures as in their layouts
 of a6d4d58. The hold slacks of ``hl_tag`` are +0.0006 ps at both corners.
 ``hl_bank_adm`` was laid out again from d95b207 after promoted ports came to
-share its round robin, and its hold slack rounds to 0.000 ps at both corners
-in the report. ``hl_wb`` was laid out again from 5caf252 after compressed
+share its round robin, and from 619bfcc after the wait limits of its sources
+were added, with ``PNR_CORES=2``. At d95b207 it gave 13,495 and 46,399 cells
+and a WC setup slack of 58.3 ps. Its hold slack rounds to 0.000 ps at both
+corners in the report. ``hl_wb`` was laid out again from 5caf252 after compressed
 victims came to take its decompressor in the order of their data. That layout
 passed the equivalence check without the unknown constants left free, which
 its layout of 918e5d9 needed.
@@ -4664,18 +4775,18 @@ figures. The table gives the second time.
      - ``make pnr-hl_bank_mnt``
    * - ``hl_bank_adm``
      - full
-     - 13,495
-     - 46,399
+     - 13,436
+     - 44,091
      - 0
-     - 5,016
-     - 58.3
+     - 4,863
+     - 81.3
      - 0.0
-     - 614.1
+     - 616.4
      - 0.0
      - 0
      - equivalent
-     - d95b207
-     - 681 s
+     - 619bfcc
+     - 303 s
      - ``make pnr-hl_bank_adm``
    * - ``hl_bank_err``
      - full
