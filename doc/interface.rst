@@ -532,9 +532,9 @@ miss reaches its MSHR stage within 5 cycles and has its memory response ``M``
 cycles later. Its line moves into the fill buffer within 10 cycles once an
 entry is free. Entries are freed, after the read targets of the fill buffer
 have taken up to 308 cycles, by the tag writes of up to ``NUM_MSHRS`` fills
-ahead of it, each within ``W_F + 6`` cycles. Its read
-target is then served within 308 cycles, and the response leaves the queue
-within 64 more. A hit is answered sooner. Therefore
+ahead of it, each within ``W_F + 6`` cycles. Its read target is then served
+within 308 cycles, and the response leaves the queue within 64 more. A hit is
+answered sooner. Therefore
 
 .. code-block:: none
 
