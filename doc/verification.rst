@@ -3208,11 +3208,12 @@ B per cycle (91.9 before the change), ``make test-top_hit_latency`` 14 cycles,
 ``top_mnt_load`` gave the same waits as the design before the change.
 
 The form of ``top_set_stream_fill`` that admits an operation on the stream's
-set in every cycle, and ``top_qos_promoted_held``, were run in the simulator
-on the same RTL and checker outside the project and passed. The set was
-admitted in up to 92 consecutive cycles, and the fill 94 cycles after the
-miss's admission. The held promoted port waited 286 cycles and was passed by
-at most two grants.
+set in every cycle, its write-stream form ``top_set_stream_fill_write``, and
+``top_qos_promoted_held`` were run in the simulator on the same RTL and
+checker outside the project and passed. With reads the set was admitted in up
+to 92 consecutive cycles and the fill 94 cycles after the miss's admission,
+and with writes in up to 94 and 96. The held promoted port waited 286 cycles
+and was passed by at most two grants.
 
 A copy of the checker with counters added was run outside the project on
 nine top-level tests (``top_set_stream_fill``, ``top_qos_promoted``,
