@@ -672,8 +672,9 @@ targets (``make test-NAME``).
        port request and no maintenance operation that is not urgent is
        admitted until the fill is, so its set is free in the next cycle
        (microarchitecture, Wait limits).
-     - ``top_set_stream_fill``, with one admission on the stream's set in
-       every cycle for at least the old give-way window, and ``hl_bank_chk``
+     - ``top_set_stream_fill`` and ``top_set_stream_fill_write``, with one
+       admission on the stream's set in every cycle for at least the old
+       give-way window, and ``hl_bank_chk``
        (``a_fill_wait_limit``, ``a_fill_urgent_hold``) in every top-level test
    * - P2
      - The wait of a port request at its bank is bounded in admissions of
