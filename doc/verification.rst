@@ -3183,17 +3183,8 @@ of 6c90334. Every run passed.
        ``top_tag_scrub``, ``top_poison_race``, ``top_hit_latency``,
        ``top_hit_bw``, ``top_cmp_hit_latency``, ``top_miss_bw``
      - pass
-   * - ``make test-NAME`` for ``top_mnt_use_case_1``,
-       ``top_mnt_use_case_stress``, ``top_mnt_mask_race``,
-       ``top_mnt_merge_race``, ``top_mnt_load_replay``,
-       ``top_mnt_victim_wait``, ``top_mnt_set_way``, ``top_mnt_power``,
-       ``top_pwr_mask_race``, ``top_mnt_reset``, ``top_mnt_ecc``,
-       ``top_fill_under_hits``, ``top_fill_write_race``,
-       ``top_fill_after_reset``, ``top_fill_mnt_slot``,
-       ``top_fill_tag_errors``, ``top_mshr_life``, ``top_scrub_write``,
-       ``top_scrub_queue``, ``top_pwr_traffic``, ``top_stress_1``,
-       ``top_cmp_stress``, ``top_cmp_random_1``, ``top_mnt_rate_short``,
-       ``top_poison_stream``
+   * - ``make test-NAME`` for every other top-level test outside
+       ``LONG_TESTS``, 113 in all with those above
      - pass
    * - ``make test-NAME_verilator`` for ``bank_mnt_unit``,
        ``top_set_stream_fill``, ``top_qos_promoted``, ``top_mnt_load``
@@ -3231,7 +3222,9 @@ so these tests come nowhere near the bounds.
 
 ``make formal`` was not run, because no proof reads ``hl_bank_adm`` or
 ``hl_bank_mnt``, and ``hl_defs.vh`` gained only two defines that no proved
-module reads. The whole test set and the long tests were not run.
+module reads. The unit tests other than ``bank_mnt_unit``, the long tests,
+the Verilator forms not listed above, coverage and the planted faults were
+not run.
 
 Planted faults
 ==============
