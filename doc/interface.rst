@@ -525,11 +525,56 @@ again for up to ``L`` cycles. ``T_RM`` and ``T_WM`` are at least ``T_R`` and
 ``T_W``, so they also hold when every burst has the same AxQOS. The AxQOS
 values of the other ports act on the port only through ``L``.
 
-No bound is stated for ``L``. After ``QOS_WAIT_LIMIT`` cycles at a bank a port
-is served ahead of every port that is not promoted, but a request can still
-wait for an MSHR, for a place in the response queue, behind maintenance and
-internal operations and behind other promoted ports. Other traffic has no
-stated bound, and no bound is stated for the block as a whole.
+A line request is answered when the response crossbar takes its response
+from the bank. Every source of a bank is admitted within a bound in cycles
+under any traffic, and a port request within ``W_P`` cycles of reaching the
+head of its bank queue (microarchitecture, Wait limits). A request has at most
+three older requests of its port ahead of it in that queue. After admission a
+miss reaches its MSHR stage within 5 cycles and has its memory response ``M``
+cycles later. Its line moves into the fill buffer within 10 cycles once an
+entry is free. Entries are freed, after the read targets of the fill buffer
+have taken up to 308 cycles, by the tag writes of up to ``NUM_MSHRS`` fills
+ahead of it, each within ``W_F + 6`` cycles. Its read target is then served
+within 308 cycles, and the response leaves the queue within 64 more. A hit is
+answered sooner. Therefore
+
+.. code-block:: none
+
+   L = 4W_P + M + 695 + NUM_MSHRS(W_F + 6)
+
+At the default parameters (4 banks, 1,024 sets, 16 ways, 32 MSHRs, 8
+fill-buffer entries, 64 read targets, 16 victim-buffer entries, a 16-place
+response queue and ``QOS_WAIT_LIMIT`` = 32) this gives, in cycles,
+
+.. code-block:: none
+
+   L = 165307 + 21M + 1916V
+
+Two terms depend on the memory and hold once the master ports drain. ``M`` is
+the most cycles from the MSHR stage of a miss to its memory response (for an
+extraction, to its old data), and ``V`` the most cycles the master port takes
+to write back ``NUM_MSHRS + FILL_ENTRIES + 4`` lines of the bank. With ``L``
+in the formulas above, the bounds for bursts of any length are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bound
+     - Cycles at the default parameters
+   * - ``T_R``
+     - 84,952,572 + 10,773M + 982,908V
+   * - ``T_W``
+     - 98,690,040 + 12,537M + 1,143,852V
+   * - ``T_RM``
+     - 1,439,155,452 + 182,805M + 16,678,780V
+   * - ``T_WM``
+     - 1,876,081,656 + 238,329M + 21,744,684V
+
+These bounds leave out the cycles taken by poison and scrub operations after
+data or tag errors, by maintenance operations that a bank takes during the
+wait, and by the drain of a way power-down, as the microarchitecture lists.
+They are derived from the admission rules and are not proved. No bound is
+stated for the block as a whole.
 
 Master port transactions
 ========================
