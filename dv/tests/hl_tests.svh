@@ -1941,16 +1941,219 @@ task automatic test_qos_promoted();
          ));
 endtask
 
-// Two ports reading resident lines of one set in every cycle must not hold the fill of another
-// port's miss to that set without limit.
-localparam int SET_STREAM_CYCLES = 20000;
+// Three QoS 15 miss streams keep bank 0's two MSHRs full, so every waiting port is promoted.
+// Each QoS 0 read of port 0 is to the line of the youngest miss of another port that has not yet
+// been filled. That line moves into the fill buffer at the edge where its MSHR frees, so port 0
+// is held in the cycles in which the freed MSHR is granted, and admissible again once the fill
+// is placed.
+localparam int QOS_HELD_READS = 24;
+localparam int QOS_HELD_BOUND = QOS_MISS_BOUND;
+
+typedef struct {
+  longint cycle;
+  int port;
+  bit [33:0] line;
+} qos_held_admit_t;
+
+longint qos_held_scanned;
+bit [33:0] qos_held_pending[$];
+qos_held_admit_t qos_held_admits[$];
+
+function automatic void qos_held_scan();
+  foreach (hl_oplog_pkg::held[i]) begin
+    string op;
+    string result;
+    longint record_cycle;
+    int bank;
+    int port;
+    int fields;
+    bit [63:0] line;
+    bit [63:0] index;
+    if (hl_oplog_pkg::held[i].cycle < qos_held_scanned || hl_oplog_pkg::held[i].cycle >= cycle)
+      continue;
+    if (hl_oplog_pkg::held[i].bank != 0) continue;
+    fields = $sscanf(
+        hl_oplog_pkg::held[i].text,
+        "op cycle=%d bank=%d op=%s line=0x%h port=%d index=0x%h result=%s",
+        record_cycle,
+        bank,
+        op,
+        line,
+        port,
+        index,
+        result
+    );
+    if (fields != 7) continue;
+    if (op == "fill") begin
+      foreach (qos_held_pending[j])
+      if (qos_held_pending[j] == line[33:0]) begin
+        qos_held_pending.delete(j);
+        break;
+      end
+    end else if (op == "read" || op == "write") begin
+      qos_held_admits.push_back('{record_cycle, port, line[33:0]});
+      if (op == "read" && result == "miss" && port != 0) qos_held_pending.push_back(line[33:0]);
+    end
+  end
+  qos_held_scanned = cycle;
+endfunction
+
+task automatic qos_held_stream(int port, ref bit stop);
+  txn t;
+  for (int i = 0; !stop; i++) begin
+    t = read_burst(port, 8'(i % 4), line_at(0, i % NUM_SETS, 5000 + 1000 * port + i), 0, 5,
+                   BURST_INCR);
+    t.qos = 4'd15;
+    wait_queue(port, 4);
+  end
+endtask
+
+task automatic test_qos_promoted_held();
+  txn t;
+  bit [33:0] line;
+  longint taken;
+  longint worst;
+  longint admitted;
+  int passed;
+  int most_passed;
+  int late;
+  int served;
+  bit stop;
+  bit scanning;
+  start();
+  mem_cfg[0].latency = QOS_MISS_LATENCY;
+  mem_cfg[1].latency = QOS_MISS_LATENCY;
+  qos_held_scanned   = cycle;
+  qos_held_pending.delete();
+  qos_held_admits.delete();
+  stop = 0;
+  scanning = 1;
+  worst = 0;
+  most_passed = 0;
+  late = 0;
+  served = 0;
+  fork
+    qos_held_stream(1, stop);
+    qos_held_stream(2, stop);
+    qos_held_stream(3, stop);
+    while (scanning) begin
+      @(negedge clk);
+      qos_held_scan();
+    end
+    begin
+      tick(400);
+      for (int i = 0; i < QOS_HELD_READS; i++) begin
+        while (qos_held_pending.size() == 0) tick(1);
+        line = qos_held_pending[$];
+        t = read_burst(0, 8'h5, {line, 6'd0} + 40'(32 * (i % 2)), 0, 5, BURST_INCR);
+        t.qos = 4'd0;
+        for (int c = 0; c < 8 * QOS_HELD_BOUND && !t.done; c++) tick(1);
+        if (!t.done) begin
+          late++;
+          worst = 8 * QOS_HELD_BOUND;
+          break;
+        end
+
+        // other ports admitted at the bank while the read waited
+        tick(HIT_LATENCY_LIMIT);
+        admitted = -1;
+        foreach (qos_held_admits[j])
+        if (qos_held_admits[j].port == 0 && qos_held_admits[j].line == line &&
+            qos_held_admits[j].cycle > t.issue_time) begin
+          admitted = qos_held_admits[j].cycle;
+          break;
+        end
+        passed = 0;
+        foreach (qos_held_admits[j])
+        if (qos_held_admits[j].port != 0 && qos_held_admits[j].cycle > t.issue_time &&
+            qos_held_admits[j].cycle < admitted)
+          passed++;
+        if (admitted < 0)
+          fail($sformatf("no admission record of port 0's read of line 0x%h", line));
+        if (passed > most_passed) most_passed = passed;
+        qos_held_admits.delete();
+
+        taken = t.first_time - t.issue_time;
+        served++;
+        if (taken > worst) worst = taken;
+        if (taken > QOS_HELD_BOUND) late++;
+      end
+      stop = 1;
+      wait_idle();
+      tick(16);
+      scanning = 0;
+    end
+  join
+  $display(
+      "MEASURE qos_promoted_held_read_cycles %0d bound %0d (%0d reads), at most %0d admissions of other ports meanwhile",
+      worst, QOS_HELD_BOUND, served, most_passed);
+  if (late > 0)
+    fail($sformatf(
+         "%0d of %0d held QoS 0 reads under three QoS 15 miss streams took longer than %0d cycles, worst %0d",
+         late,
+         QOS_HELD_READS,
+         QOS_HELD_BOUND,
+         worst
+         ));
+endtask
+
+// Four ports read resident lines of one set so that the bank admits an operation on that set in
+// every cycle, while a read of port 0 misses in the set and waits for its fill. A fill is not
+// admitted in the cycle after an operation on its set, so without a wait limit for fills the
+// stream holds it for as long as it lasts.
+localparam int SET_STREAM_SET = 5;
+localparam int SET_STREAM_LINES = 3;
+localparam int SET_STREAM_CYCLES = 4000;
+localparam int SET_STREAM_GIVE_WAY = 7;
 localparam int SET_STREAM_BOUND = 2000;
+
+longint set_stream_scanned;
+longint set_stream_miss_cycle;
+longint set_stream_fill_cycle;
+bit set_stream_admits[longint];
+
+function automatic addr_t set_stream_line(int i);
+  return line_at(0, SET_STREAM_SET, 4000 + i % SET_STREAM_LINES) +
+      40'(32 * ((i / SET_STREAM_LINES) % 2));
+endfunction
+
+// Records of a cycle are complete on the falling edge, so the log is read up to the cycle before.
+function automatic void set_stream_scan(addr_t miss);
+  foreach (hl_oplog_pkg::held[i]) begin
+    string op;
+    longint record_cycle;
+    int bank;
+    int fields;
+    bit [63:0] line;
+    if (hl_oplog_pkg::held[i].cycle < set_stream_scanned || hl_oplog_pkg::held[i].cycle >= cycle)
+      continue;
+    if (hl_oplog_pkg::held[i].bank != 0) continue;
+    if (hl_oplog_pkg::held[i].order != hl_oplog_pkg::ORDER_OP &&
+        hl_oplog_pkg::held[i].order != hl_oplog_pkg::ORDER_FILL)
+      continue;
+    fields = $sscanf(
+        hl_oplog_pkg::held[i].text,
+        "op cycle=%d bank=%d op=%s line=0x%h",
+        record_cycle,
+        bank,
+        op,
+        line
+    );
+    if (fields != 4) continue;
+    if (int'((line >> 4) % NUM_SETS) != SET_STREAM_SET) continue;
+    set_stream_admits[record_cycle] = 1'b1;
+    if (line[33:0] != miss[39:6]) continue;
+    if (op == "read" && set_stream_miss_cycle < 0) set_stream_miss_cycle = record_cycle;
+    if (op == "fill" && set_stream_miss_cycle >= 0 && set_stream_fill_cycle < 0)
+      set_stream_fill_cycle = record_cycle;
+  end
+  set_stream_scanned = cycle;
+endfunction
 
 task automatic set_stream(int port, ref bit stop, ref int issued);
   txn t;
-  for (int i = 0; !stop; i++) begin
-    t = read_burst(port, 8'(i % 8), line_at(0, 5, 4000 + i % 3) + 40'(32 * (i % 2)), 0, 5,
-                   BURST_INCR);
+  for (int i = port; !stop; i++) begin
+    t = read_burst(port, 8'(i % 8), set_stream_line(i), 0, 5, BURST_INCR);
     issued++;
     wait_queue(port, 4);
   end
@@ -1958,35 +2161,86 @@ endtask
 
 task automatic test_set_stream_fill();
   txn miss;
+  txn again;
+  addr_t miss_line;
   longint took;
+  longint fill_wait;
+  longint run;
+  longint longest;
   int issued = 0;
-  int window_start;
-  int window_reads;
   bit stop;
+  bit scanning;
   start();
-  for (int w = 0; w < 3; w++) read_line_sync(1, line_at(0, 5, 4000 + w));
-  port_cfg[1].max_reads = 32;
-  port_cfg[2].max_reads = 32;
+  for (int w = 0; w < SET_STREAM_LINES; w++)
+    read_line_sync(1, line_at(0, SET_STREAM_SET, 4000 + w));
+  for (int p = 0; p < PORTS; p++) port_cfg[p].max_reads = 32;
+  miss_line = line_at(0, SET_STREAM_SET, 4100);
+  set_stream_scanned = cycle;
+  set_stream_miss_cycle = -1;
+  set_stream_fill_cycle = -1;
+  set_stream_admits.delete();
   stop = 0;
+  scanning = 1;
   fork
     set_stream(1, stop, issued);
     set_stream(2, stop, issued);
+    set_stream(3, stop, issued);
+
+    // The miss is answered from memory before its fill is placed, so a second read of the
+    // line, which waits at admission while the line is in the fill buffer, shows the wait.
     begin
-      tick(300);
-      miss = read_burst(0, 8'h2, line_at(0, 5, 4100), 0, 5, BURST_INCR);
-      window_start = issued;
-      for (int c = 0; c < SET_STREAM_CYCLES && !miss.done; c++) tick(1);
-      window_reads = issued - window_start;
+      tick(200);
+      miss = read_burst(0, 8'h2, miss_line, 0, 5, BURST_INCR);
+      wait_txn(miss);
+      again = read_burst(0, 8'h3, miss_line + 40'd32, 0, 5, BURST_INCR);
+      for (int c = 0; c < SET_STREAM_CYCLES && set_stream_fill_cycle < 0; c++) tick(1);
       stop = 1;
     end
+
+    while (scanning) begin
+      @(negedge clk);
+      set_stream_scan(miss_line);
+    end
+    begin
+      wait (stop);
+      wait_idle();
+      tick(16);
+      scanning = 0;
+    end
   join
-  wait_idle();
-  took = miss.first_time - miss.issue_time;
-  $display("MEASURE set_stream_miss_cycles %0d bound %0d, %0d stream reads issued meanwhile", took,
-           SET_STREAM_BOUND, window_reads);
+
+  // admissions on the set while the miss waited for its fill
+  longest = 0;
+  run = 0;
+  if (set_stream_miss_cycle >= 0) begin
+    longint last;
+    last = set_stream_fill_cycle >= 0 ? set_stream_fill_cycle : set_stream_scanned;
+    for (longint c = set_stream_miss_cycle + 1; c < last; c++) begin
+      run = set_stream_admits.exists(c) ? run + 1 : 0;
+      if (run > longest) longest = run;
+    end
+  end
+  took = again.first_time - again.issue_time;
+  fill_wait = set_stream_fill_cycle - set_stream_miss_cycle;
+  $display("MEASURE set_stream_read_cycles %0d bound %0d", took, SET_STREAM_BOUND);
+  $display(
+      "MEASURE set_stream_fill_cycles %0d after the miss, set admitted in %0d consecutive cycles at most, %0d stream reads",
+      fill_wait, longest, issued);
+  if (set_stream_miss_cycle < 0 || set_stream_fill_cycle < 0)
+    fail("no miss or fill record of the line in the operation log");
+  if (longest <= SET_STREAM_GIVE_WAY)
+    fail($sformatf(
+         "the stream admitted an operation on set %0d in at most %0d consecutive cycles, not more than %0d",
+         SET_STREAM_SET,
+         longest,
+         SET_STREAM_GIVE_WAY
+         ));
   if (took > SET_STREAM_BOUND)
-    fail($sformatf("a miss under a stream of hits to its set took %0d cycles, bound %0d", took,
-                   SET_STREAM_BOUND));
+    fail($sformatf(
+         "a read of a line waiting for its fill under a stream of hits to the set took %0d cycles, bound %0d",
+         took,
+         SET_STREAM_BOUND
+         ));
 endtask
 
 // A QoS 15 stream of single-beat reads can take the splitter in every cycle, because each
@@ -2177,6 +2431,7 @@ endtask
 `HL_TB_TEST("qos-split", test_qos_split())
 `HL_TB_TEST("qos-promoted", test_qos_promoted())
 `HL_TB_TEST("set-stream-fill", test_set_stream_fill())
+`HL_TB_TEST("qos-promoted-held", test_qos_promoted_held())
 `HL_TB_TEST("poison-macro", test_poison_macro())
 `HL_TB_TEST("poison-stream", test_poison_stream())
 `HL_TB_TEST("poison-younger", test_poison_younger())
