@@ -82,6 +82,79 @@ package hl_oplog_pkg;
     held.push_back(entry);
   endfunction
 
+  // The admission bound of the interface depends on two memory terms, M (MSHR stage of a miss to
+  // its memory response) and V (victim-buffer credits back to four). Both are taken as the most
+  // cycles seen so far, from a read miss record to the R of its line and from a dirty victim
+  // record to the B of its write-back, and include the age of those still open. Poison, scrub and
+  // maintenance operations, which the bound leaves out, are counted so that a checker can leave
+  // out the periods they fall in.
+  localparam int FILL_WAIT_LIMIT = 8;
+  localparam int MAINT_WAIT_LIMIT = 7;
+  localparam int HOLD_CLEAR_CYCLES = 64;
+
+  int num_mshrs = 32;
+  int fill_entries = 8;
+  int num_targets = 64;
+  int rspq_depth = 16;
+  int qos_wait_limit = 32;
+
+  longint unsigned now = 0;
+  longint unsigned memory_most = 0;
+  longint unsigned victim_most = 0;
+  longint unsigned miss_open[longint unsigned][$];
+  longint unsigned victim_open[longint unsigned][$];
+  int outside_ops = 0;
+
+  function automatic void clear_memory_terms();
+    miss_open.delete();
+    victim_open.delete();
+  endfunction
+
+  function automatic longint unsigned oldest_age(longint unsigned open[longint unsigned][$]);
+    longint unsigned most;
+    most = 0;
+    foreach (open[line])
+    if (open[line].size() != 0 && now - open[line][0] > most) most = now - open[line][0];
+    return most;
+  endfunction
+
+  function automatic longint unsigned memory_term();
+    longint unsigned age;
+    age = oldest_age(miss_open);
+    return age > memory_most ? age : memory_most;
+  endfunction
+
+  function automatic longint unsigned victim_term();
+    longint unsigned age;
+    age = oldest_age(victim_open);
+    return age > victim_most ? age : victim_most;
+  endfunction
+
+  // W_F, W_P and L of the interface for the memory terms m and v
+  function automatic longint fill_bound(longint v);
+    return FILL_WAIT_LIMIT + 2 * HOLD_CLEAR_CYCLES + 2 * v + 2;
+  endfunction
+
+  function automatic longint port_bound(longint m, longint v);
+    longint fills;
+    longint fill;
+    longint maint;
+    fills = num_mshrs + fill_entries + 3;
+    fill = fill_bound(v);
+    maint = 17 + m + (num_mshrs + fill_entries) * fill + MAINT_WAIT_LIMIT + 2 * HOLD_CLEAR_CYCLES +
+        2 * v + 1;
+    return qos_wait_limit + 3 + fills * (fill - FILL_WAIT_LIMIT + 1) + maint +
+        (fills + 5) * HOLD_CLEAR_CYCLES + 4 * (m + 72) + 4 * 7;
+  endfunction
+
+  function automatic longint answer_bound(longint m, longint v);
+    return 4 * port_bound(m, v) + m + 15 + 4 * num_targets + 52 + 4 * rspq_depth;
+  endfunction
+
+  function automatic longint answer_limit();
+    return answer_bound(longint'(memory_term()), longint'(victim_term()));
+  endfunction
+
   // misses reach the MSHR stage in tag-pipeline order, so the oldest waiting record of the line
   // is the one
   function automatic bit mark_join(longint unsigned line, bit joined);
@@ -291,6 +364,22 @@ module hl_oplog #(
       in_reset <= 1'b0;
     end
 
+    // memory terms and the operations outside the bound
+    if (rst_n === 1'b1 && log_valid === 1'b1) begin
+      if (log_op == `HL_OP_READ && log_result == `HL_RESULT_MISS)
+        hl_oplog_pkg::miss_open[longint'(log_line_addr)].push_back(cycle);
+
+      // a miss that joins after the R handshake is answered by the fill
+      if (log_op == `HL_OP_FILL) hl_oplog_pkg::miss_open.delete(longint'(log_line_addr));
+      if (log_op == `HL_OP_FILL && log_victim_valid === 1'b1)
+        for (int i = 0; i < `HL_LINES_PER_SB; i++)
+        if (log_victim_lines[i] && log_victim_dirty[i])
+          hl_oplog_pkg::victim_open[longint'(log_victim_sb)*4+i].push_back(cycle);
+      if (log_op == `HL_OP_POISON || log_op == `HL_OP_SCRUB_TAG || log_op == `HL_OP_SCRUB_DATA ||
+          log_op == `HL_OP_MAINT)
+        hl_oplog_pkg::outside_ops++;
+    end
+
     // an unknown valid is logged, so the model refuses the file
     if (rst_n === 1'b1 && log_valid !== 1'b0)
       hl_oplog_pkg::write(cycle, BANK_ID[`HL_BANK_W-1:0], record_text(), ORDER,
@@ -399,6 +488,87 @@ module hl_oplog_mshr (
     joined_reg <= alloc !== 1'b1;
     if (request_reg && !hl_oplog_pkg::mark_join(longint'(line_reg), joined_reg))
       $error("oplog: MSHR request of line 0x%h has no miss record", line_reg);
+  end
+
+endmodule
+
+module hl_oplog_mem #(
+    parameter NUM_MSHRS = 32,
+    parameter FILL_ENTRIES = 8,
+    parameter NUM_TARGETS = 64,
+    parameter RSPQ_DEPTH = 16,
+    parameter QOS_WAIT_LIMIT = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [`HL_NUM_MASTERS*`HL_M_ID_W-1:0] m_axi_arid,
+    input logic [`HL_NUM_MASTERS*`HL_ADDR_W-1:0] m_axi_araddr,
+    input logic [`HL_NUM_MASTERS-1:0] m_axi_arvalid,
+    input logic [`HL_NUM_MASTERS-1:0] m_axi_arready,
+    input logic [`HL_NUM_MASTERS*`HL_M_ID_W-1:0] m_axi_rid,
+    input logic [`HL_NUM_MASTERS-1:0] m_axi_rvalid,
+    input logic [`HL_NUM_MASTERS-1:0] m_axi_rready,
+    input logic [`HL_NUM_MASTERS*`HL_M_ID_W-1:0] m_axi_awid,
+    input logic [`HL_NUM_MASTERS*`HL_ADDR_W-1:0] m_axi_awaddr,
+    input logic [`HL_NUM_MASTERS-1:0] m_axi_awvalid,
+    input logic [`HL_NUM_MASTERS-1:0] m_axi_awready,
+    input logic [`HL_NUM_MASTERS*`HL_M_ID_W-1:0] m_axi_bid,
+    input logic [`HL_NUM_MASTERS-1:0] m_axi_bvalid,
+    input logic [`HL_NUM_MASTERS-1:0] m_axi_bready
+);
+
+  localparam IDS = 1 << `HL_M_ID_W;
+
+  longint unsigned read_line [`HL_NUM_MASTERS][IDS];
+  longint unsigned write_line[`HL_NUM_MASTERS][IDS];
+  longint unsigned cycle;
+
+  initial begin
+    cycle = 0;
+    hl_oplog_pkg::num_mshrs = NUM_MSHRS;
+    hl_oplog_pkg::fill_entries = FILL_ENTRIES;
+    hl_oplog_pkg::num_targets = NUM_TARGETS;
+    hl_oplog_pkg::rspq_depth = RSPQ_DEPTH;
+    hl_oplog_pkg::qos_wait_limit = QOS_WAIT_LIMIT;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    hl_oplog_pkg::now = cycle;
+    if (rst_n !== 1'b1) begin
+      hl_oplog_pkg::clear_memory_terms();
+    end else begin
+      for (int m = 0; m < `HL_NUM_MASTERS; m++) begin
+        longint unsigned line;
+        if (m_axi_arvalid[m] && m_axi_arready[m])
+          read_line[m][m_axi_arid[m*`HL_M_ID_W+:`HL_M_ID_W]] =
+              longint'(m_axi_araddr[m*`HL_ADDR_W+`HL_OFFSET_W+:`HL_LINE_ADDR_W]);
+        if (m_axi_awvalid[m] && m_axi_awready[m])
+          write_line[m][m_axi_awid[m*`HL_M_ID_W+:`HL_M_ID_W]] =
+              longint'(m_axi_awaddr[m*`HL_ADDR_W+`HL_OFFSET_W+:`HL_LINE_ADDR_W]);
+
+        // every waiting miss of the line is answered by this read
+        if (m_axi_rvalid[m] && m_axi_rready[m]) begin
+          line = read_line[m][m_axi_rid[m*`HL_M_ID_W+:`HL_M_ID_W]];
+          if (hl_oplog_pkg::miss_open.exists(line)) begin
+            if (cycle - hl_oplog_pkg::miss_open[line][0] > hl_oplog_pkg::memory_most)
+              hl_oplog_pkg::memory_most = cycle - hl_oplog_pkg::miss_open[line][0];
+            hl_oplog_pkg::miss_open.delete(line);
+          end
+        end
+
+        // write-backs of one line leave in order
+        if (m_axi_bvalid[m] && m_axi_bready[m]) begin
+          line = write_line[m][m_axi_bid[m*`HL_M_ID_W+:`HL_M_ID_W]];
+          if (hl_oplog_pkg::victim_open.exists(line)) begin
+            if (cycle - hl_oplog_pkg::victim_open[line][0] > hl_oplog_pkg::victim_most)
+              hl_oplog_pkg::victim_most = cycle - hl_oplog_pkg::victim_open[line][0];
+            void'(hl_oplog_pkg::victim_open[line].pop_front());
+            if (hl_oplog_pkg::victim_open[line].size() == 0) hl_oplog_pkg::victim_open.delete(line);
+          end
+        end
+      end
+    end
   end
 
 endmodule

@@ -114,3 +114,28 @@ bind hl_mshr hl_oplog_mshr u_oplog_mshr (
     .mq_line_addr(mq_line_addr),
     .alloc(alloc)
 );
+
+bind hl_top hl_oplog_mem #(
+    .NUM_MSHRS(NUM_MSHRS),
+    .FILL_ENTRIES(FILL_ENTRIES),
+    .NUM_TARGETS(NUM_TARGETS),
+    .RSPQ_DEPTH(RSPQ_DEPTH),
+    .QOS_WAIT_LIMIT(QOS_WAIT_LIMIT)
+) u_oplog_mem (
+    .clk(clk),
+    .rst_n(rst_n),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rid(m_axi_rid),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_bid(m_axi_bid),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready)
+);

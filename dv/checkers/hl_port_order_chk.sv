@@ -73,6 +73,21 @@ module hl_port_order_chk #(
   int checked_mixed;
   real worst_fraction;
 
+  // The same bounds with L as the number the interface derives from the parameters and the
+  // memory terms. They leave out the cycles of poison, scrub and maintenance operations, so a
+  // burst or line whose wait met one of those at any bank is not checked against them.
+  int period_outside;
+  bit line_armed[INDEXES];
+  int line_outside[INDEXES];
+  int checked_lines;
+  int skipped_lines;
+  int skipped_bursts;
+  int worst_line;
+  longint worst_line_limit;
+  real worst_numeric;
+  longint worst_numeric_taken;
+  longint worst_numeric_limit;
+
   // largest fraction of the bound under one AxQOS (0) and under mixed AxQOS (1)
   real worst_share[2];
   longint worst_taken[2];
@@ -130,6 +145,8 @@ module hl_port_order_chk #(
   wire [`HL_IDX_W-1:0] push_index = pick_write ? {1'b1, write_entry} : {1'b0, rob_free_line};
   wire calm = s_axi_rready && s_axi_bready && (w_due == 0 || s_axi_wvalid);
 
+  wire numeric_armed = hl_oplog_pkg::outside_ops == period_outside;
+
   logic r_spare;
   logic r_order;
   logic b_spare;
@@ -139,6 +156,11 @@ module hl_port_order_chk #(
   longint b_taken;
   longint r_limit;
   longint b_limit;
+  longint answer_limit;
+  longint r_numeric;
+  longint b_numeric;
+  logic line_answered;
+  logic line_late;
 
   always_comb begin
     r_spare = r_fire && reads[s_axi_rid].size() == 0;
@@ -159,11 +181,31 @@ module hl_port_order_chk #(
       b_timed = writes[s_axi_bid][0].timed && timing && calm;
       b_taken = cycle - writes[s_axi_bid][0].start;
     end
+    r_numeric = 0;
+    b_numeric = 0;
+    answer_limit = 0;
     if (r_timed || b_timed) begin
       r_limit = read_limit(period_beats, answer_time(), qos_mixed);
       b_limit = write_limit(period_beats, answer_time(), qos_mixed);
     end
+    line_answered = rsp_valid && open_line[rsp_index] && line_armed[rsp_index] &&
+        hl_oplog_pkg::outside_ops == line_outside[rsp_index];
+    if (((r_timed || b_timed) && numeric_armed) || line_answered)
+      answer_limit = hl_oplog_pkg::answer_limit();
+    if ((r_timed || b_timed) && numeric_armed) begin
+      r_numeric = read_limit(period_beats, int'(answer_limit), qos_mixed);
+      b_numeric = write_limit(period_beats, int'(answer_limit), qos_mixed);
+    end
+    line_late = line_answered && cycle - push_cycle[rsp_index] > answer_limit;
   end
+
+  function automatic void note_numeric(longint taken, longint limit);
+    if (real'(taken) / real'(limit) > worst_numeric) begin
+      worst_numeric = real'(taken) / real'(limit);
+      worst_numeric_taken = taken;
+      worst_numeric_limit = limit;
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -190,18 +232,34 @@ module hl_port_order_chk #(
         note_worst(b_taken, b_limit, 1'b1);
       end
 
+      if (r_timed && numeric_armed) note_numeric(r_taken, r_numeric);
+      if (b_timed && numeric_armed) note_numeric(b_taken, b_numeric);
+      if ((r_timed || b_timed) && !numeric_armed) skipped_bursts++;
+
       // line requests
       if (rsp_valid && open_line[rsp_index]) begin
+        if (line_answered) begin
+          checked_lines++;
+          if (int'(cycle - push_cycle[rsp_index]) > worst_line) begin
+            worst_line = int'(cycle - push_cycle[rsp_index]);
+            worst_line_limit = answer_limit;
+          end
+        end else begin
+          skipped_lines++;
+        end
         open_line[rsp_index] = 1'b0;
         open_count--;
         if (int'(cycle - push_cycle[rsp_index]) > period_answer)
           period_answer = int'(cycle - push_cycle[rsp_index]);
       end
       if (pick_read || pick_write) begin
-        open_line[push_index]  = 1'b1;
+        open_line[push_index] = 1'b1;
         push_cycle[push_index] = cycle;
+        line_armed[push_index] = calm;
+        line_outside[push_index] = hl_oplog_pkg::outside_ops;
         open_count++;
       end
+      if (!calm) for (int i = 0; i < INDEXES; i++) line_armed[i] = 1'b0;
 
       // bursts
       if (r_fire && !r_spare) begin
@@ -226,6 +284,7 @@ module hl_port_order_chk #(
         qos_mixed = 1'b0;
         period_beats = 0;
         period_answer = 0;
+        period_outside = hl_oplog_pkg::outside_ops;
       end
       if (!calm) timing = 1'b0;
       if (ar_fire) begin
@@ -255,6 +314,15 @@ module hl_port_order_chk #(
     checked_writes = 0;
     checked_mixed = 0;
     worst_fraction = 0.0;
+    period_outside = 0;
+    checked_lines = 0;
+    skipped_lines = 0;
+    skipped_bursts = 0;
+    worst_line = 0;
+    worst_line_limit = 0;
+    worst_numeric = 0.0;
+    worst_numeric_taken = 0;
+    worst_numeric_limit = 0;
     for (int mixed = 0; mixed < 2; mixed++) begin
       worst_share[mixed]  = 0.0;
       worst_taken[mixed]  = 0;
@@ -280,6 +348,13 @@ module hl_port_order_chk #(
           worst_beats[mixed],
           mixed ? "mixed" : "one"
       );
+    $display(
+        "answer bound %m: %0d line requests checked, %0d left out, worst %0d cycles of %0d (M %0d, V %0d)",
+        checked_lines, skipped_lines, worst_line, worst_line_limit, hl_oplog_pkg::memory_term(),
+        hl_oplog_pkg::victim_term());
+    $display(
+        "response bound %m: with the stated L at most %.6f of the bound, worst %0d cycles of %0d, %0d bursts left out",
+        worst_numeric, worst_numeric_taken, worst_numeric_limit, skipped_bursts);
   end
 
   a_read_once :
@@ -298,6 +373,20 @@ module hl_port_order_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(r_timed && r_taken > r_limit) &&
                    !(b_timed && b_taken > b_limit))
   else $error("burst answered later than the response bound");
+
+  a_response_bound_stated :
+  assert property (@(posedge clk) disable iff (!rst_n) !(r_timed && numeric_armed &&
+                   r_taken > r_numeric) && !(b_timed && numeric_armed && b_taken > b_numeric))
+  else $error("burst answered later than the response bound with the stated L");
+
+  a_answer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_late)
+  else
+    $error(
+        "line request answered %0d cycles after its push, stated L %0d",
+        cycle - push_cycle[rsp_index],
+        answer_limit
+    );
 
 endmodule
 
