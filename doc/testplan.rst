@@ -156,9 +156,25 @@ Top-level tests
        QoS 0 miss under three QoS 15 miss streams at 2 MSHRs (promoted ports
        share the round robin), and mixed AxQOS on all four ports against the
        response bound ``T_RM``, ``T_WM``
+   * - ``top_qos_promoted_held``
+     - a QoS 0 port under three QoS 15 miss streams at 2 MSHRs, each of whose
+       reads is to the line of the youngest miss of another port that is not
+       yet filled. The line enters the fill buffer when its MSHR frees, so the
+       promoted port is held in the cycles in which the freed MSHR is granted.
+       From the operation log the test takes each read's wait at the head of
+       its bank queue, which must not exceed ``W_P``, and the grants to other
+       ports after the port is promoted, of which there must be at most three
    * - ``top_set_stream_fill``
-     - a miss to a set under two ports' read-hit streams to that set, failing
-       when it takes over 2,000 cycles
+     - single-beat 32 B read hits of all four ports to three resident lines of
+       one set at 32 MSHRs with R always ready, so that the bank admits an
+       operation on that set in every cycle, while a read of port 0 misses in
+       the set. The test counts those admissions in the operation log and
+       fails unless they fill more than seven consecutive cycles while the miss
+       waits for its fill. The fill must be admitted within ``M + 15 + W_F``
+       cycles of the miss, and the miss and a second read of its line, which
+       is held while the line is in the fill buffer, must be answered within
+       ``T_R``. Fewer MSHRs cannot make the case, because every hit of one set
+       in cycles 1 to 4 counts against the MSHRs
    * - ``top_cmp_victim_order``
      - 24 compressed dirty victims of six fills in one write-back unit, which
        must take the decompressor in the order of their data within the
@@ -692,6 +708,39 @@ none of them.
        same line with a full mask that joins that MSHR and is not placed, and a
        later read of the line, each checked against the reference model's
        reading of the ``join`` field
+
+Response bound
+==============
+
+``hl_port_order_chk`` checks property 5 on every slave port in every
+top-level test. ``a_response_bound`` takes ``L`` as the longest answer time of
+the port's line requests, as before. ``a_response_bound_stated`` checks the
+same bursts against ``T_R``, ``T_W``, ``T_RM`` and ``T_WM`` with ``L`` computed
+as the interface states it from the parameters of the run, and
+``a_answer_bound`` checks each line request against that ``L`` from its push
+into the bank queue to its answer. The memory terms are measured by
+``hl_oplog_mem``, bound to ``hl_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Taken as
+   * - ``M``
+     - the most cycles from the record of a read miss to the R of its line on
+       the master port, or to the fill of the line for a miss that joins after
+       that R, counting a miss still open at its age
+   * - ``V``
+     - the most cycles from the record of a fill with a dirty victim line to
+       the B of that line's write-back, counting an open one at its age
+
+The stated bounds leave out the cycles of poison, scrub and maintenance
+operations and of a way power-down drain, so a burst whose period, or a line
+request whose wait, meets such an operation at any bank is not checked
+against them. Lines pushed or waiting while R or B is stalled, or while W owes
+a beat, are not checked either. At the end of a run each port prints the
+requests checked and left out, the worst answer time against ``L`` and the
+largest share of the stated burst bound.
 
 Cover points
 ============

@@ -1947,7 +1947,7 @@ endtask
 // is held in the cycles in which the freed MSHR is granted, and admissible again once the fill
 // is placed.
 localparam int QOS_HELD_READS = 24;
-localparam int QOS_HELD_BOUND = QOS_MISS_BOUND;
+localparam int QOS_HELD_BOUND = 20000;
 
 typedef struct {
   longint cycle;
@@ -2008,12 +2008,23 @@ task automatic qos_held_stream(int port, ref bit stop);
   end
 endtask
 
+// admission record of port 0's read of the line after the cycle given, or -1
+function automatic longint qos_held_admitted(bit [33:0] line, longint after);
+  foreach (qos_held_admits[j])
+  if (qos_held_admits[j].port == 0 && qos_held_admits[j].line == line &&
+      qos_held_admits[j].cycle > after)
+    return qos_held_admits[j].cycle;
+  return -1;
+endfunction
+
 task automatic test_qos_promoted_held();
   txn t;
   bit [33:0] line;
-  longint taken;
-  longint worst;
+  longint offset;
   longint admitted;
+  longint waited;
+  longint worst;
+  longint wait_limit;
   int passed;
   int most_passed;
   int late;
@@ -2023,26 +2034,42 @@ task automatic test_qos_promoted_held();
   start();
   mem_cfg[0].latency = QOS_MISS_LATENCY;
   mem_cfg[1].latency = QOS_MISS_LATENCY;
-  qos_held_scanned   = cycle;
+  qos_held_scanned = cycle;
   qos_held_pending.delete();
   qos_held_admits.delete();
   stop = 0;
   scanning = 1;
   worst = 0;
+  wait_limit = 0;
   most_passed = 0;
   late = 0;
   served = 0;
+  offset = -1;
   fork
-    qos_held_stream(1, stop);
-    qos_held_stream(2, stop);
-    qos_held_stream(3, stop);
     while (scanning) begin
       @(negedge clk);
       qos_held_scan();
     end
     begin
+      // Cycles from the AR handshake to the admission record of a read that does not wait, so
+      // that the wait at the head of the bank queue can be told from the records.
+      line = 34'(line_at(0, 0, 4900) >> 6);
+      t = read_burst(0, 8'h5, {line, 6'd0}, 0, 5, BURST_INCR);
+      wait_txn(t);
+      tick(HIT_LATENCY_LIMIT);
+      if (qos_held_admitted(line, t.issue_time) < 0)
+        fail("no admission record of port 0's first read");
+      else offset = qos_held_admitted(line, t.issue_time) - t.issue_time;
+      qos_held_admits.delete();
+      qos_held_pending.delete();
+
+      fork
+        qos_held_stream(1, stop);
+        qos_held_stream(2, stop);
+        qos_held_stream(3, stop);
+      join_none
       tick(400);
-      for (int i = 0; i < QOS_HELD_READS; i++) begin
+      for (int i = 0; i < QOS_HELD_READS && offset >= 0; i++) begin
         while (qos_held_pending.size() == 0) tick(1);
         line = qos_held_pending[$];
         t = read_burst(0, 8'h5, {line, 6'd0} + 40'(32 * (i % 2)), 0, 5, BURST_INCR);
@@ -2050,33 +2077,34 @@ task automatic test_qos_promoted_held();
         for (int c = 0; c < 8 * QOS_HELD_BOUND && !t.done; c++) tick(1);
         if (!t.done) begin
           late++;
-          worst = 8 * QOS_HELD_BOUND;
+          break;
+        end
+        tick(HIT_LATENCY_LIMIT);
+        admitted = qos_held_admitted(line, t.issue_time);
+        if (admitted < 0) begin
+          fail($sformatf("no admission record of port 0's read of line 0x%h", line));
           break;
         end
 
-        // other ports admitted at the bank while the read waited
-        tick(HIT_LATENCY_LIMIT);
-        admitted = -1;
-        foreach (qos_held_admits[j])
-        if (qos_held_admits[j].port == 0 && qos_held_admits[j].line == line &&
-            qos_held_admits[j].cycle > t.issue_time) begin
-          admitted = qos_held_admits[j].cycle;
-          break;
-        end
+        // grants to other ports from the cycle port 0 was promoted
         passed = 0;
         foreach (qos_held_admits[j])
-        if (qos_held_admits[j].port != 0 && qos_held_admits[j].cycle > t.issue_time &&
+        if (qos_held_admits[j].port != 0 &&
+            qos_held_admits[j].cycle >= t.issue_time + offset + QOS_WAIT_LIMIT &&
             qos_held_admits[j].cycle < admitted)
           passed++;
-        if (admitted < 0)
-          fail($sformatf("no admission record of port 0's read of line 0x%h", line));
-        if (passed > most_passed) most_passed = passed;
         qos_held_admits.delete();
-
-        taken = t.first_time - t.issue_time;
+        waited = admitted - t.issue_time - offset;
+        if (passed > 3)
+          $display(
+              "port 0 read of line 0x%h: records from cycle %0d at the head, promoted from %0d, admitted at %0d after %0d grants to other ports",
+              line, t.issue_time + offset, t.issue_time + offset + QOS_WAIT_LIMIT, admitted, passed);
+        wait_limit = hl_oplog_pkg::port_bound(longint'(hl_oplog_pkg::memory_term()),
+                                              longint'(hl_oplog_pkg::victim_term()));
         served++;
-        if (taken > worst) worst = taken;
-        if (taken > QOS_HELD_BOUND) late++;
+        if (passed > most_passed) most_passed = passed;
+        if (waited > worst) worst = waited;
+        if (passed > 3 || waited > wait_limit) late++;
       end
       stop = 1;
       wait_idle();
@@ -2085,15 +2113,16 @@ task automatic test_qos_promoted_held();
     end
   join
   $display(
-      "MEASURE qos_promoted_held_read_cycles %0d bound %0d (%0d reads), at most %0d admissions of other ports meanwhile",
-      worst, QOS_HELD_BOUND, served, most_passed);
+      "MEASURE qos_promoted_held_wait_cycles %0d bound %0d (%0d reads), at most %0d grants to other ports after promotion, limit 3",
+      worst, wait_limit, served, most_passed);
   if (late > 0)
     fail($sformatf(
-         "%0d of %0d held QoS 0 reads under three QoS 15 miss streams took longer than %0d cycles, worst %0d",
+         "%0d of %0d held QoS 0 reads under three QoS 15 miss streams waited over %0d cycles or were passed over three times, worst %0d cycles and %0d grants",
          late,
          QOS_HELD_READS,
-         QOS_HELD_BOUND,
-         worst
+         wait_limit,
+         worst,
+         most_passed
          ));
 endtask
 
@@ -2103,9 +2132,8 @@ endtask
 // stream holds it for as long as it lasts.
 localparam int SET_STREAM_SET = 5;
 localparam int SET_STREAM_LINES = 3;
-localparam int SET_STREAM_CYCLES = 4000;
+localparam int SET_STREAM_CYCLES = 20000;
 localparam int SET_STREAM_GIVE_WAY = 7;
-localparam int SET_STREAM_BOUND = 2000;
 
 longint set_stream_scanned;
 longint set_stream_miss_cycle;
@@ -2115,6 +2143,18 @@ bit set_stream_admits[longint];
 function automatic addr_t set_stream_line(int i);
   return line_at(0, SET_STREAM_SET, 4000 + i % SET_STREAM_LINES) +
       40'(32 * ((i / SET_STREAM_LINES) % 2));
+endfunction
+
+// T_R of a port whose bursts have one beat
+function automatic longint single_beat_read_bound(longint answer);
+  return 4 * (2 * answer + 3) + answer + ROB_LINES * (ROB_LINES + 1) / 2 + 2;
+endfunction
+
+// The miss reaches the fill buffer within M + 15 cycles of its admission, and no other fill
+// waits, so its fill is taken as offered from then on.
+function automatic longint set_stream_fill_limit();
+  return longint'(hl_oplog_pkg::memory_term()) + 15 +
+      hl_oplog_pkg::fill_bound(longint'(hl_oplog_pkg::victim_term()));
 endfunction
 
 // Records of a cycle are complete on the falling edge, so the log is read up to the cycle before.
@@ -2163,7 +2203,8 @@ task automatic test_set_stream_fill();
   txn miss;
   txn again;
   addr_t miss_line;
-  longint took;
+  longint fill_limit;
+  longint read_limit;
   longint fill_wait;
   longint run;
   longint longest;
@@ -2181,6 +2222,7 @@ task automatic test_set_stream_fill();
   set_stream_admits.delete();
   stop = 0;
   scanning = 1;
+  fill_limit = 0;
   fork
     set_stream(1, stop, issued);
     set_stream(2, stop, issued);
@@ -2188,12 +2230,17 @@ task automatic test_set_stream_fill();
 
     // The miss is answered from memory before its fill is placed, so a second read of the
     // line, which waits at admission while the line is in the fill buffer, shows the wait.
+    // The streams stop at the fill or once the fill is past its bound.
     begin
       tick(200);
       miss = read_burst(0, 8'h2, miss_line, 0, 5, BURST_INCR);
       wait_txn(miss);
       again = read_burst(0, 8'h3, miss_line + 40'd32, 0, 5, BURST_INCR);
-      for (int c = 0; c < SET_STREAM_CYCLES && set_stream_fill_cycle < 0; c++) tick(1);
+      for (int c = 0; c < SET_STREAM_CYCLES && set_stream_fill_cycle < 0; c++) begin
+        tick(1);
+        fill_limit = set_stream_fill_limit();
+        if (set_stream_miss_cycle >= 0 && cycle - set_stream_miss_cycle > fill_limit + 1) break;
+      end
       stop = 1;
     end
 
@@ -2220,12 +2267,14 @@ task automatic test_set_stream_fill();
       if (run > longest) longest = run;
     end
   end
-  took = again.first_time - again.issue_time;
-  fill_wait = set_stream_fill_cycle - set_stream_miss_cycle;
-  $display("MEASURE set_stream_read_cycles %0d bound %0d", took, SET_STREAM_BOUND);
+  fill_limit = set_stream_fill_limit();
+  read_limit = single_beat_read_bound(hl_oplog_pkg::answer_limit());
+  fill_wait  = set_stream_fill_cycle - set_stream_miss_cycle;
   $display(
-      "MEASURE set_stream_fill_cycles %0d after the miss, set admitted in %0d consecutive cycles at most, %0d stream reads",
-      fill_wait, longest, issued);
+      "MEASURE set_stream_fill_cycles %0d bound %0d after the miss's admission, set admitted in %0d consecutive cycles at most, %0d stream reads",
+      fill_wait, fill_limit, longest, issued);
+  $display("MEASURE set_stream_read_cycles miss %0d, read of the filling line %0d, bound %0d",
+           miss.first_time - miss.issue_time, again.first_time - again.issue_time, read_limit);
   if (set_stream_miss_cycle < 0 || set_stream_fill_cycle < 0)
     fail("no miss or fill record of the line in the operation log");
   if (longest <= SET_STREAM_GIVE_WAY)
@@ -2235,11 +2284,19 @@ task automatic test_set_stream_fill();
          longest,
          SET_STREAM_GIVE_WAY
          ));
-  if (took > SET_STREAM_BOUND)
+  if (fill_wait > fill_limit)
     fail($sformatf(
-         "a read of a line waiting for its fill under a stream of hits to the set took %0d cycles, bound %0d",
-         took,
-         SET_STREAM_BOUND
+         "the fill of a miss under a stream of hits to its set was admitted %0d cycles after the miss, bound %0d",
+         fill_wait,
+         fill_limit
+         ));
+  if (miss.first_time - miss.issue_time > read_limit ||
+      again.first_time - again.issue_time > read_limit)
+    fail($sformatf(
+         "a read under a stream of hits to its set took %0d and %0d cycles, bound %0d",
+         miss.first_time - miss.issue_time,
+         again.first_time - again.issue_time,
+         read_limit
          ));
 endtask
 
