@@ -1947,7 +1947,7 @@ endtask
 // is held in the cycles in which the freed MSHR is granted, and admissible again once the fill
 // is placed.
 localparam int QOS_HELD_READS = 24;
-localparam int QOS_HELD_BOUND = 20000;
+localparam int QOS_HELD_TIMEOUT = 20000;
 
 typedef struct {
   longint cycle;
@@ -2034,7 +2034,7 @@ task automatic test_qos_promoted_held();
   start();
   mem_cfg[0].latency = QOS_MISS_LATENCY;
   mem_cfg[1].latency = QOS_MISS_LATENCY;
-  qos_held_scanned = cycle;
+  qos_held_scanned   = cycle;
   qos_held_pending.delete();
   qos_held_admits.delete();
   stop = 0;
@@ -2074,9 +2074,10 @@ task automatic test_qos_promoted_held();
         line = qos_held_pending[$];
         t = read_burst(0, 8'h5, {line, 6'd0} + 40'(32 * (i % 2)), 0, 5, BURST_INCR);
         t.qos = 4'd0;
-        for (int c = 0; c < 8 * QOS_HELD_BOUND && !t.done; c++) tick(1);
+        for (int c = 0; c < QOS_HELD_TIMEOUT && !t.done; c++) tick(1);
         if (!t.done) begin
-          late++;
+          fail($sformatf(
+               "port 0's read of line 0x%h not answered after %0d cycles", line, QOS_HELD_TIMEOUT));
           break;
         end
         tick(HIT_LATENCY_LIMIT);
@@ -2098,7 +2099,12 @@ task automatic test_qos_promoted_held();
         if (passed > 3)
           $display(
               "port 0 read of line 0x%h: records from cycle %0d at the head, promoted from %0d, admitted at %0d after %0d grants to other ports",
-              line, t.issue_time + offset, t.issue_time + offset + QOS_WAIT_LIMIT, admitted, passed);
+              line,
+              t.issue_time + offset,
+              t.issue_time + offset + QOS_WAIT_LIMIT,
+              admitted,
+              passed
+          );
         wait_limit = hl_oplog_pkg::port_bound(longint'(hl_oplog_pkg::memory_term()),
                                               longint'(hl_oplog_pkg::victim_term()));
         served++;
