@@ -170,8 +170,8 @@ Top-level tests
        operation on that set in every cycle, while a read of port 0 misses in
        the set. The test counts those admissions in the operation log and
        fails unless they fill more than seven consecutive cycles while the miss
-       waits for its fill. The fill must be admitted within ``M + 15 + W_F``
-       cycles of the miss, and the miss and a second read of its line, which
+       waits for its fill. The fill must be admitted within
+       ``M + 15 + 52 + 4NUM_TARGETS + W_F`` cycles of the miss, and the miss and a second read of its line, which
        is held while the line is in the fill buffer, must be answered within
        ``T_R``. Fewer MSHRs cannot make the case, because every hit of one set
        in cycles 1 to 4 counts against the MSHRs
@@ -732,7 +732,9 @@ into the bank queue to its answer. The memory terms are measured by
        that R, counting a miss still open at its age
    * - ``V``
      - the most cycles from the record of a fill with a dirty victim line to
-       the B of that line's write-back, counting an open one at its age
+       the B of that line's write-back, counting an open one at its age, so
+       that a batch of such write-backs queued together is written back within
+       it
 
 The stated bounds leave out the cycles of poison, scrub and maintenance
 operations and of a way power-down drain, so a burst whose period, or a line

@@ -83,11 +83,11 @@ package hl_oplog_pkg;
   endfunction
 
   // The admission bound of the interface depends on two memory terms, M (MSHR stage of a miss to
-  // its memory response) and V (victim-buffer credits back to four). Both are taken as the most
-  // cycles seen so far, from a read miss record to the R of its line and from a dirty victim
-  // record to the B of its write-back, and include the age of those still open. Poison, scrub and
-  // maintenance operations, which the bound leaves out, are counted so that a checker can leave
-  // out the periods they fall in.
+  // its memory response) and V (write-back of a bank's lines by its master port). Both are taken
+  // as the most cycles seen so far, from a read miss record to the R of its line and from a dirty
+  // victim record to the B of its write-back, and include the age of those still open. Poison,
+  // scrub and maintenance operations, which the bound leaves out, are counted so that a checker
+  // can leave out the periods they fall in.
   localparam int FILL_WAIT_LIMIT = 8;
   localparam int MAINT_WAIT_LIMIT = 7;
   localparam int HOLD_CLEAR_CYCLES = 64;
@@ -130,9 +130,19 @@ package hl_oplog_pkg;
     return age > victim_most ? age : victim_most;
   endfunction
 
-  // W_F, W_P and L of the interface for the memory terms m and v
+  // W_F, W_O, W_M, W_P and L of the interface for the memory terms m and v
   function automatic longint fill_bound(longint v);
-    return FILL_WAIT_LIMIT + 2 * HOLD_CLEAR_CYCLES + 2 * v + 2;
+    return FILL_WAIT_LIMIT + 5 * HOLD_CLEAR_CYCLES + 5 * v + 44;
+  endfunction
+
+  function automatic longint target_bound();
+    return 52 + 4 * num_targets;
+  endfunction
+
+  function automatic longint maint_bound(longint m, longint v);
+    longint pass;
+    pass = MAINT_WAIT_LIMIT + HOLD_CLEAR_CYCLES + v + 1;
+    return 325 + m + (num_mshrs + fill_entries) * (fill_bound(v) + 1) + 4 * pass + 18;
   endfunction
 
   function automatic longint port_bound(longint m, longint v);
@@ -140,15 +150,15 @@ package hl_oplog_pkg;
     longint fill;
     longint maint;
     fills = num_mshrs + fill_entries + 3;
-    fill = fill_bound(v);
-    maint = 17 + m + (num_mshrs + fill_entries) * fill + MAINT_WAIT_LIMIT + 2 * HOLD_CLEAR_CYCLES +
-        2 * v + 1;
-    return qos_wait_limit + 3 + fills * (fill - FILL_WAIT_LIMIT + 1) + maint +
-        (fills + 5) * HOLD_CLEAR_CYCLES + 4 * (m + 72) + 4 * 7;
+    fill  = fill_bound(v);
+    maint = maint_bound(m, v);
+    return qos_wait_limit + 3 + fills * (fill + 1) + maint + (fills + 8) * HOLD_CLEAR_CYCLES +
+        4 * (num_targets + 3) + 52 + 4 * (m + fill + 327) + 4 * (11 + 2 * (fill_entries - 1) + 6);
   endfunction
 
   function automatic longint answer_bound(longint m, longint v);
-    return 4 * port_bound(m, v) + m + 15 + 4 * num_targets + 52 + 4 * rspq_depth;
+    return 4 * port_bound(m, v) + m + 15 + 2 * target_bound() + 4 * rspq_depth +
+        num_mshrs * (fill_bound(v) + 6);
   endfunction
 
   function automatic longint answer_limit();

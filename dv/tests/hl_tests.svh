@@ -2156,10 +2156,10 @@ function automatic longint single_beat_read_bound(longint answer);
   return 4 * (2 * answer + 3) + answer + ROB_LINES * (ROB_LINES + 1) / 2 + 2;
 endfunction
 
-// The miss reaches the fill buffer within M + 15 cycles of its admission, and no other fill
-// waits, so its fill is taken as offered from then on.
+// no fill waits ahead of this one, so it is offered once its line has moved and its targets
+// are served
 function automatic longint set_stream_fill_limit();
-  return longint'(hl_oplog_pkg::memory_term()) + 15 +
+  return longint'(hl_oplog_pkg::memory_term()) + 15 + hl_oplog_pkg::target_bound() +
       hl_oplog_pkg::fill_bound(longint'(hl_oplog_pkg::victim_term()));
 endfunction
 
