@@ -175,6 +175,11 @@ Top-level tests
        is held while the line is in the fill buffer, must be answered within
        ``T_R``. Fewer MSHRs cannot make the case, because every hit of one set
        in cycles 1 to 4 counts against the MSHRs
+   * - ``top_set_stream_fill_write``
+     - the same with port 3 writing the lines that it reads in
+       ``top_set_stream_fill``, and with all four ways of the set resident, so
+       that the fill evicts a line the stream has just written. Every written
+       line is read back at the end and checked against the shadow memory
    * - ``top_cmp_victim_order``
      - 24 compressed dirty victims of six fills in one write-back unit, which
        must take the decompressor in the order of their data within the

@@ -31,7 +31,8 @@ TOP_TESTS := top_regs top_reset top_first_access top_bursts top_order top_partia
 	top_stress_2 top_reset_traffic top_reset_miss top_hit_latency top_hit_bw top_miss_bw \
 	top_miss_bw_32 top_miss_bw_dirty \
 	top_fill_rate top_smoke top_victim_poison top_poison_race top_poison_fill \
-	top_poison_partial top_noalloc_hazard top_qos top_qos_split top_qos_promoted top_qos_promoted_held top_set_stream_fill top_tag_scrub \
+	top_poison_partial top_noalloc_hazard top_qos top_qos_split top_qos_promoted top_qos_promoted_held top_set_stream_fill \
+	top_set_stream_fill_write top_tag_scrub \
 	top_poison_macro top_poison_macro_aged top_poison_stream top_poison_younger top_poison_older \
 	top_hit_under_miss top_cmp_grow top_cmp_zero top_cmp_modes top_cmp_evict_race top_cmp_ecc_4x \
 	top_cmp_poison_extract top_cmp_victim_wuser top_cmp_exact_class top_cmp_rate top_cmp_random_1 \
@@ -170,10 +171,13 @@ test-top_qos_promoted_held:
 # A fill is held for as long as a stream admits an operation on its set in every cycle, so it
 # misses its stated wait. The stream needs 32 MSHRs, because every hit of one set in cycles 1 to 4
 # holds an MSHR reservation.
-KNOWN_FAIL += top_set_stream_fill
+KNOWN_FAIL += top_set_stream_fill top_set_stream_fill_write
 
 test-top_set_stream_fill:
 	@$(call top_test,top_set_stream_fill,$(TOP_WIDE),set-stream-fill,16,4)
+
+test-top_set_stream_fill_write:
+	@$(call top_test,top_set_stream_fill_write,$(TOP_WIDE),set-stream-fill,16,4,+writes=1)
 
 test-top_tag_scrub:
 	@$(call top_test,top_tag_scrub,$(TOP_SMALL),tag-scrub,16,4)

@@ -2031,6 +2031,7 @@ task automatic test_qos_promoted_held();
   int served;
   bit stop;
   bit scanning;
+  bit streaming;
   start();
   mem_cfg[0].latency = QOS_MISS_LATENCY;
   mem_cfg[1].latency = QOS_MISS_LATENCY;
@@ -2039,6 +2040,7 @@ task automatic test_qos_promoted_held();
   qos_held_admits.delete();
   stop = 0;
   scanning = 1;
+  streaming = 0;
   worst = 0;
   wait_limit = 0;
   most_passed = 0;
@@ -2046,6 +2048,18 @@ task automatic test_qos_promoted_held();
   served = 0;
   offset = -1;
   fork
+    begin
+      wait (streaming);
+      qos_held_stream(1, stop);
+    end
+    begin
+      wait (streaming);
+      qos_held_stream(2, stop);
+    end
+    begin
+      wait (streaming);
+      qos_held_stream(3, stop);
+    end
     while (scanning) begin
       @(negedge clk);
       qos_held_scan();
@@ -2062,12 +2076,7 @@ task automatic test_qos_promoted_held();
       else offset = qos_held_admitted(line, t.issue_time) - t.issue_time;
       qos_held_admits.delete();
       qos_held_pending.delete();
-
-      fork
-        qos_held_stream(1, stop);
-        qos_held_stream(2, stop);
-        qos_held_stream(3, stop);
-      join_none
+      streaming = 1;
       tick(400);
       for (int i = 0; i < QOS_HELD_READS && offset >= 0; i++) begin
         while (qos_held_pending.size() == 0) tick(1);
@@ -2141,14 +2150,15 @@ localparam int SET_STREAM_LINES = 3;
 localparam int SET_STREAM_CYCLES = 20000;
 localparam int SET_STREAM_GIVE_WAY = 7;
 
+int set_stream_lines;
 longint set_stream_scanned;
 longint set_stream_miss_cycle;
 longint set_stream_fill_cycle;
 bit set_stream_admits[longint];
 
 function automatic addr_t set_stream_line(int i);
-  return line_at(0, SET_STREAM_SET, 4000 + i % SET_STREAM_LINES) +
-      40'(32 * ((i / SET_STREAM_LINES) % 2));
+  return line_at(0, SET_STREAM_SET, 4000 + i % set_stream_lines) +
+      40'(32 * ((i / set_stream_lines) % 2));
 endfunction
 
 // T_R of a port whose bursts have one beat
@@ -2196,10 +2206,11 @@ function automatic void set_stream_scan(addr_t miss);
   set_stream_scanned = cycle;
 endfunction
 
-task automatic set_stream(int port, ref bit stop, ref int issued);
+task automatic set_stream(int port, bit write, ref bit stop, ref int issued);
   txn t;
   for (int i = port; !stop; i++) begin
-    t = read_burst(port, 8'(i % 8), set_stream_line(i), 0, 5, BURST_INCR);
+    if (write) t = write_burst(port, 8'(i % 8), set_stream_line(i), 0, 5, BURST_INCR);
+    else t = read_burst(port, 8'(i % 8), set_stream_line(i), 0, 5, BURST_INCR);
     issued++;
     wait_queue(port, 4);
   end
@@ -2217,8 +2228,14 @@ task automatic test_set_stream_fill();
   int issued = 0;
   bit stop;
   bit scanning;
+  bit writes;
+
+  // With +writes=1 port 3 writes the lines it reads otherwise, and the set is full, so the fill
+  // evicts a line that the stream has just written.
+  if (!$value$plusargs("writes=%d", writes)) writes = 0;
+  set_stream_lines = writes ? NUM_WAYS : SET_STREAM_LINES;
   start();
-  for (int w = 0; w < SET_STREAM_LINES; w++)
+  for (int w = 0; w < set_stream_lines; w++)
     read_line_sync(1, line_at(0, SET_STREAM_SET, 4000 + w));
   for (int p = 0; p < PORTS; p++) port_cfg[p].max_reads = 32;
   miss_line = line_at(0, SET_STREAM_SET, 4100);
@@ -2230,9 +2247,9 @@ task automatic test_set_stream_fill();
   scanning = 1;
   fill_limit = 0;
   fork
-    set_stream(1, stop, issued);
-    set_stream(2, stop, issued);
-    set_stream(3, stop, issued);
+    set_stream(1, 1'b0, stop, issued);
+    set_stream(2, 1'b0, stop, issued);
+    set_stream(3, writes, stop, issued);
 
     // The miss is answered from memory before its fill is placed, so a second read of the
     // line, which waits at admission while the line is in the fill buffer, shows the wait.
@@ -2242,6 +2259,9 @@ task automatic test_set_stream_fill();
       miss = read_burst(0, 8'h2, miss_line, 0, 5, BURST_INCR);
       wait_txn(miss);
       again = read_burst(0, 8'h3, miss_line + 40'd32, 0, 5, BURST_INCR);
+      fill_limit = set_stream_fill_limit();
+      // The fill's own victim is written back after it, so the bound is taken as it stood
+      // while the fill waited.
       for (int c = 0; c < SET_STREAM_CYCLES && set_stream_fill_cycle < 0; c++) begin
         tick(1);
         fill_limit = set_stream_fill_limit();
@@ -2273,11 +2293,10 @@ task automatic test_set_stream_fill();
       if (run > longest) longest = run;
     end
   end
-  fill_limit = set_stream_fill_limit();
   read_limit = single_beat_read_bound(hl_oplog_pkg::answer_limit());
   fill_wait  = set_stream_fill_cycle - set_stream_miss_cycle;
   $display(
-      "MEASURE set_stream_fill_cycles %0d bound %0d after the miss's admission, set admitted in %0d consecutive cycles at most, %0d stream reads",
+      "MEASURE set_stream_fill_cycles %0d bound %0d after the miss's admission, set admitted in %0d consecutive cycles at most, %0d stream bursts",
       fill_wait, fill_limit, longest, issued);
   $display("MEASURE set_stream_read_cycles miss %0d, read of the filling line %0d, bound %0d",
            miss.first_time - miss.issue_time, again.first_time - again.issue_time, read_limit);
@@ -2304,6 +2323,7 @@ task automatic test_set_stream_fill();
          again.first_time - again.issue_time,
          read_limit
          ));
+  if (writes) final_readback();
 endtask
 
 // A QoS 15 stream of single-beat reads can take the splitter in every cycle, because each
