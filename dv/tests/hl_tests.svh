@@ -1941,16 +1941,276 @@ task automatic test_qos_promoted();
          ));
 endtask
 
-// Two ports reading resident lines of one set in every cycle must not hold the fill of another
-// port's miss to that set without limit.
-localparam int SET_STREAM_CYCLES = 20000;
-localparam int SET_STREAM_BOUND = 2000;
+// Three QoS 15 miss streams keep bank 0's two MSHRs full, so every waiting port is promoted.
+// Each QoS 0 read of port 0 is to the line of the youngest miss of another port that has not yet
+// been filled. That line moves into the fill buffer at the edge where its MSHR frees, so port 0
+// is held in the cycles in which the freed MSHR is granted, and admissible again once the fill
+// is placed.
+localparam int QOS_HELD_READS = 24;
+localparam int QOS_HELD_TIMEOUT = 20000;
 
-task automatic set_stream(int port, ref bit stop, ref int issued);
+typedef struct {
+  longint cycle;
+  int port;
+  bit [33:0] line;
+} qos_held_admit_t;
+
+longint qos_held_scanned;
+bit [33:0] qos_held_pending[$];
+qos_held_admit_t qos_held_admits[$];
+
+function automatic void qos_held_scan();
+  foreach (hl_oplog_pkg::held[i]) begin
+    string op;
+    string result;
+    longint record_cycle;
+    int bank;
+    int port;
+    int fields;
+    bit [63:0] line;
+    bit [63:0] index;
+    if (hl_oplog_pkg::held[i].cycle < qos_held_scanned || hl_oplog_pkg::held[i].cycle >= cycle)
+      continue;
+    if (hl_oplog_pkg::held[i].bank != 0) continue;
+    fields = $sscanf(
+        hl_oplog_pkg::held[i].text,
+        "op cycle=%d bank=%d op=%s line=0x%h port=%d index=0x%h result=%s",
+        record_cycle,
+        bank,
+        op,
+        line,
+        port,
+        index,
+        result
+    );
+    if (fields != 7) continue;
+    if (op == "fill") begin
+      foreach (qos_held_pending[j])
+      if (qos_held_pending[j] == line[33:0]) begin
+        qos_held_pending.delete(j);
+        break;
+      end
+    end else if (op == "read" || op == "write") begin
+      qos_held_admits.push_back('{record_cycle, port, line[33:0]});
+      if (op == "read" && result == "miss" && port != 0) qos_held_pending.push_back(line[33:0]);
+    end
+  end
+  qos_held_scanned = cycle;
+endfunction
+
+task automatic qos_held_stream(int port, ref bit stop);
   txn t;
   for (int i = 0; !stop; i++) begin
-    t = read_burst(port, 8'(i % 8), line_at(0, 5, 4000 + i % 3) + 40'(32 * (i % 2)), 0, 5,
+    t = read_burst(port, 8'(i % 4), line_at(0, i % NUM_SETS, 5000 + 1000 * port + i), 0, 5,
                    BURST_INCR);
+    t.qos = 4'd15;
+    wait_queue(port, 4);
+  end
+endtask
+
+// admission record of port 0's read of the line after the cycle given, or -1
+function automatic longint qos_held_admitted(bit [33:0] line, longint after);
+  foreach (qos_held_admits[j])
+  if (qos_held_admits[j].port == 0 && qos_held_admits[j].line == line &&
+      qos_held_admits[j].cycle > after)
+    return qos_held_admits[j].cycle;
+  return -1;
+endfunction
+
+task automatic test_qos_promoted_held();
+  txn t;
+  bit [33:0] line;
+  longint offset;
+  longint admitted;
+  longint waited;
+  longint worst;
+  longint wait_limit;
+  int passed;
+  int most_passed;
+  int late;
+  int served;
+  bit stop;
+  bit scanning;
+  bit streaming;
+  start();
+  mem_cfg[0].latency = QOS_MISS_LATENCY;
+  mem_cfg[1].latency = QOS_MISS_LATENCY;
+  qos_held_scanned   = cycle;
+  qos_held_pending.delete();
+  qos_held_admits.delete();
+  stop = 0;
+  scanning = 1;
+  streaming = 0;
+  worst = 0;
+  wait_limit = 0;
+  most_passed = 0;
+  late = 0;
+  served = 0;
+  offset = -1;
+  fork
+    begin
+      wait (streaming);
+      qos_held_stream(1, stop);
+    end
+    begin
+      wait (streaming);
+      qos_held_stream(2, stop);
+    end
+    begin
+      wait (streaming);
+      qos_held_stream(3, stop);
+    end
+    while (scanning) begin
+      @(negedge clk);
+      qos_held_scan();
+    end
+    begin
+      // Cycles from the AR handshake to the admission record of a read that does not wait, so
+      // that the wait at the head of the bank queue can be told from the records.
+      line = 34'(line_at(0, 0, 4900) >> 6);
+      t = read_burst(0, 8'h5, {line, 6'd0}, 0, 5, BURST_INCR);
+      wait_txn(t);
+      tick(HIT_LATENCY_LIMIT);
+      if (qos_held_admitted(line, t.issue_time) < 0)
+        fail("no admission record of port 0's first read");
+      else offset = qos_held_admitted(line, t.issue_time) - t.issue_time;
+      qos_held_admits.delete();
+      qos_held_pending.delete();
+      streaming = 1;
+      tick(400);
+      for (int i = 0; i < QOS_HELD_READS && offset >= 0; i++) begin
+        while (qos_held_pending.size() == 0) tick(1);
+        line = qos_held_pending[$];
+        t = read_burst(0, 8'h5, {line, 6'd0} + 40'(32 * (i % 2)), 0, 5, BURST_INCR);
+        t.qos = 4'd0;
+        for (int c = 0; c < QOS_HELD_TIMEOUT && !t.done; c++) tick(1);
+        if (!t.done) begin
+          fail($sformatf(
+               "port 0's read of line 0x%h not answered after %0d cycles", line, QOS_HELD_TIMEOUT));
+          break;
+        end
+        tick(HIT_LATENCY_LIMIT);
+        admitted = qos_held_admitted(line, t.issue_time);
+        if (admitted < 0) begin
+          fail($sformatf("no admission record of port 0's read of line 0x%h", line));
+          break;
+        end
+
+        // grants to other ports from the cycle port 0 was promoted
+        passed = 0;
+        foreach (qos_held_admits[j])
+        if (qos_held_admits[j].port != 0 &&
+            qos_held_admits[j].cycle >= t.issue_time + offset + QOS_WAIT_LIMIT &&
+            qos_held_admits[j].cycle < admitted)
+          passed++;
+        qos_held_admits.delete();
+        waited = admitted - t.issue_time - offset;
+        if (passed > 3)
+          $display(
+              "port 0 read of line 0x%h: records from cycle %0d at the head, promoted from %0d, admitted at %0d after %0d grants to other ports",
+              line,
+              t.issue_time + offset,
+              t.issue_time + offset + QOS_WAIT_LIMIT,
+              admitted,
+              passed
+          );
+        wait_limit = hl_oplog_pkg::port_bound(longint'(hl_oplog_pkg::memory_term()),
+                                              longint'(hl_oplog_pkg::victim_term()));
+        served++;
+        if (passed > most_passed) most_passed = passed;
+        if (waited > worst) worst = waited;
+        if (passed > 3 || waited > wait_limit) late++;
+      end
+      stop = 1;
+      wait_idle();
+      tick(16);
+      scanning = 0;
+    end
+  join
+  $display(
+      "MEASURE qos_promoted_held_wait_cycles %0d bound %0d (%0d reads), at most %0d grants to other ports after promotion, limit 3",
+      worst, wait_limit, served, most_passed);
+  if (late > 0)
+    fail($sformatf(
+         "%0d of %0d held QoS 0 reads under three QoS 15 miss streams waited over %0d cycles or were passed over three times, worst %0d cycles and %0d grants",
+         late,
+         QOS_HELD_READS,
+         wait_limit,
+         worst,
+         most_passed
+         ));
+endtask
+
+// Four ports read resident lines of one set so that the bank admits an operation on that set in
+// every cycle, while a read of port 0 misses in the set and waits for its fill. A fill is not
+// admitted in the cycle after an operation on its set, so without a wait limit for fills the
+// stream holds it for as long as it lasts.
+localparam int SET_STREAM_SET = 5;
+localparam int SET_STREAM_LINES = 3;
+localparam int SET_STREAM_CYCLES = 20000;
+localparam int SET_STREAM_GIVE_WAY = 7;
+
+int set_stream_lines;
+longint set_stream_scanned;
+longint set_stream_miss_cycle;
+longint set_stream_fill_cycle;
+bit set_stream_admits[longint];
+
+function automatic addr_t set_stream_line(int i);
+  return line_at(0, SET_STREAM_SET, 4000 + i % set_stream_lines) +
+      40'(32 * ((i / set_stream_lines) % 2));
+endfunction
+
+// T_R of a port whose bursts have one beat
+function automatic longint single_beat_read_bound(longint answer);
+  return 4 * (2 * answer + 3) + answer + ROB_LINES * (ROB_LINES + 1) / 2 + 2;
+endfunction
+
+// no fill waits ahead of this one, so it is offered once its line has moved and its targets
+// are served
+function automatic longint set_stream_fill_limit();
+  return longint'(hl_oplog_pkg::memory_term()) + 15 + hl_oplog_pkg::target_bound() +
+      hl_oplog_pkg::fill_bound(longint'(hl_oplog_pkg::victim_term()));
+endfunction
+
+// Records of a cycle are complete on the falling edge, so the log is read up to the cycle before.
+function automatic void set_stream_scan(addr_t miss);
+  foreach (hl_oplog_pkg::held[i]) begin
+    string op;
+    longint record_cycle;
+    int bank;
+    int fields;
+    bit [63:0] line;
+    if (hl_oplog_pkg::held[i].cycle < set_stream_scanned || hl_oplog_pkg::held[i].cycle >= cycle)
+      continue;
+    if (hl_oplog_pkg::held[i].bank != 0) continue;
+    if (hl_oplog_pkg::held[i].order != hl_oplog_pkg::ORDER_OP &&
+        hl_oplog_pkg::held[i].order != hl_oplog_pkg::ORDER_FILL)
+      continue;
+    fields = $sscanf(
+        hl_oplog_pkg::held[i].text,
+        "op cycle=%d bank=%d op=%s line=0x%h",
+        record_cycle,
+        bank,
+        op,
+        line
+    );
+    if (fields != 4) continue;
+    if (int'((line >> 4) % NUM_SETS) != SET_STREAM_SET) continue;
+    set_stream_admits[record_cycle] = 1'b1;
+    if (line[33:0] != miss[39:6]) continue;
+    if (op == "read" && set_stream_miss_cycle < 0) set_stream_miss_cycle = record_cycle;
+    if (op == "fill" && set_stream_miss_cycle >= 0 && set_stream_fill_cycle < 0)
+      set_stream_fill_cycle = record_cycle;
+  end
+  set_stream_scanned = cycle;
+endfunction
+
+task automatic set_stream(int port, bit write, ref bit stop, ref int issued);
+  txn t;
+  for (int i = port; !stop; i++) begin
+    if (write) t = write_burst(port, 8'(i % 8), set_stream_line(i), 0, 5, BURST_INCR);
+    else t = read_burst(port, 8'(i % 8), set_stream_line(i), 0, 5, BURST_INCR);
     issued++;
     wait_queue(port, 4);
   end
@@ -1958,35 +2218,112 @@ endtask
 
 task automatic test_set_stream_fill();
   txn miss;
-  longint took;
+  txn again;
+  addr_t miss_line;
+  longint fill_limit;
+  longint read_limit;
+  longint fill_wait;
+  longint run;
+  longint longest;
   int issued = 0;
-  int window_start;
-  int window_reads;
   bit stop;
+  bit scanning;
+  bit writes;
+
+  // With +writes=1 port 3 writes the lines it reads otherwise, and the set is full, so the fill
+  // evicts a line that the stream has just written.
+  if (!$value$plusargs("writes=%d", writes)) writes = 0;
+  set_stream_lines = writes ? NUM_WAYS : SET_STREAM_LINES;
   start();
-  for (int w = 0; w < 3; w++) read_line_sync(1, line_at(0, 5, 4000 + w));
-  port_cfg[1].max_reads = 32;
-  port_cfg[2].max_reads = 32;
+  for (int w = 0; w < set_stream_lines; w++)
+    read_line_sync(1, line_at(0, SET_STREAM_SET, 4000 + w));
+  for (int p = 0; p < PORTS; p++) port_cfg[p].max_reads = 32;
+  miss_line = line_at(0, SET_STREAM_SET, 4100);
+  set_stream_scanned = cycle;
+  set_stream_miss_cycle = -1;
+  set_stream_fill_cycle = -1;
+  set_stream_admits.delete();
   stop = 0;
+  scanning = 1;
+  fill_limit = 0;
   fork
-    set_stream(1, stop, issued);
-    set_stream(2, stop, issued);
+    set_stream(1, 1'b0, stop, issued);
+    set_stream(2, 1'b0, stop, issued);
+    set_stream(3, writes, stop, issued);
+
+    // The miss is answered from memory before its fill is placed, so a second read of the
+    // line, which waits at admission while the line is in the fill buffer, shows the wait.
+    // The streams stop at the fill or once the fill is past its bound.
     begin
-      tick(300);
-      miss = read_burst(0, 8'h2, line_at(0, 5, 4100), 0, 5, BURST_INCR);
-      window_start = issued;
-      for (int c = 0; c < SET_STREAM_CYCLES && !miss.done; c++) tick(1);
-      window_reads = issued - window_start;
+      tick(200);
+      miss = read_burst(0, 8'h2, miss_line, 0, 5, BURST_INCR);
+      wait_txn(miss);
+      again = read_burst(0, 8'h3, miss_line + 40'd32, 0, 5, BURST_INCR);
+      fill_limit = set_stream_fill_limit();
+      // The fill's own victim is written back after it, so the bound is taken as it stood
+      // while the fill waited.
+      for (int c = 0; c < SET_STREAM_CYCLES && set_stream_fill_cycle < 0; c++) begin
+        tick(1);
+        fill_limit = set_stream_fill_limit();
+        if (set_stream_miss_cycle >= 0 && cycle - set_stream_miss_cycle > fill_limit + 1) break;
+      end
       stop = 1;
     end
+
+    while (scanning) begin
+      @(negedge clk);
+      set_stream_scan(miss_line);
+    end
+    begin
+      wait (stop);
+      wait_idle();
+      tick(16);
+      scanning = 0;
+    end
   join
-  wait_idle();
-  took = miss.first_time - miss.issue_time;
-  $display("MEASURE set_stream_miss_cycles %0d bound %0d, %0d stream reads issued meanwhile", took,
-           SET_STREAM_BOUND, window_reads);
-  if (took > SET_STREAM_BOUND)
-    fail($sformatf("a miss under a stream of hits to its set took %0d cycles, bound %0d", took,
-                   SET_STREAM_BOUND));
+
+  // admissions on the set while the miss waited for its fill
+  longest = 0;
+  run = 0;
+  if (set_stream_miss_cycle >= 0) begin
+    longint last;
+    last = set_stream_fill_cycle >= 0 ? set_stream_fill_cycle : set_stream_scanned;
+    for (longint c = set_stream_miss_cycle + 1; c < last; c++) begin
+      run = set_stream_admits.exists(c) ? run + 1 : 0;
+      if (run > longest) longest = run;
+    end
+  end
+  read_limit = single_beat_read_bound(hl_oplog_pkg::answer_limit());
+  fill_wait  = set_stream_fill_cycle - set_stream_miss_cycle;
+  $display(
+      "MEASURE set_stream_fill_cycles %0d bound %0d after the miss's admission, set admitted in %0d consecutive cycles at most, %0d stream bursts",
+      fill_wait, fill_limit, longest, issued);
+  $display("MEASURE set_stream_read_cycles miss %0d, read of the filling line %0d, bound %0d",
+           miss.first_time - miss.issue_time, again.first_time - again.issue_time, read_limit);
+  if (set_stream_miss_cycle < 0 || set_stream_fill_cycle < 0)
+    fail("no miss or fill record of the line in the operation log");
+  if (longest <= SET_STREAM_GIVE_WAY)
+    fail($sformatf(
+         "the stream admitted an operation on set %0d in at most %0d consecutive cycles, not more than %0d",
+         SET_STREAM_SET,
+         longest,
+         SET_STREAM_GIVE_WAY
+         ));
+  if (fill_wait > fill_limit)
+    fail($sformatf(
+         "the fill of a miss under a stream of hits to its set was admitted %0d cycles after the miss, bound %0d",
+         fill_wait,
+         fill_limit
+         ));
+  if (miss.first_time - miss.issue_time > read_limit ||
+      again.first_time - again.issue_time > read_limit)
+    fail($sformatf(
+         "a read under a stream of hits to its set took %0d and %0d cycles, bound %0d",
+         miss.first_time - miss.issue_time,
+         again.first_time - again.issue_time,
+         read_limit
+         ));
+  if (writes) final_readback();
 endtask
 
 // A QoS 15 stream of single-beat reads can take the splitter in every cycle, because each
@@ -2177,6 +2514,7 @@ endtask
 `HL_TB_TEST("qos-split", test_qos_split())
 `HL_TB_TEST("qos-promoted", test_qos_promoted())
 `HL_TB_TEST("set-stream-fill", test_set_stream_fill())
+`HL_TB_TEST("qos-promoted-held", test_qos_promoted_held())
 `HL_TB_TEST("poison-macro", test_poison_macro())
 `HL_TB_TEST("poison-stream", test_poison_stream())
 `HL_TB_TEST("poison-younger", test_poison_younger())
