@@ -161,17 +161,11 @@ test-top_qos_split:
 test-top_qos_promoted:
 	@$(call top_test,top_qos_promoted,$(TOP_STRESS),qos-promoted,2,4)
 
-# A promoted port held by the fill buffer while the freed MSHR is granted can be passed by
-# four grants to other ports.
-KNOWN_FAIL += top_qos_promoted_held
-
 test-top_qos_promoted_held:
 	@$(call top_test,top_qos_promoted_held,$(TOP_STRESS),qos-promoted-held,2,4)
 
-# A fill is held for as long as a stream admits an operation on its set in every cycle, so it
-# misses its stated wait. The stream needs 32 MSHRs, because every hit of one set in cycles 1 to 4
-# holds an MSHR reservation.
-KNOWN_FAIL += top_set_stream_fill top_set_stream_fill_write
+# The stream needs 32 MSHRs, because every hit of one set in cycles 1 to 4 holds an MSHR
+# reservation.
 
 test-top_set_stream_fill:
 	@$(call top_test,top_set_stream_fill,$(TOP_WIDE),set-stream-fill,16,4)
