@@ -15,6 +15,9 @@ MACRO_MODELS := $(shell cat $(MACRO_LIST))
 LINT_CONFIG := rtl/lint/hl_top.vlt
 SMALL_PARAMS := NUM_SETS=2 NUM_WAYS=4 NUM_MSHRS=2
 CLOCK_GATE_MODULE := hl_clock_gate
+# units that the top level does not instantiate yet, linted alone from rtl/UNIT.f
+LINT_UNITS := hl_pf
+LINT_UNIT_LISTS := $(addprefix rtl/,$(addsuffix .f,$(LINT_UNITS)))
 
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
@@ -108,17 +111,19 @@ all: lint test elab
 lint: lint-list lint-verilator lint-slang
 
 lint-list:
-	@missing=$$(for file in rtl/hl_*.v; do grep -qx "$$file" $(RTL_LIST) || echo $$file; done); \
-	if [ -n "$$missing" ]; then echo "not in $(RTL_LIST): $$missing"; exit 1; fi
+	@missing=$$(for file in rtl/hl_*.v; do grep -qx "$$file" $(RTL_LIST) $(LINT_UNIT_LISTS) || echo $$file; done); \
+	if [ -n "$$missing" ]; then echo "not in $(RTL_LIST) $(LINT_UNIT_LISTS): $$missing"; exit 1; fi
 
 lint-verilator:
 	verilator --lint-only -Wall $(LINT_CONFIG) -f $(RTL_LIST) -f $(MACRO_LIST) --top-module $(TOP)
 	verilator --lint-only -Wall $(LINT_CONFIG) -f $(RTL_LIST) -f $(MACRO_LIST) --top-module $(TOP) \
 		$(addprefix -G,$(SMALL_PARAMS))
+	$(foreach unit,$(LINT_UNITS),verilator --lint-only -Wall $(LINT_CONFIG) -f rtl/$(unit).f --top-module $(unit) &&) true
 
 lint-slang:
 	slang -Werror -f $(RTL_LIST) -f $(MACRO_LIST) --top $(TOP)
 	slang -Werror -f $(RTL_LIST) -f $(MACRO_LIST) --top $(TOP) $(addprefix -G ,$(SMALL_PARAMS))
+	$(foreach unit,$(LINT_UNITS),slang -Werror -f rtl/$(unit).f --top $(unit) &&) true
 
 # tests and summary
 
