@@ -366,6 +366,7 @@ module hl_pf #(
 
   // filter
   wire filter_busy;
+  wire filter_events;
   wire filter_holding;
   wire [TRAINS-1:0] train_valid;
   wire [TRAINS-1:0] train_up;
@@ -400,6 +401,7 @@ module hl_pf #(
       .train_up(train_up),
       .train_index(train_index),
       .busy(filter_busy),
+      .events_pending(filter_events),
       .holding(filter_holding)
   );
 
@@ -412,7 +414,7 @@ module hl_pf #(
   integer other_id;
   always @* begin
     for (lead_id = 0; lead_id < TRAINS; lead_id = lead_id + 1) begin
-      train_lead[lead_id]  = pf_en && train_valid[lead_id];
+      train_lead[lead_id]  = train_valid[lead_id];
       train_delta[lead_id] = {DELTA_W{1'b0}};
       for (other_id = 0; other_id < TRAINS; other_id = other_id + 1) begin
         if (train_valid[other_id]
@@ -487,7 +489,8 @@ module hl_pf #(
   // log fields
   assign log_load_valid = rise;
   assign log_load_value = pf_issue_th;
-  assign log_flush_valid = fall && (work || filter_holding);
+  assign log_flush_valid = fall && (trig_full_reg || cand_count_reg != {COUNT_W{1'b0}}
+      || queue_count_reg != {QCOUNT_W{1'b0}} || filter_events || filter_holding);
   assign log_flush_dropped = flush_count;
 
   assign log_pft_valid = evaluate || fall && trig_full_reg;

@@ -40,6 +40,7 @@ module hl_pf_filter #(
     output wire [TRAINS*INDEX_W-1:0] train_index,
 
     output wire busy,
+    output wire events_pending,
     output wire holding
 );
 
@@ -241,6 +242,7 @@ module hl_pf_filter #(
   endgenerate
 
   assign busy = |ev_valid_reg || |f2_valid_reg;
+  assign events_pending = |ev_valid_reg;
   assign holding = |valid_reg;
 
 endmodule
