@@ -10,8 +10,9 @@ module hl_pf #(
     parameter UNUSED_W = 3,
     parameter DROP_W = 4,
     parameter ACTION_W = 2,
-    parameter TRAINS = 3,
-    parameter DELTA_W = 4
+    parameter TRAINS = 4,
+    parameter DELTA_W = 4,
+    parameter FILTER_ENTRY_W = 5
 ) (
     input wire clk,
     input wire rst_n,
@@ -41,9 +42,11 @@ module hl_pf #(
     input wire rel_ev_valid,
     input wire [`HL_LINE_ADDR_W-1:0] rel_ev_line_addr,
 
-    // accuracy events, cycle 5
-    input wire acc_used,
-    input wire [UNUSED_W-1:0] acc_unused,
+    // line events, cycle 5
+    input wire used_valid,
+    input wire [`HL_SIG_W-1:0] used_sig,
+    input wire late_valid,
+    input wire [UNUSED_W-1:0] unused_count,
 
     // queue toward admission, cycle 0
     output wire pf_valid,
@@ -91,12 +94,14 @@ module hl_pf #(
     output wire log_cand_valid,
     output wire [`HL_LINE_ADDR_W-1:0] log_cand_line_addr,
     output wire [ACTION_W-1:0] log_cand_action,
+    output wire log_cand_slot_valid,
+    output wire [FILTER_ENTRY_W-1:0] log_cand_slot,
 
     // pfdrop record, the hold kind comes from admission
     output wire log_drop_valid,
     output wire [`HL_LINE_ADDR_W-1:0] log_drop_line_addr,
 
-    // pfc records, in order op way, fill way, release
+    // pfc records, in order op way, used event, fill way, release
     output wire [TRAINS-1:0] log_pfc_valid,
     output wire [TRAINS*INDEX_W-1:0] log_pfc_entry,
     output wire [TRAINS*CTR_W-1:0] log_pfc_value,
@@ -114,6 +119,7 @@ module hl_pf #(
   localparam [CTR_W-1:0] CTR_RESET = 3'd4;
   localparam [CTR_W-1:0] CTR_MAX = 3'd7;
   localparam SUM_W = CTR_W + 2;
+  localparam FILTER_TRAINS = 3;
 
   // accuracy counter and threshold raise
   localparam [ACC_W-1:0] ACC_LOAD = 5'd24;
@@ -207,24 +213,30 @@ module hl_pf #(
     end
   end
 
-  // accuracy counter
-  reg acc_used_reg;
-  reg [UNUSED_W-1:0] acc_unused_reg;
+  // line events and the accuracy counter
+  reg used_valid_reg;
+  reg [`HL_SIG_W-1:0] used_sig_reg;
+  reg late_valid_reg;
+  reg [UNUSED_W-1:0] unused_count_reg;
   reg [ACC_W-1:0] acc_reg;
 
-  wire [ACC_SUM_W-1:0] acc_sum = {2'b00, acc_reg} + {{(ACC_SUM_W - 1) {1'b0}}, acc_used_reg}
-      - {{(ACC_SUM_W - UNUSED_W) {1'b0}}, acc_unused_reg};
+  wire [ACC_SUM_W-1:0] acc_sum = {2'b00, acc_reg} + {{(ACC_SUM_W - 1) {1'b0}}, used_valid_reg}
+      + {{(ACC_SUM_W - 1) {1'b0}}, late_valid_reg}
+      - {{(ACC_SUM_W - UNUSED_W) {1'b0}}, unused_count_reg};
   wire [ACC_W-1:0] acc_next = acc_sum[ACC_SUM_W-1] ? {ACC_W{1'b0}}
       : acc_sum[ACC_SUM_W-2:ACC_W] != 0 ? ACC_MAX : acc_sum[ACC_W-1:0];
 
   always @(posedge gated_clk) begin
     if (!rst_n || fall) begin
-      acc_used_reg   <= 1'b0;
-      acc_unused_reg <= {UNUSED_W{1'b0}};
+      used_valid_reg   <= 1'b0;
+      late_valid_reg   <= 1'b0;
+      unused_count_reg <= {UNUSED_W{1'b0}};
     end else begin
-      acc_used_reg   <= pf_en && acc_used;
-      acc_unused_reg <= pf_en ? acc_unused : {UNUSED_W{1'b0}};
+      used_valid_reg   <= pf_en && used_valid;
+      late_valid_reg   <= pf_en && late_valid;
+      unused_count_reg <= pf_en ? unused_count : {UNUSED_W{1'b0}};
     end
+    if (used_valid) used_sig_reg <= used_sig;
     if (!rst_n || rise) begin
       acc_reg <= ACC_LOAD;
     end else begin
@@ -366,16 +378,19 @@ module hl_pf #(
 
   // filter
   wire filter_busy;
+  wire filter_taken;
+  wire [FILTER_ENTRY_W-1:0] filter_entry;
   wire filter_events;
   wire filter_holding;
-  wire [TRAINS-1:0] train_valid;
-  wire [TRAINS-1:0] train_up;
-  wire [TRAINS*INDEX_W-1:0] train_index;
+  wire [FILTER_TRAINS-1:0] filter_train_valid;
+  wire [FILTER_TRAINS-1:0] filter_train_up;
+  wire [FILTER_TRAINS*INDEX_W-1:0] filter_train_index;
 
   hl_pf_filter #(
+      .ENTRY_W(FILTER_ENTRY_W),
       .INDEX_W(INDEX_W),
       .OP_KIND_W(OP_KIND_W),
-      .TRAINS(TRAINS)
+      .TRAINS(FILTER_TRAINS)
   ) u_filter (
       .clk(gated_clk),
       .rst_n(rst_n),
@@ -397,13 +412,39 @@ module hl_pf #(
       .ins_line_addr(cand_line),
       .ins_index(cand_index_reg),
       .room(filter_room),
-      .train_valid(train_valid),
-      .train_up(train_up),
-      .train_index(train_index),
+      .ins_taken(filter_taken),
+      .ins_entry(filter_entry),
+      .train_valid(filter_train_valid),
+      .train_up(filter_train_up),
+      .train_index(filter_train_index),
       .busy(filter_busy),
       .events_pending(filter_events),
       .holding(filter_holding)
   );
+
+  // used event: hash in F1, counter up in F2
+  reg used_f2_valid_reg;
+  reg [INDEX_W-1:0] used_f2_index_reg;
+
+  always @(posedge gated_clk) begin
+    if (!rst_n || fall) begin
+      used_f2_valid_reg <= 1'b0;
+    end else begin
+      used_f2_valid_reg <= used_valid_reg;
+    end
+    if (used_valid_reg)
+      used_f2_index_reg <= used_sig_reg[INDEX_W-1:0] ^ used_sig_reg[`HL_SIG_W-1:INDEX_W];
+  end
+
+  wire [TRAINS-1:0] train_valid = {
+    filter_train_valid[2], filter_train_valid[1], used_f2_valid_reg, filter_train_valid[0]
+  };
+  wire [TRAINS-1:0] train_up = {filter_train_up[2], filter_train_up[1], 1'b1, filter_train_up[0]};
+  wire [TRAINS*INDEX_W-1:0] train_index = {
+    filter_train_index[FILTER_TRAINS*INDEX_W-1:INDEX_W],
+    used_f2_index_reg,
+    filter_train_index[INDEX_W-1:0]
+  };
 
   // counter training, changes to one counter summed before saturation
   reg [TRAINS-1:0] train_lead;
@@ -452,32 +493,19 @@ module hl_pf #(
   end
 
   // drops before memory
-  reg [DROP_W-1:0] dropped_reg;
   wire [DROP_W-1:0] flush_count = queue_count_reg + {3'b000, cand_queue_reg[0]}
       + {3'b000, cand_queue_reg[1]} + {3'b000, cand_queue_reg[2]};
 
-  always @(posedge gated_clk) begin
-    if (!rst_n) begin
-      dropped_reg <= {DROP_W{1'b0}};
-    end else if (fall) begin
-      dropped_reg <= flush_count;
-    end else begin
-      dropped_reg <= {3'b000, cand_drop} + {3'b000, adm_drop};
-    end
-  end
-
-  assign ev_pf_dropped = dropped_reg;
+  assign ev_pf_dropped = fall ? flush_count : {3'b000, cand_drop} + {3'b000, adm_drop};
 
   // clock gate
-  wire work = trig_full_reg || lost_valid_reg || cand_count_reg != {COUNT_W{1'b0}}
-      || queue_count_reg != {QCOUNT_W{1'b0}} || acc_used_reg || acc_unused_reg != 0 || filter_busy;
-  assign busy = work || dropped_reg != {DROP_W{1'b0}};
+  assign busy = trig_full_reg || lost_valid_reg || cand_count_reg != {COUNT_W{1'b0}}
+      || queue_count_reg != {QCOUNT_W{1'b0}} || used_valid_reg || late_valid_reg
+      || unused_count_reg != {UNUSED_W{1'b0}} || used_f2_valid_reg || filter_busy;
 
-  // The drop count is added outside the enable term, so that the count of a flush is cleared
-  // before the clock stops.
-  wire active = !rst_n || pf_en != pf_en_reg || dropped_reg != {DROP_W{1'b0}}
-      || pf_en && (work || trig_valid || op_ev_valid || fill_ev_valid || rel_ev_valid || acc_used
-      || acc_unused != 0);
+  wire active = !rst_n || pf_en != pf_en_reg || pf_en && (busy || trig_valid || op_ev_valid
+      || fill_ev_valid || rel_ev_valid || used_valid || late_valid
+      || unused_count != {UNUSED_W{1'b0}});
 
   hl_clock_gate u_clock_gate (
       .clk(clk),
@@ -517,6 +545,9 @@ module hl_pf #(
   assign log_cand_line_addr = cand_line;
   assign log_cand_action = !cand_to_queue ? (filter_room ? ACTION_SHADOW : ACTION_NOFILTER)
       : push ? ACTION_QUEUE : queue_full ? ACTION_FULL : ACTION_NOFILTER;
+
+  assign log_cand_slot_valid = filter_taken;
+  assign log_cand_slot = filter_entry;
 
   assign log_drop_valid = adm_drop;
   assign log_drop_line_addr = head_line;

@@ -33,6 +33,8 @@ module hl_pf_filter #(
     input wire [`HL_LINE_ADDR_W-1:0] ins_line_addr,
     input wire [INDEX_W-1:0] ins_index,
     output wire room,
+    output wire ins_taken,
+    output wire [ENTRY_W-1:0] ins_entry,
 
     // counter training of the matches, in order op way, fill way, release
     output wire [TRAINS-1:0] train_valid,
@@ -133,13 +135,19 @@ module hl_pf_filter #(
   wire [ENTRIES-1:0] take = !insert ? {ENTRIES{1'b0}} : any_free ? lowest_free : victim;
 
   reg [ENTRY_W-1:0] victim_id;
+  reg [ENTRY_W-1:0] free_id;
   integer bit_id;
   always @* begin
     victim_id = {ENTRY_W{1'b0}};
+    free_id   = {ENTRY_W{1'b0}};
     for (bit_id = 0; bit_id < ENTRIES; bit_id = bit_id + 1) begin
       if (victim[bit_id]) victim_id = victim_id | bit_id[ENTRY_W-1:0];
+      if (lowest_free[bit_id]) free_id = free_id | bit_id[ENTRY_W-1:0];
     end
   end
+
+  assign ins_taken = insert;
+  assign ins_entry = any_free ? free_id : victim_id;
 
   // F1: compare every event with every entry
 

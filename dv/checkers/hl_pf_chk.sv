@@ -40,10 +40,13 @@ module hl_pf_chk #(
     input logic room,
     input logic [ENTRIES-1:0] f1_match[4],
 
-    input logic log_lost_valid,
-    input logic [TRAINS-1:0] log_pfc_valid,
+    input logic log_load_valid,
+    input logic log_flush_valid,
     input logic log_pft_valid,
-    input logic log_cand_valid
+    input logic log_lost_valid,
+    input logic log_cand_valid,
+    input logic log_drop_valid,
+    input logic [TRAINS-1:0] log_pfc_valid
 );
 
   localparam int QUEUE_DEPTH = 8;
@@ -151,10 +154,22 @@ module hl_pf_chk #(
     !pf_en && !pf_en_reg |-> !log_pft_valid && !log_cand_valid && log_pfc_valid == '0)
   else $error("record written while the prefetcher is disabled");
 
+  // the bank counts and logs these outputs on the free clock
   a_gate_closed_outputs :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !active |-> ev_pf_dropped == '0 && !log_lost_valid && log_pfc_valid == '0 && !busy)
-  else $error("registered output not cleared while the clock is stopped");
+    !active |-> ev_pf_dropped == '0 && !busy && !pf_valid && !pf_push_valid && !log_load_valid
+      && !log_flush_valid && !log_pft_valid && !log_lost_valid && !log_cand_valid
+      && !log_drop_valid && log_pfc_valid == '0)
+  else $error("output of hl_pf not zero while its clock is stopped");
+
+  c_insert_beside_invalidate :
+  cover property (@(posedge clk) disable iff (!rst_n) take != '0 && invalidate != '0);
+
+  c_insert_matched :
+  cover property (@(posedge clk) disable iff (!rst_n) (take & f1_match[0]) != '0);
+
+  c_shadow_replaced :
+  cover property (@(posedge clk) disable iff (!rst_n) (take & valid) != '0);
 
   a_dropped_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(ev_pf_dropped) <= MOST_DROPPED)
@@ -196,8 +211,11 @@ bind hl_pf hl_pf_chk #(
     .invalidate(u_filter.invalidate),
     .room(u_filter.room),
     .f1_match(u_filter.f1_match),
-    .log_lost_valid(log_lost_valid),
-    .log_pfc_valid(log_pfc_valid),
+    .log_load_valid(log_load_valid),
+    .log_flush_valid(log_flush_valid),
     .log_pft_valid(log_pft_valid),
-    .log_cand_valid(log_cand_valid)
+    .log_lost_valid(log_lost_valid),
+    .log_cand_valid(log_cand_valid),
+    .log_drop_valid(log_drop_valid),
+    .log_pfc_valid(log_pfc_valid)
 );
