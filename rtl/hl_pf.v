@@ -120,17 +120,21 @@ module hl_pf #(
   localparam [CTR_W-1:0] CTR_MAX = 3'd7;
   localparam SUM_W = CTR_W + 2;
   localparam FILTER_TRAINS = 3;
+  localparam [DELTA_W-1:0] DELTA_ONE = 1;
 
   // accuracy counter and threshold raise
   localparam [ACC_W-1:0] ACC_LOAD = 5'd24;
   localparam [ACC_W-1:0] ACC_MAX = 5'd31;
   localparam [ACC_W-1:0] ACC_HIGH = 5'd16;
   localparam [ACC_W-1:0] ACC_MID = 5'd8;
-  localparam ACC_SUM_W = 7;
+  localparam ACC_SUM_W = ACC_W + 2;
+  localparam [CTR_W-1:0] RAISE_MID = 3'd2;
+  localparam [CTR_W-1:0] RAISE_LOW = 3'd4;
 
   // candidate register, nearest line first
   localparam SLOTS = 3;
   localparam COUNT_W = 2;
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [SLOTS*IDX_W-1:0] ORDER_0 = {2'd3, 2'd2, 2'd1};
   localparam [SLOTS*IDX_W-1:0] ORDER_1 = {2'd3, 2'd0, 2'd2};
   localparam [SLOTS*IDX_W-1:0] ORDER_2 = {2'd0, 2'd1, 2'd3};
@@ -245,7 +249,8 @@ module hl_pf #(
   end
 
   // effective thresholds
-  wire [CTR_W-1:0] raise = acc_reg >= ACC_HIGH ? 3'd0 : acc_reg >= ACC_MID ? 3'd2 : 3'd4;
+  wire [CTR_W-1:0] raise = acc_reg >= ACC_HIGH ? {CTR_W{1'b0}}
+      : acc_reg >= ACC_MID ? RAISE_MID : RAISE_LOW;
   wire [CTR_W:0] issue_sum = {1'b0, pf_issue_th} + {1'b0, raise};
   wire [CTR_W:0] room_sum = {1'b0, pf_room_th} + {1'b0, raise};
   wire [CTR_W-1:0] issue_th = issue_sum[CTR_W] ? CTR_MAX : issue_sum[CTR_W-1:0];
@@ -327,7 +332,7 @@ module hl_pf #(
       cand_count_reg <= selected;
       cand_queue_reg <= slot_queued;
     end else if (cand_active) begin
-      cand_count_reg <= cand_count_reg - 2'd1;
+      cand_count_reg <= cand_count_reg - COUNT_ONE;
       cand_queue_reg <= {1'b0, cand_queue_reg[SLOTS-1:1]};
     end
     if (evaluate) begin
@@ -462,8 +467,8 @@ module hl_pf #(
             && train_index[other_id*INDEX_W+:INDEX_W] == train_index[lead_id*INDEX_W+:INDEX_W])
         begin
           if (other_id < lead_id) train_lead[lead_id] = 1'b0;
-          train_delta[lead_id] = train_up[other_id] ? train_delta[lead_id] + 4'd1
-              : train_delta[lead_id] - 4'd1;
+          train_delta[lead_id] = train_up[other_id] ? train_delta[lead_id] + DELTA_ONE
+              : train_delta[lead_id] - DELTA_ONE;
         end
       end
       train_sum = {2'b00, ctr_reg[train_index[lead_id*INDEX_W+:INDEX_W]]}
@@ -493,10 +498,13 @@ module hl_pf #(
   end
 
   // drops before memory
-  wire [DROP_W-1:0] flush_count = queue_count_reg + {3'b000, cand_queue_reg[0]}
-      + {3'b000, cand_queue_reg[1]} + {3'b000, cand_queue_reg[2]};
+  localparam DROP_PAD = DROP_W - 1;
 
-  assign ev_pf_dropped = fall ? flush_count : {3'b000, cand_drop} + {3'b000, adm_drop};
+  wire [DROP_W-1:0] flush_count = queue_count_reg + {{DROP_PAD{1'b0}}, cand_queue_reg[0]}
+      + {{DROP_PAD{1'b0}}, cand_queue_reg[1]} + {{DROP_PAD{1'b0}}, cand_queue_reg[2]};
+
+  assign ev_pf_dropped = fall ? flush_count
+      : {{DROP_PAD{1'b0}}, cand_drop} + {{DROP_PAD{1'b0}}, adm_drop};
 
   // clock gate
   assign busy = trig_full_reg || lost_valid_reg || cand_count_reg != {COUNT_W{1'b0}}

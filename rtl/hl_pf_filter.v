@@ -100,7 +100,7 @@ module hl_pf_filter #(
     if (drop_ev_valid) ev_line_reg[EV_DROP] <= drop_ev_line_addr;
   end
 
-  // F2 registers
+  // F2 stage
   reg [ENTRIES-1:0] f2_match_reg[0:EVENTS-1];
   reg [EVENTS-1:0] f2_valid_reg;
   reg [TRAINS-1:0] f2_up_reg;
