@@ -61,6 +61,7 @@ module hl_pf #(
 
     output wire [DROP_W-1:0] ev_pf_dropped,
     output wire busy,
+    output wire gate_enable,
 
     // pfload and pfflush records
     output wire log_load_valid,
@@ -521,6 +522,8 @@ module hl_pf #(
       .test_enable(1'b0),
       .gated_clk(gated_clk)
   );
+
+  assign gate_enable = active;
 
   // log fields
   assign log_load_valid = rise;
