@@ -76,7 +76,7 @@ LONG_TESTS := top_err_random_2 top_err_random_3 top_err_inv_range top_pwr_drain_
 	top_mnt_rate top_err_load_2
 LONG_TESTS += $(addsuffix _verilator,$(LONG_TESTS))
 FIRST_TESTS := $(TOP_VERILATOR_TESTS) top_err_random_1 top_err_load top_err_inv_set_way \
-	csr_unit_verilator tag_unit_verilator miss_unit_verilator top_backpressure
+	csr_unit_verilator tag_unit_verilator miss_unit_verilator pf_unit_verilator top_backpressure
 TEST_SET ?= ci
 TEST_SELECTED = $(if $(filter all,$(TEST_SET)),$(TESTS),$(if $(filter long,$(TEST_SET)), \
 	$(filter $(LONG_TESTS),$(TESTS)),$(filter-out $(LONG_TESTS),$(TESTS))))

@@ -1,0 +1,3 @@
+-f rtl/hl_pf.f
+dv/unit/pf/pf_gate_probe.sv
+dv/unit/pf/tb_pf.sv
