@@ -2,7 +2,7 @@
 
 module tb;
 
-  parameter RANDOM_CYCLES = 60000;
+  parameter RANDOM_CYCLES = 400000;
 
   localparam LINE_W = `HL_LINE_ADDR_W;
   localparam SB_W = LINE_W - 2;
@@ -291,6 +291,7 @@ module tb;
   int evaluations_room_split;
   int evaluations_all_shadow;
   int evaluations_held;
+  int evaluations_by_raise[3];
   int queued_lines;
   int shadow_lines;
   int full_drops;
@@ -335,8 +336,25 @@ module tb;
     bit work;
     work = trig_full || cand_count != 0 || queue_count != 0 || accuracy_pending || lost_valid ||
         f1_used || f2_used;
-    for (int s = 0; s < SOURCES; s++) work = work || f1_valid[s] || f2_valid[s];
+    for (int s = 0; s < SOURCES; s++) work = work || f1_valid[s] || (f2_valid[s] && f2_entry[s] >= 0);
     return work;
+  endfunction
+
+  function automatic string work_text();
+    string text;
+    text = "";
+    if (trig_full) text = {text, " trigger"};
+    if (cand_count != 0) text = {text, $sformatf(" %0d candidates", cand_count)};
+    if (queue_count != 0) text = {text, $sformatf(" %0d queued", queue_count)};
+    if (accuracy_pending) text = {text, " accuracy event"};
+    if (lost_valid) text = {text, " lost trigger"};
+    if (f1_used) text = {text, " used event in F1"};
+    if (f2_used) text = {text, " used event in F2"};
+    for (int s = 0; s < SOURCES; s++) begin
+      if (f1_valid[s]) text = {text, $sformatf(" source %0d event in F1", s)};
+      if (f2_valid[s] && f2_entry[s] >= 0) text = {text, $sformatf(" source %0d match in F2", s)};
+    end
+    return text;
   endfunction
 
   function automatic bit filter_holds_entries();
@@ -446,7 +464,7 @@ module tb;
           log_flush_valid !== 1'b0 || log_pfc_valid !== '0)
         report("an event or log output is non-zero while the clock gate is closed");
     end
-    if (model_en && model_work()) check_bit("busy", busy, 1'b1);
+    if (model_en && model_work() && busy !== 1'b1) report({"busy is low with ", work_text()});
     if (model_work() || inputs_present()) idle_cycles = 0;
     else idle_cycles++;
     if (idle_cycles >= IDLE_LIMIT) check_bit("busy while idle", busy, 1'b0);
@@ -629,11 +647,15 @@ module tb;
       f1_next_entry[s] = -1;
       f1_next_index[s] = 0;
       if (!f1_valid[s]) continue;
+      // a shadow entry replaced in this cycle is compared as its new contents
       for (int e = 0; e < ENTRIES; e++) begin
         if (filter_valid[e] && !f2_clear[e] && filter_line[e] == f1_line[s]) begin
-          f1_next_entry[s] = e;
-          f1_next_index[s] = filter_index[e];
-          if (replaced && e == slot) replace_hazards++;
+          if (replaced && e == slot) begin
+            replace_hazards++;
+          end else begin
+            f1_next_entry[s] = e;
+            f1_next_index[s] = filter_index[e];
+          end
         end
       end
       if (slot >= 0 && insert_line == f1_line[s]) begin
@@ -691,6 +713,7 @@ module tb;
       end
       cand_count = selected;
       evaluations++;
+      evaluations_by_raise[raise/2]++;
       if (held != 0) evaluations_held++;
       if (selected != 0 && shadow_mask == 0) evaluations_all_queued++;
       else if (queue_mask != 0) evaluations_room_split++;
@@ -820,6 +843,28 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n) model_reset();
     else model_cycle();
+  end
+
+  // record trace
+  bit trace;
+  initial trace = $test$plusargs("trace");
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (log_pft_valid === 1'b1)
+        $display("%0d pft line=%0h entry=%0d value=%0d acc=%0d issue=%0d roomth=%0d cand=%0h room=%0d held=%0h queue=%0h shadow=%0h lost=%0b",
+                 cycle, log_pft_line_addr, log_pft_entry, log_pft_value, log_pft_acc, log_pft_issue,
+                 log_pft_roomth, log_pft_cand, log_pft_room, log_pft_held, log_pft_queue,
+                 log_pft_shadow, log_pft_lost);
+      if (log_cand_valid === 1'b1)
+        $display("%0d pfcand line=%0h action=%0d slot=%0d/%0b", cycle, log_cand_line_addr,
+                 log_cand_action, log_cand_slot, log_cand_slot_valid);
+      for (int slot = 0; slot < PFC_SLOTS; slot++)
+      if (log_pfc_valid[slot] === 1'b1)
+        $display("%0d pfc entry=%0d value=%0d delta=%0d", cycle, log_pfc_entry[slot*INDEX_W+:INDEX_W],
+                 log_pfc_value[slot*CTR_W+:CTR_W], $signed(log_pfc_delta[slot*DELTA_W+:DELTA_W]));
+      if (op_ev_valid) $display("%0d op event kind %0d line %0h", cycle, op_ev_kind, op_ev_line_addr);
+      if (trig_valid) $display("%0d trigger line %0h sig %0h", cycle, trig_line_addr, trig_sig);
+    end
   end
 
   // observed pushes and drops, for the directed checks
@@ -1003,10 +1048,10 @@ module tb;
     pf_issue_th = 3'd4;
     pf_room_th = 3'd3;
     pushed.delete();
-    // counter 1: all three become shadows, each demand on one trains the counter up
+    // with no room, every candidate below the issue threshold is a shadow
     for (int round = 0; round < 3; round++) begin
       superblock = fresh_superblock();
-      trigger(line_of(superblock, 2), 16'h0042, 2, 4'b1011, 1);
+      trigger(line_of(superblock, 2), 16'h0042, 2, 4'b1011, 0);
       step(6);
       demand(line_of(superblock, 3));
       step(4);
@@ -1276,6 +1321,29 @@ module tb;
     end
   endtask
 
+  // a demand reaches the shadow entry that a candidate replaces in the same cycle
+  task automatic run_replace_hazard();
+    logic [LINE_W-1:0] old_line;
+    take_policy = TAKE_ALL;
+    restart(3);
+    pf_issue_th = 3'd7;
+    pf_room_th = 3'd7;
+    for (int k = 0; k < 11; k++) begin
+      trigger(line_of(fresh_superblock(), 0), 16'h0061, 0, 4'b1110, 0);
+      step(4);
+    end
+    settle();
+    trigger(line_of(fresh_superblock(), 0), 16'h0062, 0, 4'b1110, 0);
+    step(1);
+    old_line = filter_line[pointer];
+    demand(old_line);
+    step(1);
+    settle();
+    demand(old_line);
+    step(1);
+    settle();
+  endtask
+
   // counters saturate, and changes of one cycle are summed
   task automatic run_saturation();
     logic [SB_W-1:0] superblock;
@@ -1360,7 +1428,10 @@ module tb;
 
   task automatic run_random();
     int resets;
+    int op_percent;
     int demand_percent;
+    int fill_percent;
+    int release_percent;
     int unused_percent;
     resets = 0;
     for (int k = 0; k < SIG_POOL; k++) sig_pool[k] = SIG_W'($urandom);
@@ -1373,17 +1444,43 @@ module tb;
       bit rising;
       logic [LINE_W-1:0] line;
       // configuration
-      if ($urandom_range(999) == 0) begin
+      if ($urandom_range(299) == 0) begin
         pf_degree = DEGREE_W'($urandom);
         pf_issue_th = CTR_W'($urandom);
-        pf_room_th = CTR_W'($urandom);
+        pf_room_th = CTR_W'($urandom_range(pf_issue_th));
       end
       if ($urandom_range(3999) == 0) pf_port_mask = NUM_PORTS'($urandom) | 4'b0001;
-      if ($urandom_range(2999) == 0) pf_en = !pf_en;
+      if ($urandom_range(5999) == 0) pf_en = !pf_en;
       else if (!pf_en && $urandom_range(19) == 0) pf_en = 1'b1;
       take_percent = 10 + 10 * ((n / 5000) % 5);
-      demand_percent = 20 + 15 * ((n / 3000) % 4);
-      unused_percent = 2 + 2 * ((n / 4000) % 3);
+      // phases that train counters up, down, hardly at all, and both ways
+      case ((n / 5000) % 4)
+        0: begin
+          op_percent = 25;
+          demand_percent = 70;
+          fill_percent = 4;
+          release_percent = 1;
+        end
+        1: begin
+          op_percent = 20;
+          demand_percent = 10;
+          fill_percent = 15;
+          release_percent = 8;
+        end
+        2: begin
+          op_percent = 3;
+          demand_percent = 40;
+          fill_percent = 2;
+          release_percent = 1;
+        end
+        default: begin
+          op_percent = 20;
+          demand_percent = 40;
+          fill_percent = 8;
+          release_percent = 4;
+        end
+      endcase
+      unused_percent = 1 + 2 * ((n / 4000) % 3);
       drop_percent = (n / 7000) % 2 == 0 ? 0 : 5;
       rising = pf_en && !model_en;
       // quiet stretches let the clock gate close
@@ -1399,20 +1496,20 @@ module tb;
                 LINES'($urandom) & ~(4'b1 << demand_line), $urandom_range(3));
       end
       if (!rising) begin
-        if ($urandom_range(99) < 20) begin
+        if ($urandom_range(99) < op_percent) begin
           op_ev_valid = 1'b1;
           op_ev_kind = $urandom_range(99) < demand_percent ? KIND_DEMAND : OP_KIND_W'($urandom);
           op_ev_line_addr = random_line();
         end
-        if ($urandom_range(99) < 8) begin
+        if ($urandom_range(99) < fill_percent) begin
           line = random_line();
           if (!(op_ev_valid && line == op_ev_line_addr)) begin
             fill_ev_valid = 1'b1;
-            fill_ev_placed = $urandom_range(1);
+            fill_ev_placed = $urandom_range(2) == 0;
             fill_ev_line_addr = line;
           end
         end
-        if ($urandom_range(99) < 4) begin
+        if ($urandom_range(99) < release_percent) begin
           line = random_line();
           if (!(op_ev_valid && line == op_ev_line_addr) &&
               !(fill_ev_valid && line == fill_ev_line_addr)) begin
@@ -1460,6 +1557,7 @@ module tb;
     run_load();
     run_lost();
     run_filter();
+    run_replace_hazard();
     run_saturation();
     run_gate();
     run_random();
@@ -1467,6 +1565,8 @@ module tb;
     $display("%0d evaluations: %0d all queued, %0d split by room, %0d all shadow, %0d with held lines",
              evaluations, evaluations_all_queued, evaluations_room_split, evaluations_all_shadow,
              evaluations_held);
+    $display("evaluations with the thresholds raised by 0, 2 and 4: %0d %0d %0d",
+             evaluations_by_raise[0], evaluations_by_raise[1], evaluations_by_raise[2]);
     $display("%0d queued, %0d shadows, %0d full drops, %0d no-filter drops, %0d replacements",
              queued_lines, shadow_lines, full_drops, nofilter_drops, replacements);
     $display("%0d lost triggers, %0d admission drops, %0d disables dropping %0d lines, %0d loads",
