@@ -307,10 +307,13 @@ module tb;
   int gate_closed_cycles;
   int same_cycle_matches;
   int replace_hazards;
+  int shadow_without_entry[4];
+  int full_without_entry[4];
+  int quiet_flushes[2];
 
   function automatic void model_clear();
-    trig_full = 1'b0;
-    cand_count = 0;
+    trig_full   = 1'b0;
+    cand_count  = 0;
     queue_count = 0;
     for (int e = 0; e < ENTRIES; e++) filter_valid[e] = 1'b0;
     pointer = 0;
@@ -336,7 +339,8 @@ module tb;
     bit work;
     work = trig_full || cand_count != 0 || queue_count != 0 || accuracy_pending || lost_valid ||
         f1_used || f2_used;
-    for (int s = 0; s < SOURCES; s++) work = work || f1_valid[s] || (f2_valid[s] && f2_entry[s] >= 0);
+    for (int s = 0; s < SOURCES; s++)
+    work = work || f1_valid[s] || (f2_valid[s] && f2_entry[s] >= 0);
     return work;
   endfunction
 
@@ -368,8 +372,7 @@ module tb;
   endfunction
 
   function automatic void check_bit(string name, logic observed, bit expected);
-    if (observed !== expected)
-      report($sformatf("%s is %b, expected %b", name, observed, expected));
+    if (observed !== expected) report($sformatf("%s is %b, expected %b", name, observed, expected));
   endfunction
 
   function automatic void check_line(string name, logic [LINE_W-1:0] observed,
@@ -379,7 +382,8 @@ module tb;
   endfunction
 
   function automatic void check_value(string name, logic [31:0] observed, int expected);
-    if (observed !== expected) report($sformatf("%s is %0d, expected %0d", name, observed, expected));
+    if (observed !== expected)
+      report($sformatf("%s is %0d, expected %0d", name, observed, expected));
   endfunction
 
   // pfc records of one cycle, compared as a set of counters
@@ -400,15 +404,20 @@ module tb;
       int change;
       if (log_pfc_valid[slot] !== 1'b1) continue;
       observed_records++;
-      index = log_pfc_entry[slot*INDEX_W+:INDEX_W];
-      value = log_pfc_value[slot*CTR_W+:CTR_W];
+      index  = log_pfc_entry[slot*INDEX_W+:INDEX_W];
+      value  = log_pfc_value[slot*CTR_W+:CTR_W];
       change = $signed(log_pfc_delta[slot*DELTA_W+:DELTA_W]);
       if (!trained[index] || seen[index])
         report($sformatf("pfc record of counter %0d not expected", index));
       else if (value != counter[index] || change != delta[index])
         report($sformatf(
                "pfc record of counter %0d is value %0d delta %0d, expected value %0d delta %0d",
-               index, value, change, counter[index], delta[index]));
+               index,
+               value,
+               change,
+               counter[index],
+               delta[index]
+               ));
       seen[index] = 1'b1;
     end
     if (observed_records != expected_records)
@@ -421,6 +430,26 @@ module tb;
     check_bit("log_drop_valid", log_drop_valid, 1'b0);
     check_bit("log_load_valid", log_load_valid, 1'b0);
     if (check_lost) check_bit("log_lost_valid", log_lost_valid, 1'b0);
+  endfunction
+
+  // events and accuracy inputs of this cycle into the F1 and accuracy registers
+  function automatic void register_events(bit drop, logic [LINE_W-1:0] head_line);
+    f1_valid[SOURCE_OP] = op_ev_valid;
+    f1_line[SOURCE_OP] = op_ev_line_addr;
+    f1_delta[SOURCE_OP] = op_ev_kind == KIND_DEMAND ? 1 : (op_ev_kind == KIND_NOT_PLACED ? -1 : 0);
+    f1_valid[SOURCE_FILL] = fill_ev_valid;
+    f1_line[SOURCE_FILL] = fill_ev_line_addr;
+    f1_delta[SOURCE_FILL] = fill_ev_placed ? 0 : -1;
+    f1_valid[SOURCE_RELEASE] = rel_ev_valid;
+    f1_line[SOURCE_RELEASE] = rel_ev_line_addr;
+    f1_delta[SOURCE_RELEASE] = -1;
+    f1_valid[SOURCE_ADMISSION] = drop;
+    f1_line[SOURCE_ADMISSION] = head_line;
+    f1_delta[SOURCE_ADMISSION] = 0;
+    f1_used = used_valid;
+    f1_used_sig = used_sig;
+    accuracy_pending = used_valid || late_valid || unused_count != 0;
+    accuracy_delta = int'(used_valid) + int'(late_valid) - int'(unused_count);
   endfunction
 
   // one clock cycle of the model: outputs of this cycle are checked, then the state advances
@@ -470,7 +499,7 @@ module tb;
     if (idle_cycles >= IDLE_LIMIT) check_bit("busy while idle", busy, 1'b0);
 
     for (int i = 0; i < COUNTERS; i++) begin
-      delta[i] = 0;
+      delta[i]   = 0;
       trained[i] = 1'b0;
     end
     for (int e = 0; e < ENTRIES; e++) f2_clear[e] = 1'b0;
@@ -495,8 +524,10 @@ module tb;
       check_bit("pf_valid", pf_valid, 1'b0);
       check_value("ev_pf_dropped at the disable", ev_pf_dropped, dropped);
       if (dropped != 0) check_bit("log_flush_valid", log_flush_valid, 1'b1);
-      else if (!model_work() && !filter_holds_entries()) check_bit("log_flush_valid", log_flush_valid, 1'b0);
+      else if (!model_work() && !filter_holds_entries())
+        check_bit("log_flush_valid", log_flush_valid, 1'b0);
       if (log_flush_valid === 1'b1) check_value("pfflush dropped", log_flush_dropped, dropped);
+      if (dropped == 0 && (trig_full || cand_count != 0)) quiet_flushes[log_flush_valid===1'b1]++;
       check_bit("pft lost at the disable", log_pft_valid && log_pft_lost, trig_full);
       if (trig_full && log_pft_valid === 1'b1) begin
         check_line("pft lost line", log_pft_line_addr, trig_reg_line);
@@ -526,6 +557,7 @@ module tb;
       for (int i = 0; i < COUNTERS; i++) counter[i] = pf_issue_th;
       accuracy = ACC_LOAD;
       model_en = 1'b1;
+      register_events(1'b0, '0);
       if (trig_valid && pf_port_mask[trig_port]) begin
         trig_full = 1'b1;
         trig_reg_line = trig_line_addr;
@@ -534,9 +566,6 @@ module tb;
         trig_reg_cand = trig_cand;
         trig_reg_room = trig_room;
       end
-      if (op_ev_valid || fill_ev_valid || rel_ev_valid || used_valid || late_valid ||
-          unused_count != 0)
-        report("stimulus drives an event in the cycle in which the enable rises");
       return;
     end
 
@@ -598,6 +627,7 @@ module tb;
         if (queue_count >= QUEUE_DEPTH) begin
           if (log_cand_action !== ACTION_FULL && !(slot < 0 && log_cand_action === ACTION_NOFILTER))
             report($sformatf("pfcand action %0d, expected full", log_cand_action));
+          else if (slot < 0) full_without_entry[log_cand_action]++;
           slot = -1;
           replaced = 1'b0;
           dropped++;
@@ -617,18 +647,21 @@ module tb;
           shadow_lines++;
         end else if (log_cand_action !== ACTION_SHADOW && log_cand_action !== ACTION_NOFILTER) begin
           report($sformatf("pfcand action %0d of a shadow without an entry", log_cand_action));
+        end else begin
+          shadow_without_entry[log_cand_action]++;
         end
       end
       if (replaced) replacements++;
       check_bit("pfcand slot valid", log_cand_slot_valid, slot >= 0);
-      if (slot >= 0 && log_cand_slot_valid === 1'b1) check_value("pfcand slot", log_cand_slot, slot);
+      if (slot >= 0 && log_cand_slot_valid === 1'b1)
+        check_value("pfcand slot", log_cand_slot, slot);
     end else begin
       check_bit("log_cand_valid", log_cand_valid, 1'b0);
     end
     check_bit("pf_push_valid", pf_push_valid, push);
     if (push) check_line("pf_push_line_addr", pf_push_line_addr, cand_line[0]);
-    insert_line = cand_line[0];
-    insert_index = cand_index[0];
+    insert_line   = cand_line[0];
+    insert_index  = cand_index[0];
     insert_shadow = !cand_queue[0];
 
     // admission drop
@@ -675,6 +708,7 @@ module tb;
       int degree;
       int room;
       int selected;
+      logic [SB_W-1:0] superblock;
       logic [LINES-1:0] held;
       logic [LINES-1:0] queue_mask;
       logic [LINES-1:0] shadow_mask;
@@ -687,9 +721,10 @@ module tb;
       room_threshold = clamp(pf_room_th + raise, CTR_MAX);
       degree = pf_degree == 0 ? 1 : pf_degree;
       room = trig_reg_room;
+      superblock = trig_reg_line[LINE_W-1:2];
       held = '0;
       for (int e = 0; e < ENTRIES; e++)
-      if (filter_valid[e] && !f2_clear[e] && filter_line[e][LINE_W-1:2] == trig_reg_line[LINE_W-1:2])
+      if (filter_valid[e] && !f2_clear[e] && filter_line[e][LINE_W-1:2] == superblock)
         held[filter_line[e][1:0]] = 1'b1;
       held = held & trig_reg_cand;
       queue_mask = '0;
@@ -703,8 +738,8 @@ module tb;
         if (value >= issue) to_queue = 1'b1;
         else if (value >= room_threshold) to_queue = selected < room;
         else to_queue = 1'b0;
-        cand_line[selected] = {trig_reg_line[LINE_W-1:2], 2'(line)};
-        cand_port[selected] = trig_reg_port;
+        cand_line[selected]  = {trig_reg_line[LINE_W-1:2], 2'(line)};
+        cand_port[selected]  = trig_reg_port;
         cand_queue[selected] = to_queue;
         cand_index[selected] = index;
         if (to_queue) queue_mask[line] = 1'b1;
@@ -731,7 +766,7 @@ module tb;
         check_value("pft degree", log_pft_degree, pf_degree);
         check_value("pft cand", log_pft_cand, trig_reg_cand);
         check_value("pft room", log_pft_room, room);
-        check_value("pft held", log_pft_held & trig_reg_cand, held);
+        check_value("pft held", log_pft_held, held);
         check_value("pft queue", log_pft_queue, queue_mask);
         check_value("pft shadow", log_pft_shadow, shadow_mask);
       end
@@ -763,14 +798,14 @@ module tb;
     // filter
     for (int e = 0; e < ENTRIES; e++) if (f2_clear[e]) filter_valid[e] = 1'b0;
     if (process && slot >= 0) begin
-      filter_valid[slot] = 1'b1;
+      filter_valid[slot]  = 1'b1;
       filter_shadow[slot] = insert_shadow;
-      filter_line[slot] = insert_line;
-      filter_index[slot] = insert_index;
+      filter_line[slot]   = insert_line;
+      filter_index[slot]  = insert_index;
       if (replaced) pointer = (slot + 1) % ENTRIES;
     end
 
-    // event stages
+    // event stages and accuracy
     for (int s = 0; s < SOURCES; s++) begin
       f2_valid[s] = f1_valid[s];
       f2_entry[s] = f1_next_entry[s];
@@ -779,25 +814,8 @@ module tb;
     end
     f2_used = f1_used;
     f2_used_index = signature_index(f1_used_sig);
-    f1_valid[SOURCE_OP] = op_ev_valid;
-    f1_line[SOURCE_OP] = op_ev_line_addr;
-    f1_delta[SOURCE_OP] = op_ev_kind == KIND_DEMAND ? 1 : (op_ev_kind == KIND_NOT_PLACED ? -1 : 0);
-    f1_valid[SOURCE_FILL] = fill_ev_valid;
-    f1_line[SOURCE_FILL] = fill_ev_line_addr;
-    f1_delta[SOURCE_FILL] = fill_ev_placed ? 0 : -1;
-    f1_valid[SOURCE_RELEASE] = rel_ev_valid;
-    f1_line[SOURCE_RELEASE] = rel_ev_line_addr;
-    f1_delta[SOURCE_RELEASE] = -1;
-    f1_valid[SOURCE_ADMISSION] = drop;
-    f1_line[SOURCE_ADMISSION] = head_line;
-    f1_delta[SOURCE_ADMISSION] = 0;
-    f1_used = used_valid;
-    f1_used_sig = used_sig;
-
-    // accuracy
     if (accuracy_pending) accuracy = clamp(accuracy + accuracy_delta, ACC_MAX);
-    accuracy_pending = used_valid || late_valid || unused_count != 0;
-    accuracy_delta = int'(used_valid) + int'(late_valid) - int'(unused_count);
+    register_events(drop, head_line);
 
     // queue
     if (take || drop) begin
@@ -814,8 +832,8 @@ module tb;
     end
     if (process) begin
       for (int k = 0; k < 2; k++) begin
-        cand_line[k] = cand_line[k+1];
-        cand_port[k] = cand_port[k+1];
+        cand_line[k]  = cand_line[k+1];
+        cand_port[k]  = cand_port[k+1];
         cand_queue[k] = cand_queue[k+1];
         cand_index[k] = cand_index[k+1];
       end
@@ -833,8 +851,8 @@ module tb;
         trig_reg_room = trig_room;
       end else begin
         lost_valid = 1'b1;
-        lost_line = trig_line_addr;
-        lost_port = trig_port;
+        lost_line  = trig_line_addr;
+        lost_port  = trig_port;
         lost_triggers++;
       end
     end
@@ -851,18 +869,47 @@ module tb;
   always @(posedge clk) begin
     if (trace && rst_n) begin
       if (log_pft_valid === 1'b1)
-        $display("%0d pft line=%0h entry=%0d value=%0d acc=%0d issue=%0d roomth=%0d cand=%0h room=%0d held=%0h queue=%0h shadow=%0h lost=%0b",
-                 cycle, log_pft_line_addr, log_pft_entry, log_pft_value, log_pft_acc, log_pft_issue,
-                 log_pft_roomth, log_pft_cand, log_pft_room, log_pft_held, log_pft_queue,
-                 log_pft_shadow, log_pft_lost);
+        $display(
+            "%0d pft line=%0h entry=%0d value=%0d acc=%0d issue=%0d roomth=%0d %s",
+            cycle,
+            log_pft_line_addr,
+            log_pft_entry,
+            log_pft_value,
+            log_pft_acc,
+            log_pft_issue,
+            log_pft_roomth,
+            $sformatf(
+                "cand=%0h room=%0d held=%0h queue=%0h shadow=%0h lost=%0b",
+                log_pft_cand,
+                log_pft_room,
+                log_pft_held,
+                log_pft_queue,
+                log_pft_shadow,
+                log_pft_lost
+            )
+        );
       if (log_cand_valid === 1'b1)
-        $display("%0d pfcand line=%0h action=%0d slot=%0d/%0b", cycle, log_cand_line_addr,
-                 log_cand_action, log_cand_slot, log_cand_slot_valid);
+        $display(
+            "%0d pfcand line=%0h action=%0d slot=%0d/%0b",
+            cycle,
+            log_cand_line_addr,
+            log_cand_action,
+            log_cand_slot,
+            log_cand_slot_valid
+        );
       for (int slot = 0; slot < PFC_SLOTS; slot++)
       if (log_pfc_valid[slot] === 1'b1)
-        $display("%0d pfc entry=%0d value=%0d delta=%0d", cycle, log_pfc_entry[slot*INDEX_W+:INDEX_W],
-                 log_pfc_value[slot*CTR_W+:CTR_W], $signed(log_pfc_delta[slot*DELTA_W+:DELTA_W]));
-      if (op_ev_valid) $display("%0d op event kind %0d line %0h", cycle, op_ev_kind, op_ev_line_addr);
+        $display(
+            "%0d pfc entry=%0d value=%0d delta=%0d",
+            cycle,
+            log_pfc_entry[slot*INDEX_W+:INDEX_W],
+            log_pfc_value[slot*CTR_W+:CTR_W],
+            $signed(
+                log_pfc_delta[slot*DELTA_W+:DELTA_W]
+            )
+        );
+      if (op_ev_valid)
+        $display("%0d op event kind %0d line %0h", cycle, op_ev_kind, op_ev_line_addr);
       if (trig_valid) $display("%0d trigger line %0h sig %0h", cycle, trig_line_addr, trig_sig);
     end
   end
@@ -961,13 +1008,11 @@ module tb;
 
   task automatic expect_pushes(string name, logic [LINE_W-1:0] expected[$]);
     if (pushed.size() != expected.size()) begin
-      report($sformatf("%s: %0d lines pushed, expected %0d", name, pushed.size(),
-                       expected.size()));
+      report($sformatf("%s: %0d lines pushed, expected %0d", name, pushed.size(), expected.size()));
     end else begin
       foreach (expected[k])
       if (pushed[k] != expected[k])
-        report($sformatf("%s: push %0d is 0x%0h, expected 0x%0h", name, k, pushed[k],
-                         expected[k]));
+        report($sformatf("%s: push %0d is 0x%0h, expected 0x%0h", name, k, pushed[k], expected[k]));
     end
     pushed.delete();
   endtask
@@ -985,8 +1030,8 @@ module tb;
     for (int degree = 0; degree <= 3; degree++) begin
       restart(7);
       pf_issue_th = 3'd4;
-      pf_room_th = 3'd2;
-      pf_degree = DEGREE_W'(degree);
+      pf_room_th  = 3'd2;
+      pf_degree   = DEGREE_W'(degree);
       pushed.delete();
       expected.delete();
       for (int demand_line = 0; demand_line < LINES; demand_line++) begin
@@ -997,7 +1042,7 @@ module tb;
         step(6);
         lines = degree == 0 ? 1 : degree;
         for (int position = 0; position < lines; position++)
-          expected.push_back(line_of(superblock, order_of(demand_line, position)));
+        expected.push_back(line_of(superblock, order_of(demand_line, position)));
       end
       // missing candidates are passed over, the order stays
       begin
@@ -1021,7 +1066,7 @@ module tb;
     for (int value = 0; value <= 7; value++) begin
       restart(value);
       pf_issue_th = 3'd5;
-      pf_room_th = 3'd3;
+      pf_room_th  = 3'd3;
       pushed.delete();
       expected.delete();
       for (int room = 0; room <= 3; room++) begin
@@ -1032,7 +1077,7 @@ module tb;
         step(6);
         queued = value >= 5 ? 3 : (value >= 3 ? (room < 3 ? room : 3) : 0);
         for (int position = 0; position < queued; position++)
-          expected.push_back(line_of(superblock, order_of(0, position)));
+        expected.push_back(line_of(superblock, order_of(0, position)));
       end
       settle();
       expect_pushes($sformatf("thresholds at counter %0d", value), expected);
@@ -1046,7 +1091,7 @@ module tb;
     take_policy = TAKE_ALL;
     restart(1);
     pf_issue_th = 3'd4;
-    pf_room_th = 3'd3;
+    pf_room_th  = 3'd3;
     pushed.delete();
     // with no room, every candidate below the issue threshold is a shadow
     for (int round = 0; round < 3; round++) begin
@@ -1109,7 +1154,7 @@ module tb;
     take_policy = TAKE_ALL;
     restart(4);
     pf_issue_th = 3'd4;
-    pf_room_th = 3'd2;
+    pf_room_th  = 3'd2;
     pushed.delete();
     expected.delete();
     // 24 - 9 = 15: thresholds 6 and 4, counter 4 reaches only the room threshold
@@ -1134,7 +1179,7 @@ module tb;
     // used and late events bring it back to 16
     for (int k = 0; k < 5; k++) begin
       used_valid = 1'b1;
-      used_sig = 16'h0099;
+      used_sig   = 16'h0099;
       late_valid = 1'b1;
       step(1);
     end
@@ -1154,7 +1199,7 @@ module tb;
     end
     for (int k = 0; k < 20; k++) begin
       used_valid = 1'b1;
-      used_sig = 16'h0099;
+      used_sig   = 16'h0099;
       late_valid = 1'b1;
       step(1);
     end
@@ -1177,13 +1222,14 @@ module tb;
       trigger(line_of(superblock, 0), 16'h0031, k, 4'b1110, 0);
       step(4);
       for (int position = 0; position < 3; position++)
-        if (expected.size() < QUEUE_DEPTH)
-          expected.push_back(line_of(superblock, order_of(0, position)));
+      if (expected.size() < QUEUE_DEPTH)
+        expected.push_back(line_of(superblock, order_of(0, position)));
     end
     settle();
     expect_pushes("overflow pushes", expected);
     if (dropped_total - dropped_before != 4)
-      report($sformatf("%0d lines dropped at overflow, expected 4", dropped_total - dropped_before));
+      report($sformatf("%0d lines dropped at overflow, expected 4", dropped_total - dropped_before
+             ));
     // the queue drains oldest first
     take_policy = TAKE_ALL;
     settle();
@@ -1208,7 +1254,8 @@ module tb;
     pf_en = 1'b0;
     step(1);
     if (dropped_total - dropped_before != 9)
-      report($sformatf("%0d lines dropped at the disable, expected 9", dropped_total - dropped_before));
+      report($sformatf(
+             "%0d lines dropped at the disable, expected 9", dropped_total - dropped_before));
     step(5);
     pf_en = 1'b1;
     step(3);
@@ -1238,14 +1285,19 @@ module tb;
       end
       settle();
     end
-    // a trigger in the rise cycle is kept
+    // a trigger and events in the rise cycle are kept, and act after the load
     pf_en = 1'b0;
     step(2);
     pf_issue_th = 3'd6;
     pf_en = 1'b1;
     trigger(line_of(fresh_superblock(), 1), 16'h0077, 1, 4'b0001, 0);
+    used_valid = 1'b1;
+    used_sig = 16'h0077;
+    unused_count = 3'd4;
     step(1);
     settle();
+    if (counter[signature_index(16'h0077)] != 7 || accuracy != 21)
+      report("model did not apply the events of the rise cycle after the load");
   endtask
 
   // triggers that meet a full trigger register are lost
@@ -1271,7 +1323,7 @@ module tb;
     take_policy = TAKE_ALL;
     restart(3);
     pf_issue_th = 3'd3;
-    pf_room_th = 3'd3;
+    pf_room_th  = 3'd3;
     // 24 prefetch entries, then shadows fill the filter
     for (int k = 0; k < 8; k++) begin
       superblock[k] = fresh_superblock();
@@ -1280,7 +1332,7 @@ module tb;
     end
     settle();
     pf_issue_th = 3'd7;
-    pf_room_th = 3'd7;
+    pf_room_th  = 3'd7;
     for (int k = 0; k < 4; k++) begin
       trigger(line_of(fresh_superblock(), 1), 16'h0022, 0, 4'b1101, 0);
       step(4);
@@ -1309,12 +1361,12 @@ module tb;
     step(1);
     demand(line_of(superblock[2], 1));
     used_valid = 1'b1;
-    used_sig = 16'h0011;
+    used_sig   = 16'h0011;
     step(1);
     settle();
     // a full filter of prefetch entries drops queued candidates
     pf_issue_th = 3'd0;
-    pf_room_th = 3'd0;
+    pf_room_th  = 3'd0;
     for (int k = 0; k < 14; k++) begin
       trigger(line_of(fresh_superblock(), 0), 16'h0044, 0, 4'b1110, 0);
       step(4);
@@ -1327,7 +1379,7 @@ module tb;
     take_policy = TAKE_ALL;
     restart(3);
     pf_issue_th = 3'd7;
-    pf_room_th = 3'd7;
+    pf_room_th  = 3'd7;
     for (int k = 0; k < 11; k++) begin
       trigger(line_of(fresh_superblock(), 0), 16'h0061, 0, 4'b1110, 0);
       step(4);
@@ -1350,8 +1402,8 @@ module tb;
     take_policy = TAKE_ALL;
     restart(7);
     pf_issue_th = 3'd7;
-    pf_room_th = 3'd7;
-    superblock = fresh_superblock();
+    pf_room_th  = 3'd7;
+    superblock  = fresh_superblock();
     trigger(line_of(superblock, 0), 16'h0021, 0, 4'b1110, 0);
     step(5);
     // already at 7: one up trains to 7, two downs and one up in one cycle sum to -1
@@ -1367,8 +1419,10 @@ module tb;
     step(1);
     settle();
     if (counter[signature_index(16'h0021)] != 6)
-      report($sformatf("model counter %0d after summed changes, expected 6",
-                       counter[signature_index(16'h0021)]));
+      report(
+          $sformatf(
+          "model counter %0d after summed changes, expected 6", counter[signature_index(16'h0021)]
+          ));
     restart(0);
     superblock = fresh_superblock();
     trigger(line_of(superblock, 0), 16'h0023, 0, 4'b1110, 0);
@@ -1385,8 +1439,8 @@ module tb;
     take_policy = TAKE_ALL;
     restart(2);
     pf_issue_th = 3'd3;
-    pf_room_th = 3'd3;
-    superblock = fresh_superblock();
+    pf_room_th  = 3'd3;
+    superblock  = fresh_superblock();
     trigger(line_of(superblock, 0), 16'h0080, 0, 4'b0010, 0);
     step(3);
     step(40);
@@ -1398,7 +1452,7 @@ module tb;
     if (pushed.size() != 1) report("counter trained before an idle period was not kept");
     pushed.delete();
     used_valid = 1'b1;
-    used_sig = 16'h1;
+    used_sig   = 16'h1;
     step(30);
     pf_en = 1'b0;
     step(30);
@@ -1441,13 +1495,12 @@ module tb;
     take_policy = TAKE_RANDOM;
     restart(4);
     for (int n = 0; n < RANDOM_CYCLES; n++) begin
-      bit rising;
       logic [LINE_W-1:0] line;
       // configuration
       if ($urandom_range(299) == 0) begin
-        pf_degree = DEGREE_W'($urandom);
+        pf_degree   = DEGREE_W'($urandom);
         pf_issue_th = CTR_W'($urandom);
-        pf_room_th = CTR_W'($urandom_range(pf_issue_th));
+        pf_room_th  = CTR_W'($urandom_range(pf_issue_th));
       end
       if ($urandom_range(3999) == 0) pf_port_mask = NUM_PORTS'($urandom) | 4'b0001;
       if ($urandom_range(5999) == 0) pf_en = !pf_en;
@@ -1481,8 +1534,7 @@ module tb;
         end
       endcase
       unused_percent = 1 + 2 * ((n / 4000) % 3);
-      drop_percent = (n / 7000) % 2 == 0 ? 0 : 5;
-      rising = pf_en && !model_en;
+      drop_percent   = (n / 7000) % 2 == 0 ? 0 : 5;
       // quiet stretches let the clock gate close
       if ((n % 4000) >= 3950) begin
         step(1);
@@ -1495,35 +1547,33 @@ module tb;
                 sig_pool[$urandom_range(SIG_POOL-1)], $urandom_range(NUM_PORTS - 1),
                 LINES'($urandom) & ~(4'b1 << demand_line), $urandom_range(3));
       end
-      if (!rising) begin
-        if ($urandom_range(99) < op_percent) begin
-          op_ev_valid = 1'b1;
-          op_ev_kind = $urandom_range(99) < demand_percent ? KIND_DEMAND : OP_KIND_W'($urandom);
-          op_ev_line_addr = random_line();
-        end
-        if ($urandom_range(99) < fill_percent) begin
-          line = random_line();
-          if (!(op_ev_valid && line == op_ev_line_addr)) begin
-            fill_ev_valid = 1'b1;
-            fill_ev_placed = $urandom_range(2) == 0;
-            fill_ev_line_addr = line;
-          end
-        end
-        if ($urandom_range(99) < release_percent) begin
-          line = random_line();
-          if (!(op_ev_valid && line == op_ev_line_addr) &&
-              !(fill_ev_valid && line == fill_ev_line_addr)) begin
-            rel_ev_valid = 1'b1;
-            rel_ev_line_addr = line;
-          end
-        end
-        if ($urandom_range(99) < 6) begin
-          used_valid = 1'b1;
-          used_sig = sig_pool[$urandom_range(SIG_POOL-1)];
-        end
-        late_valid = $urandom_range(99) < 4;
-        if ($urandom_range(99) < unused_percent) unused_count = UNUSED_W'($urandom_range(1, 4));
+      if ($urandom_range(99) < op_percent) begin
+        op_ev_valid = 1'b1;
+        op_ev_kind = $urandom_range(99) < demand_percent ? KIND_DEMAND : OP_KIND_W'($urandom);
+        op_ev_line_addr = random_line();
       end
+      if ($urandom_range(99) < fill_percent) begin
+        line = random_line();
+        if (!(op_ev_valid && line == op_ev_line_addr)) begin
+          fill_ev_valid = 1'b1;
+          fill_ev_placed = $urandom_range(2) == 0;
+          fill_ev_line_addr = line;
+        end
+      end
+      if ($urandom_range(99) < release_percent) begin
+        line = random_line();
+        if (!(op_ev_valid && line == op_ev_line_addr) &&
+            !(fill_ev_valid && line == fill_ev_line_addr)) begin
+          rel_ev_valid = 1'b1;
+          rel_ev_line_addr = line;
+        end
+      end
+      if ($urandom_range(99) < 6) begin
+        used_valid = 1'b1;
+        used_sig   = sig_pool[$urandom_range(SIG_POOL-1)];
+      end
+      late_valid = $urandom_range(99) < 4;
+      if ($urandom_range(99) < unused_percent) unused_count = UNUSED_W'($urandom_range(1, 4));
       if (resets < 2 && n == (resets + 1) * (RANDOM_CYCLES / 3)) begin
         rst_n = 1'b0;
         pf_en = 1'b0;
@@ -1562,9 +1612,10 @@ module tb;
     run_gate();
     run_random();
     step(5);
-    $display("%0d evaluations: %0d all queued, %0d split by room, %0d all shadow, %0d with held lines",
-             evaluations, evaluations_all_queued, evaluations_room_split, evaluations_all_shadow,
-             evaluations_held);
+    $display(
+        "%0d evaluations: %0d all queued, %0d split by room, %0d all shadow, %0d with held lines",
+        evaluations, evaluations_all_queued, evaluations_room_split, evaluations_all_shadow,
+        evaluations_held);
     $display("evaluations with the thresholds raised by 0, 2 and 4: %0d %0d %0d",
              evaluations_by_raise[0], evaluations_by_raise[1], evaluations_by_raise[2]);
     $display("%0d queued, %0d shadows, %0d full drops, %0d no-filter drops, %0d replacements",
@@ -1573,8 +1624,16 @@ module tb;
              lost_triggers, admission_drops, flushes, flush_drops, loads);
     $display("%0d counter trainings, %0d saturated, %0d matches of a same-cycle insertion",
              trainings, saturations, same_cycle_matches);
-    $display("%0d cycles with the clock gate closed, %0d F1 matches of a shadow replaced in that cycle",
-             gate_closed_cycles, replace_hazards);
+    $display(
+        "%0d cycles with the clock gate closed, %0d F1 matches of a shadow replaced in that cycle",
+        gate_closed_cycles, replace_hazards);
+    $display("shadows without a filter entry logged as shadow %0d, as nofilter %0d",
+             shadow_without_entry[ACTION_SHADOW], shadow_without_entry[ACTION_NOFILTER]);
+    $display(
+        "queued lines meeting a full queue and a full filter logged as full %0d, as nofilter %0d",
+        full_without_entry[ACTION_FULL], full_without_entry[ACTION_NOFILTER]);
+    $display("disables discarding only a trigger or shadows: %0d without pfflush, %0d with",
+             quiet_flushes[0], quiet_flushes[1]);
     $display("%0d clock gates inside hl_pf", pf_probe_pkg::gates);
     if (pf_probe_pkg::gates > 1)
       report($sformatf("%0d clock gates found in hl_pf, expected at most 1", pf_probe_pkg::gates));
