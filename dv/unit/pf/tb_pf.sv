@@ -307,6 +307,9 @@ module tb;
   int gate_closed_cycles;
   int same_cycle_matches;
   int replace_hazards;
+  int held_released;
+  int replacement_skips;
+  int most_dropped;
   int shadow_without_entry[4];
   int full_without_entry[4];
   int quiet_flushes[2];
@@ -523,6 +526,7 @@ module tb;
       for (int k = 0; k < cand_count; k++) if (cand_queue[k]) dropped++;
       check_bit("pf_valid", pf_valid, 1'b0);
       check_value("ev_pf_dropped at the disable", ev_pf_dropped, dropped);
+      if (dropped > most_dropped) most_dropped = dropped;
       if (dropped != 0) check_bit("log_flush_valid", log_flush_valid, 1'b1);
       else if (!model_work() && !filter_holds_entries())
         check_bit("log_flush_valid", log_flush_valid, 1'b0);
@@ -619,6 +623,7 @@ module tb;
             replaced = 1'b1;
             break;
           end
+          if (filter_shadow[e]) replacement_skips++;
         end
       end
       check_bit("log_cand_valid", log_cand_valid, 1'b1);
@@ -672,6 +677,7 @@ module tb;
       admission_drops++;
     end
     check_value("ev_pf_dropped", ev_pf_dropped, dropped);
+    if (dropped > most_dropped) most_dropped = dropped;
     check_bit("log_load_valid", log_load_valid, 1'b0);
     check_bit("log_flush_valid", log_flush_valid, 1'b0);
 
@@ -723,9 +729,12 @@ module tb;
       room = trig_reg_room;
       superblock = trig_reg_line[LINE_W-1:2];
       held = '0;
-      for (int e = 0; e < ENTRIES; e++)
-      if (filter_valid[e] && !f2_clear[e] && filter_line[e][LINE_W-1:2] == superblock)
-        held[filter_line[e][1:0]] = 1'b1;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (filter_valid[e] && filter_line[e][LINE_W-1:2] == superblock) begin
+          if (!f2_clear[e]) held[filter_line[e][1:0]] = 1'b1;
+          else if (trig_reg_cand[filter_line[e][1:0]]) held_released++;
+        end
+      end
       held = held & trig_reg_cand;
       queue_mask = '0;
       shadow_mask = '0;
@@ -1192,6 +1201,33 @@ module tb;
     settle();
     expect_pushes("accuracy thresholds", expected);
     if (accuracy != 17) report($sformatf("model accuracy is %0d, expected 17", accuracy));
+    // band edges: 16 raises nothing, 8 raises by 2
+    restart(4);
+    pf_issue_th = 3'd4;
+    pf_room_th  = 3'd2;
+    for (int k = 0; k < 2; k++) begin
+      unused_count = 3'd4;
+      step(1);
+    end
+    step(3);
+    trigger(line_of(fresh_superblock(), 0), 16'h000f, 0, 4'b1110, 0);
+    step(4);
+    unused_count = 3'd1;
+    step(4);
+    trigger(line_of(fresh_superblock(), 0), 16'h000f, 0, 4'b1110, 0);
+    step(4);
+    unused_count = 3'd4;
+    step(1);
+    unused_count = 3'd3;
+    step(4);
+    trigger(line_of(fresh_superblock(), 0), 16'h000f, 0, 4'b1110, 0);
+    step(4);
+    unused_count = 3'd1;
+    step(4);
+    trigger(line_of(fresh_superblock(), 0), 16'h000f, 0, 4'b1110, 0);
+    step(4);
+    if (accuracy != 7) report($sformatf("model accuracy is %0d, expected 7", accuracy));
+    settle();
     // saturation at both ends
     for (int k = 0; k < 10; k++) begin
       unused_count = 3'd4;
@@ -1371,6 +1407,45 @@ module tb;
       trigger(line_of(fresh_superblock(), 0), 16'h0044, 0, 4'b1110, 0);
       step(4);
     end
+  endtask
+
+  // an entry removed by F2 in the evaluation cycle is not held
+  task automatic run_held_release();
+    logic [SB_W-1:0] superblock;
+    logic [LINE_W-1:0] expected[$];
+    take_policy = TAKE_ALL;
+    restart(7);
+    pushed.delete();
+    superblock = fresh_superblock();
+    trigger(line_of(superblock, 0), 16'h0071, 0, 4'b0010, 0);
+    step(6);
+    demand(line_of(superblock, 1));
+    step(1);
+    trigger(line_of(superblock, 3), 16'h0071, 0, 4'b0010, 0);
+    step(1);
+    settle();
+    expected.push_back(line_of(superblock, 1));
+    expected.push_back(line_of(superblock, 1));
+    expect_pushes("held entry removed in the evaluation cycle", expected);
+  endtask
+
+  // a full filter passes over the shadow entry whose F2 update is in this cycle
+  task automatic run_replace_skip();
+    logic [LINE_W-1:0] busy_line;
+    take_policy = TAKE_ALL;
+    restart(3);
+    pf_issue_th = 3'd7;
+    pf_room_th  = 3'd7;
+    for (int k = 0; k < 11; k++) begin
+      trigger(line_of(fresh_superblock(), 0), 16'h0063, 0, 4'b1110, 0);
+      step(4);
+    end
+    settle();
+    trigger(line_of(fresh_superblock(), 0), 16'h0064, 0, 4'b0010, 0);
+    busy_line = filter_line[pointer];
+    op_event(KIND_NO_MSHR, busy_line);
+    step(1);
+    settle();
   endtask
 
   // a demand reaches the shadow entry that a candidate replaces in the same cycle
@@ -1608,6 +1683,8 @@ module tb;
     run_lost();
     run_filter();
     run_replace_hazard();
+    run_held_release();
+    run_replace_skip();
     run_saturation();
     run_gate();
     run_random();
@@ -1634,12 +1711,16 @@ module tb;
         full_without_entry[ACTION_FULL], full_without_entry[ACTION_NOFILTER]);
     $display("disables discarding only a trigger or shadows: %0d without pfflush, %0d with",
              quiet_flushes[0], quiet_flushes[1]);
+    $display("%0d candidates not held because F2 removed their entry, %0d shadows passed over %s",
+             held_released, replacement_skips, "for their F2 update");
+    $display("most lines dropped in one cycle: %0d", most_dropped);
     $display("%0d clock gates inside hl_pf", pf_probe_pkg::gates);
     if (pf_probe_pkg::gates > 1)
       report($sformatf("%0d clock gates found in hl_pf, expected at most 1", pf_probe_pkg::gates));
     if (full_drops == 0 || nofilter_drops == 0 || replacements == 0 || lost_triggers == 0 ||
         admission_drops == 0 || saturations == 0 || same_cycle_matches == 0 ||
-        gate_closed_cycles == 0 || evaluations_room_split == 0 || evaluations_held == 0)
+        gate_closed_cycles == 0 || evaluations_room_split == 0 || evaluations_held == 0 ||
+        held_released == 0 || replacement_skips == 0 || replace_hazards == 0)
       report("a case of the test plan was not reached");
     if (errors != 0) $error("TEST FAILED: %0d errors", errors);
     else $display("TEST PASSED");
