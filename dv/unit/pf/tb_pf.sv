@@ -868,8 +868,14 @@ module tb;
   endfunction
 
   always @(posedge clk) begin
-    if (!rst_n) model_reset();
-    else model_cycle();
+    if (!rst_n) begin
+      if (cycle > 0) check_bit("gate_enable in reset", gate_enable, 1'b1);
+      if (cycle > 0 && pf_probe_pkg::gates == 1)
+        check_bit("enable of the clock gate in reset", pf_probe_pkg::gate_enable, 1'b1);
+      model_reset();
+    end else begin
+      model_cycle();
+    end
   end
 
   // record trace
@@ -1575,7 +1581,7 @@ module tb;
       if ($urandom_range(299) == 0) begin
         pf_degree   = DEGREE_W'($urandom);
         pf_issue_th = CTR_W'($urandom);
-        pf_room_th  = CTR_W'($urandom_range(pf_issue_th));
+        pf_room_th  = $urandom_range(1) ? CTR_W'($urandom_range(pf_issue_th)) : CTR_W'($urandom);
       end
       if ($urandom_range(3999) == 0) pf_port_mask = NUM_PORTS'($urandom) | 4'b0001;
       if ($urandom_range(5999) == 0) pf_en = !pf_en;
