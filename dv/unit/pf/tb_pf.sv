@@ -1316,17 +1316,37 @@ module tb;
   endtask
 
   // the enable loads every counter with the programmed issue threshold
+  int load_errors = 0;
+  int load_checked = 0;
+  bit load_check = 1'b0;
+  int load_value;
+  always @(posedge clk) begin
+    if (load_check && log_pft_valid === 1'b1) begin
+      load_checked++;
+      if (log_pft_value !== load_value) load_errors++;
+    end
+  end
+
   task automatic run_load();
     take_policy = TAKE_ALL;
-    for (int value = 0; value <= 7; value += 3) begin
+    for (int value = 0; value <= 7; value++) begin
       restart(value);
-      pf_issue_th = 3'd4;
-      for (int k = 0; k < 4; k++) begin
-        trigger(line_of(fresh_superblock(), 0), SIG_W'($urandom), 0, 4'b0010, 0);
-        step(3);
+      pf_issue_th  = 3'd4;
+      load_value   = value;
+      load_checked = 0;
+      load_check   = 1'b1;
+      // no candidates, so one trigger is evaluated in every cycle
+      for (int index = 0; index < COUNTERS; index++) begin
+        trigger(line_of(fresh_superblock(), 0), SIG_W'(index), 0, 4'b0000, 0);
+        step(1);
       end
-      settle();
+      step(2);
+      load_check = 1'b0;
+      if (load_checked != COUNTERS)
+        report($sformatf("%0d counters read after the load, expected %0d", load_checked, COUNTERS));
     end
+    if (load_errors != 0) report($sformatf("%0d counters not loaded with ISSUE_TH", load_errors));
+
     // a trigger and events in the rise cycle are kept, and act after the load
     pf_en = 1'b0;
     step(2);
