@@ -686,7 +686,8 @@ module tb;
       f1_next_entry[s] = -1;
       f1_next_index[s] = 0;
       if (!f1_valid[s]) continue;
-      // a shadow entry replaced in this cycle is compared as its new contents
+      // a shadow entry replaced in this cycle is compared as its new contents, so that an event
+      // on the old line cannot remove the new entry in F2
       for (int e = 0; e < ENTRIES; e++) begin
         if (filter_valid[e] && !f2_clear[e] && filter_line[e] == f1_line[s]) begin
           if (replaced && e == slot) begin
