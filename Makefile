@@ -169,6 +169,7 @@ $(RESULTS)/%.result:
 
 elab:
 	$(call elab_cmd,$(TOP),$(RTL_LIST),$(MACRO_MODELS))
+	$(if $(filter hl_top,$(TOP)),$(foreach unit,$(LINT_UNITS),$(call elab_cmd,$(unit),rtl/$(unit).f,) &&) true)
 
 # synthesis
 

@@ -91,6 +91,12 @@ and `tools/README.rst` lists the tool versions and which tool runs each step.
   R and B, AxQOS arbitration with a wait limit at each bank and between reads
   and writes at each port, and the signature from AxUSER
   or from port and region.
+- A wait limit for every admission source of a bank: poison and scrub
+  operations, fills of both ways, maintenance operations and port requests
+  are each admitted within a stated number of cycles under any traffic, so
+  the bank's answer time `L`, and with it the response bound of every port,
+  is a number once the master ports drain (`doc/interface.rst`, Latency and
+  bandwidth).
 - Four banks of `NUM_SETS` by `NUM_WAYS` with SECDED tags and data macros,
   32 MSHRs per bank with secondary misses and merged writes, an 8-entry fill
   buffer, and per-port way-partition masks. The tag pipeline of a bank admits
@@ -133,7 +139,9 @@ and `tools/README.rst` lists the tool versions and which tool runs each step.
 - Clock-gate enables for idle compressors, decompressors and predictors,
   through the clock-gate wrapper.
 - The APB register map of `doc/interface.rst` and the C header
-  `include/hl_regs.h`.
+  `include/hl_regs.h`, except the prefetcher's registers (`PF_CTRL`,
+  `PF_LIMIT` and the prefetch counters), which the register block does not
+  have yet (Known issues).
 
 ## Release 1.0
 
@@ -141,16 +149,19 @@ Release 1.0 contains the features listed under Features that work, at the
 size of the customer's requirements: four banks of 1,024 sets by 16 ways with
 32 MSHRs each, four 256-bit slave ports and two 512-bit master ports on one
 clock, synthesized against a period of 1,875 ps. No data corruption is known.
-The two unbounded waits that were known are removed in this release:
-compressed victims take the write-back unit's decompressor in the order of
+Compressed victims take the write-back unit's decompressor in the order of
 their data, and ports promoted at a bank share its round robin whatever their
-AxQOS. One wait found by reading is still not bounded while a pattern of
-traffic lasts, and ends with it: a stream that makes a bank admit a hit to one
-set in every cycle can hold that set's fills. Another is bounded only by the
-memory: the head of the decompressor order holds the compressed victims
-behind it for the write round trip of an older write of its line. The
-response bound of a port is stated in the time a bank takes to answer, for
-which no bound is stated. All of these are under Known issues.
+AxQOS. Since release 1.0 every admission source of a bank has a wait limit,
+so a stream that makes a bank admit a hit to one set in every cycle no longer
+holds that set's fills, and the time a bank takes to answer is stated in
+cycles. One wait is bounded only by the memory: the head of the decompressor
+order holds the compressed victims behind it for the write round trip of an
+older write of its line. The MSHR unit's memory-read outputs now come from
+registers, and the placement and decision stages of the tag pipeline's two
+ways are one module (`hl_tag_place`). The superblock prefetcher, the first
+item of the later work, is specified, and its unit `hl_pf` is built and
+tested alone but not yet part of the banks. All of these are under Known
+issues.
 
 The table gives every target of the requirements with its figure from
 Measured results, where the size and commit of each run are stated, and the
@@ -356,7 +367,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Layout covers units, not the block | `hl_top` and the bank's own logic between its units are not laid out, so paths between units are timed only against each unit's port delays. Every other unit is laid out on its own. Eight units were laid out from 918e5d9, the slave port from 509c3e8, six units from a955182, three from 2f75077, `hl_bank_adm` again from d95b207 and `hl_wb` again from 5caf252, and the RTL of the six of a955182 has not changed since. `hl_mshr` is laid out whole at its smallest size, which is still 62,045 cells. Its own logic was not moved into a unit of its own, because the unit test `miss_unit`, the formal proof `mshr`, the MSHR checker, the operation log and the planted fault M002 read its registers and wires by name, so such a split would change those tests. `hl_tag` is 52,047 cells, `hl_bank_rsp` 33,833 (with its decompressor), `hl_wb` 45,883 and `hl_data` 40,410 at their reduced sizes, and all but `hl_bank_rsp` are above the 40,000 at which a layout is split. `hl_tag` was not tried at a smaller size. Nine units pass the equivalence check only with the unknown constants of their RTL left free. The minimum input delay of 0 in the constraints counts against the whole clock tree. `hl_xbar_rsp`, `hl_wb`, `hl_bank_adm`, `hl_repl`, `hl_port` and `hl_mshr` need a second hold repair, and `hl_tag` and `hl_bank_adm` meet hold by under 0.001 ps. The 128 by 64 register files of `hl_tag` and `hl_pred` route cleanly only when they are moved onto the M3 and M5 track grids, and without the move the router left 334 and 392 violations at their pin edges. |
 | Netlist checks at the reduced size only | `make gate-synth` and `make gate` were last run on commit 2f75077, which has the MSHR unit's pick register, the registered queue head and the splitter's wait limit but not the promoted-port tie of the bank's admission or the decompressor order of the write-back unit. The netlist of the whole block at 2 sets, 4 ways and 2 MSHRs (1,886,773 cells, 415,598 of them registers) leaves reset from unknown state with every control output known (`make gate-reset`), and passes `top_smoke` (`make gate-smoke`). On 918e5d9 the same checks gave 1,885,045 cells and 18,799 bytes of read data checked by the smoke test. The smoke test leaves out the test groups, and the reference model does not run on the netlist. No other test runs on a netlist, and none at the full size. |
 | Formal proofs bounded | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16 in `make formal`, which reaches the first three fills after reset, a fill of the fill way beside an operation of the other half and the decision of a fill that evicts a dirty line, but not a third line placed in one way (step 17). `make formal-deep`, outside CI, bounds them at depth 18, which reaches the third line, and its cover job reaches a fourth line in one way in step 19, beyond the bounded depth (22 minutes on a loaded machine). Three attempts at their induction did not close. The first two, with thirteen helper invariants over the whole pipeline, did not finish in the 15 to 60 minutes they were given. The third (`make formal-induct`, outside CI) states thirteen invariants about one set chosen by the solver. Its invariants held from reset to depth 16, but the induction step did not finish within 30 minutes, so the target fails (`doc/verification.rst`, Depths). The tag proof starts its reset sweep without the RAM wake-up wait, and its wrapper lists at most four outstanding lines where a bank at that size can hold ten (`doc/verification.rst`, Cuts and assumptions). Property 5 is bounded at depth 8, and the steps of the response bound at depth 19, which is below the bound itself. The wait bound of a compressed victim in the write-back unit is not proved, and `wb_bound` bounds only one of its steps, the decompressor's pass of one line, at depth 24. Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. On a heavily loaded machine a job can reach its time limit. |
-| Response bound as specified | The interface states the bound a port gives in `ROB_LINES`, `WR_LINES`, the bank answer time `L` and the longest burst `P` (Latency and bandwidth): `T_R` and `T_W` when every burst has one AxQOS, worked out by reasoning from the port RTL, and `T_RM` and `T_WM` for any mix of AxQOS, which add `QOS_WAIT_LIMIT` and were worked out from the interface alone (`doc/verification.rst`, Formal proofs). Neither is proved. `a_response_bound` checks the one that applies wherever the other conditions hold in a top-level test, with the `L` and `P` seen since the port was last idle. In the simulator runs of every top-level test outside `LONG_TESTS` (`doc/verification.rst`, Simulation) no burst took more than 7.5% of its bound, and none more than 0.4% of the mixed bound, which takes every wait at its worst at once. The long tests and the Verilator forms were not run with the mixed bound. The formal job `port_bound` checks the steps of the one-AxQOS sum at small sizes to depth 19 only, which is below the bound itself, and no formal job checks the mixed bound. The bounds are large (with bursts of two beats `17L + 4195` cycles for a read at the default sizes, `273L + 4443` with mixed AxQOS), because each of the other reorder-buffer lines can stream once, through the round-robin line arbiter, ahead of every line of a burst, and with mixed AxQOS each line can lose its place to `QOS_WAIT_LIMIT` lines of the other direction. `L` itself has no stated bound, because the order among ports promoted at one bank and the waits for bank resources are not stated (design review Q1), so the requirement of a stated bound once the master ports drain is met only in terms of `L`. The one-AxQOS step needs a bank queue of at least two entries, which the microarchitecture gives (four), and both bounds take from the port RTL at most three bursts ahead of a burst in its acceptance queue, which neither the interface nor the microarchitecture states. |
+| Response bound as specified | The interface states the bound a port gives in `ROB_LINES`, `WR_LINES`, the bank answer time `L` and the longest burst `P` (Latency and bandwidth): `T_R` and `T_W` when every burst has one AxQOS, worked out by reasoning from the port RTL, and `T_RM` and `T_WM` for any mix of AxQOS, which add `QOS_WAIT_LIMIT` and were worked out from the interface alone (`doc/verification.rst`, Formal proofs). Neither is proved. `a_response_bound` checks the one that applies wherever the other conditions hold in a top-level test, with the `L` and `P` seen since the port was last idle. In the simulator runs of every top-level test outside `LONG_TESTS` (`doc/verification.rst`, Simulation) no burst took more than 7.5% of its bound, and none more than 0.4% of the mixed bound, which takes every wait at its worst at once. The long tests and the Verilator forms were not run with the mixed bound. The formal job `port_bound` checks the steps of the one-AxQOS sum at small sizes to depth 19 only, which is below the bound itself, and no formal job checks the mixed bound. The bounds are large (with bursts of two beats `17L + 4195` cycles for a read at the default sizes, `273L + 4443` with mixed AxQOS), because each of the other reorder-buffer lines can stream once, through the round-robin line arbiter, ahead of every line of a burst, and with mixed AxQOS each line can lose its place to `QOS_WAIT_LIMIT` lines of the other direction. `L` is now stated in cycles from the wait limits, `L` = 165,307 + 21`M` + 1,916`V` at the default sizes, where `M` and `V` are the memory's read and write-back times and hold once the master ports drain, so `T_R` is 84,952,572 + 10,773`M` + 982,908`V` cycles (Latency and bandwidth). It leaves out poison and scrub operations after errors, maintenance operations taken during a wait and the drain of a way power-down (design review P11). `a_response_bound_stated` and `a_answer_bound` of `hl_port_order_chk` check the stated `L` in every top-level test, with `M` and `V` measured in the run (the measured `V` counts dirty victims only and the measured `M` leaves out extraction reads, so it can be smaller than the stated one), and leave out any burst or line that meets a poison, scrub or maintenance operation or a stalled R, B or W channel. In the simulator runs of the top-level tests outside `LONG_TESTS` on the first form of the bound the worst line answer was 6.6% of it. The bound is so large that these checks are weak. The one-AxQOS step needs a bank queue of at least two entries, which the microarchitecture gives (four), and both bounds take from the port RTL at most three bursts ahead of a burst in its acceptance queue, which neither the interface nor the microarchitecture states. |
 | Coverage and cover bins | `make coverage` in CI merges the Verilator runs of `make test`. In the `.ci/run` of c38718e on eight cores, which ran 112 top-level and 13 unit Verilator forms with the shared cover instances, it gave 99.7% of lines (3,568 of 3,578) and 99.1% of branches (3,100 of 3,128) with all 133 cover bins hit. `make coverage-all` on this release's design, which merged all 135 Verilator forms, gave 99.7% of lines and 99.1% of branches, with 130 of 133 cover bins hit. In that run Verilator counted the tag pipeline's cover points and the predictor's counter bins for bank 0 alone, because it writes the counts of one instance for every instance of a covergroup declared in a module. Each of those groups now has one shared instance, whose counts equal the operation log of `top_mnt_ecc_verilator`, and the 135 forms were not run again with it. Of the three bins not hit, a fill with four victim lines and a maintenance operation that meets a tag error appear in the operation logs of the same run, and `cg_commands.cp_power_mask.within_64` (a partition-mask write during a power-down) is made by `top_pwr_mask_race`, which came after that run and whose Verilator form alone hit it in each of its 10 rounds (`doc/verification.rst`, Cover bins). |
 | Verilator forms | With eight or more jobs `make test` runs every top-level form outside `LONG_TESTS` (112 of the 129 forms), with fewer it runs 16. In a run of every form of `make test VERILATOR_SCOPE=all TEST_SET=all` on 918e5d9, all 135 top-level and unit forms ran to their end. 134 passed, and `top_mshr_error_full_write_verilator` failed in the reference model, which the failed-read rule of this release has since brought to the RTL's outcome. That test, `top_mshr_error_empty_mask`, and the newer `top_mshr_error_empty_mask_write` and `top_pwr_mask_race` passed in Verilator on the merged design, and `top_qos_split` runs in Verilator only in `make test` with eight or more jobs. The simulator forms of that run were not run, so no form was compared with its simulator run. |
 | Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible. Poison and scrub operations outrank it, an operation short of victim-buffer credits or queue room waits, and `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
@@ -368,8 +379,8 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | One double-bit error poisons every victim of a fill | A victim read that finds an uncorrectable error in any macro it enables marks all the lines it reads as poisoned in the write-back. |
 | Narrow memory mix | Of the 256 combinations of line kinds in a superblock, the memory contents mix gives 52, with at most two 16 B lines and one zero line, so tests build full 16 B ways with full-line writes. |
 | Aging follows evictions only | A set ages only when a fill evicts, and adds nothing while any of its lines is at RRPV 7, so a way of four recently hit lines stays resident while cheaper candidates exist. This follows from the placement rules, and the model agrees. |
-| AxQOS under saturation | A port that has waited `QOS_WAIT_LIMIT` cycles at a bank is promoted, and promoted ports now share the bank's round robin whatever their AxQOS. Ranked by AxQOS, as before, they let three QoS 15 miss streams hold a QoS 0 miss for 5,092 cycles at 2 MSHRs, against 332 with the tie (`make test-top_qos_promoted`, test limit 1,116). In a bank whose MSHRs are full every port with a backlog is promoted, so AxQOS then has no effect there. A port that is held between its admissible cycles can be passed again, because grants made meanwhile move the one round-robin pointer (design review P3 and P5). |
-| A stream of hits to one set and its fills | A fill is never admitted in the cycle after an operation on its set, and its give-way count covers only cycles in which the reservation counts hold it, so a stream that makes the bank admit a hit to one set in every cycle could hold that set's fill, and the fills behind it, as long as it lasts (design review P1, found by reading). `make test-top_set_stream_fill` runs two ports' hit streams to one set against a miss to it, which took 85 cycles, but its streams issued 59 reads in that time, so the case of one admission to the set in every cycle was not made. |
+| AxQOS under saturation | A port that has waited `QOS_WAIT_LIMIT` cycles at a bank is promoted, and promoted ports now share the bank's round robin whatever their AxQOS. Ranked by AxQOS, as before, they let three QoS 15 miss streams hold a QoS 0 miss for 5,092 cycles at 2 MSHRs, against 332 with the tie (`make test-top_qos_promoted`, test limit 1,116). In a bank whose MSHRs are full every port with a backlog is promoted, so AxQOS then has no effect there. A promoted port that is held now holds every port grant of its bank, and `make test-top_qos_promoted_held` saw at most 2 grants to other ports after promotion (limit 3) with a worst wait of 286 cycles against `W_P` = 14,634 at 2 MSHRs, where the design before the change let 4 grants pass (design review P3 and P5). |
+| Admission wait limits derived, not proved | Every admission source of a bank has a wait limit (microarchitecture, Wait limits), and a fill is admitted within `W_F` = 372 + 5`V` cycles of its offer. `make test-top_set_stream_fill` makes bank 0 admit an operation on one set in every cycle (92 consecutive cycles while the miss waited), and its fill was admitted 94 cycles after the miss against the stated 770 at that size. `make test-top_set_stream_fill_write` does the same with write hits and reads every written line back (fill after 96 cycles). Both failed on the design before the limits (fill after 818 and 822 cycles). The limits are derived by reading and asserted in `hl_bank_chk` in every top-level test, not proved. The checker leaves out the cycles without victim-buffer credit, MSHR or read target instead of bounding them by `M` and `V`, and its port bound is the full-size figure at every size (design review P12, P14). No test serves 64 read targets of one bank, holds a promoted port on a four-pass range clean, or keeps the room away from a waiting maintenance operation (rows A1, A4, P9). An urgent maintenance operation that lacks only victim-buffer credit still holds the port requests of its bank, and a promoted port that is held stops every grant of its bank until its hold ends (rows P13, P15). |
 | Hits under misses at the target exactly | `make test-top_hit_under_miss` measures 1.000 hits per cycle per bank against a target of 1.0, so one lost cycle fails it. A hit that follows an operation on its own set keeps its MSHR reservation until its decision. |
 | Error injection under traffic | In `top_err_random_1` to `_3` each injection is armed while its bank takes no request, and its first read is made while its set and the sets of earlier uncorrectable data errors take none, so that the log entry can be checked. Other banks keep their four-port load. Reads of a superblock with an uncorrectable data error may answer SLVERR on any of its four lines, because the testbench does not know the ways. The model checks the poison of such a line only when the line is refilled. `top_err_load` arms sixteen injections under four-port load with no bank or set held, and the model finds the write that took each flip from the errors, scrubs and poison operations that follow. It allows SLVERR anywhere in a bank after an uncorrectable injection there, leaves reads of a bank unchecked for 1,500 cycles after an uncorrectable tag injection, checks the error log by type, set, way and macro but not its order, and does not see the banks' queues. Its `+seed` plusarg does not change the run in the simulator, where only the simulator seed (`SEED` of make) picks the sequence. Of simulator seeds 2 to 7, seed 3 failed in the model at a data scrub that no located fault owed, because two read hits of a line found its corrected injection before the scrubs of the first had rewritten it, and the model had removed the fault at the first read. The model now keeps a corrected macro in error until its scrub passes, and `top_err_load_2` runs seed 3 in `LONG_TESTS`. Both runs pass in the simulator (`make test-top_err_load`, `make test-top_err_load_2`), and the Verilator form of `top_err_load_2`, whose sequence differs, was not run (`doc/verification.rst`, Errors). In the run of `top_err_load` no poisoned line was refilled, and at seed 4, outside the suite, one was. An earlier failure of the same kind, with one more static process in the testbench, was not run again, so its cause is not confirmed. A maintenance write-back still removes a corrected fault in the model, although the macro keeps its error while the line stays resident. |
 | Planted faults not settled | M075 survives `top_fill_pair` and is equivalent by reading (the fill way writes back an unchanged RRPV row after a decision that places nothing), but it is not proven, so it counts as a survivor of the target. The copy adds a write to the RRPV RAM, so the cut engine of `dv/mutants/miter.py`, which compares RAM port activity, cannot prove it (run on `hl_tag`, it stopped while reading the design, at latches that the SystemVerilog reader makes in `hl_tag_mnt.v`), and a miter of the whole tag pipeline under the admission rules of the bank was not written. M024 and M048, which change a reset value, are proven by the cut engine, which shares the read data of every RAM between the two copies and compares their RAM ports. Their proofs took 148 s and 38 s in `dv/mutants/run.sh dv/mutants/table.tsv M024 M048` on a shared machine, and `make -j1 mutant-proofs` proved all 14 listed rows there in 16 min 23 s (M024 with an earlier, slower merge step). `make mutants` was not run in full after that change. The decompressor order brought the bank's queue module into `hl_wb`, and the proofs of M035 and M036 on `hl_wb` then stopped at a register without a name, which the reader builds for a function's local. The miter now deletes those registers as the formal jobs do, and both proved again (`make mutant-proof-M035`, 70 s). |
@@ -384,6 +395,6 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Recorded sequences | A `+replay` of a recorded sequence repeats the cycles of the recording only with every channel always ready and without memory errors, as `top_mnt_load` runs. |
 | CI time | `.ci/run` on a clean clone with an empty HOME and CI=true passed on commit c38718e on eight cores in 39 min 0 s (254 passed, 0 failed, with 112 top-level Verilator forms; coverage 99.7% of lines and 99.1% of branches with all 133 cover bins hit; `make formal` with every cover reached and no known failure; planted faults 50 killed, 14 proven, none waived, 1 listed survivor), above the aim of half an hour, because with eight or more jobs `make test` also runs every top-level Verilator form outside `LONG_TESTS`. Limited to two cores (`taskset -c 0,1`) the same command ran on 959d17f in 53 min 10 s, within the limit of an hour, and failed in `make mutants` on the proofs of M035 and M036, which the next commit repaired (157 passed, 0 failed, 16 top-level Verilator forms, coverage 99.2% and 97.4% with 99 of 133 bins, `make formal` passed). The two-core run was not repeated after the repair, which adds about two minutes of proof. Other jobs ran on the machine during both runs. The commits after c38718e change documents only. |
 | Test run times | Several maintenance and error tests take 60 to 300 s of CPU each, above the aim of about a minute per test. The longest runs are in `make test-long` (`LONG_TESTS`), outside CI: `top_err_random_2` and `_3`, `top_err_load_2`, `top_err_inv_range`, `top_pwr_drain_backlog`, further seeds of the random runs, `top_fill_rate`, two miss-bandwidth runs and two workload short forms. CI keeps one fixed-seed random run of every feature. |
-| Unit sizes and repeated fill stages | `hl_bank` is 1,029 lines and `hl_tag` 951, almost all declarations and named connections of their sub-units. `hl_tag_fill`, the fill way, repeats the fill stages of the operation way in `hl_tag` (the instance of `hl_repl` and its wiring, the cycle-3 mask and the fill decision registers) instead of sharing one module with it, which the duplicate finder lists as 25 runs of six or more lines. |
+| Unit sizes and repeated connections | `hl_bank` is about 1,030 lines and `hl_tag` 828, almost all declarations and named connections of their sub-units. The placement and decision stages of both ways of the tag pipeline are one module, `hl_tag_place`, and the duplicate finder now lists 11 runs between `hl_tag.v` and `hl_tag_fill.v` (26 before): the two instances' connection lists, the wires of the decision record, the two connection lists of the operation log module `hl_tag_log` and a six-line valid shift register. Moving `hl_tag_log` into `hl_tag_place` would remove most of the rest, but the tag unit test and the log binding name it by its place in each way. |
 | Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
 | SRAM macro behaviour | The simulation models hold read data until the next read and return old data on a register-file read of the address being written. The Liberty files do not state either. |
