@@ -29,9 +29,10 @@ Unit tests
      - maintenance admission (``hl_bank_mnt``) at 16, 1,024 and 2 sets against
        a cycle-exact model of its rules in the testbench. Random port requests,
        fills, internal operations and lines held by MSHRs check the request,
-       the priority above fills after seven passed-over cycles, the holds of
-       the port queue heads, repeated passes of range cleans with
-       ``mnt_passed`` and ``mnt_error``, and that no admitted operation meets
+       the priority above fills after seven cycles clear of the lines of its
+       scope, the holds of the port queue heads, repeated passes of range
+       cleans with ``mnt_passed`` and ``mnt_error``, and that no admitted
+       operation meets
        a line of its superblock or set in cycles 1 to 5 or in an MSHR. A phase
        under full port load with a fill offered in every cycle reports the
        most admissible cycles before an admission, which must not exceed eight
