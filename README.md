@@ -180,7 +180,7 @@ make target that measured it.
 | Mean hit-rate gain of compression over the sixteen workloads | at least 4 points | 27.40 points, no workload below 0 (2f75077) | `make workloads` | met |
 | Hardware hits per set against the superblock-homogeneous optimal | at most the optimal | at most the optimal in all 68 sets, mode 0 only, on a design before 918e5d9 | `make milp` | met on the earlier design, not run again |
 | Miss bandwidth of the master ports, 64-cycle memory | 128 B per cycle | 91.9 B per cycle, 114.6 with a 32-cycle memory | `make test-top_miss_bw`, `make test-top_miss_bw_32` | missed |
-| Full-size synthesis at the slow corner | no negative slack at 1,875 ps | estimate 10.8 ps short (ae31522) | `make synth` | missed |
+| Full-size synthesis at the slow corner | no negative slack at 1,875 ps | estimate +4.6 ps (5c07984) | `make synth` | met in the estimate |
 | Layout with every net routed, no DRC violation and no negative setup or hold slack at WC and BC | every unit, whole or at a reduced size | 20 units pass at full or reduced size, `hl_mshr` among them at 62,045 cells. `hl_top` and the bank's own logic between its units are not laid out | `make pnr-UNIT` | met for every unit, the block not laid out whole |
 | Routed netlist equal to its RTL | every unit laid out | proven for the 20 units, for nine with the unknown constants of their RTL left free | `make pnr-UNIT` | met |
 | Synthesized netlist from unknown state, and one top-level test | control outputs known after reset, test passes | both at 2 sets, 4 ways, 2 MSHRs (2f75077) | `make gate` | met at the reduced size |
@@ -229,14 +229,27 @@ runs use 32 MSHRs).
 | Maintenance operations admitted under full read-hit load while one waits | at least one in eight cycles per bank | one in eight for range operations, 2.3 in eight for set-and-way | `make test-top_mnt_load` |
 
 Full-size synthesis (`make synth`) against the ASAP7 slow corner at 1,875 ps
-was run on commit ae31522, which has the move stage's pick register of the MSHR
+was run on commit 5c07984, which has the wait limits of bank admission, the
+registered memory-read choice of the MSHR unit and the shared placement module
+of the tag pipeline, but not the prefetcher unit, which the banks do not
+instantiate yet. It gives 2,553,015 cells, 505,786 of them flip-flops, in
+3.50 mm2, in about 10 minutes of wall time with two threads. The synthesis
+tool's placement-aware estimate meets the clock, with a worst slack of
++4.6 ps on the enable latch of a response unit's decompressor clock gate, and
+every register path has more. The netlist timing report, taken before any
+buffering, shows a worst slack of -348.8 ps, from the valid register of a
+read target (`hl_mshr_tgt`) into the bank's response queue. The run of the
+same target on ba76c37, before the wait limits and the shared placement
+module, gave an estimate of +1.7 ps and -381.9 ps in the netlist report.
+
+The run before, on commit ae31522, had the move stage's pick register of the MSHR
 unit and the registered head of the bank's data-operation queue but not the
-wait limit of the port's splitter. It gives 2,541,917 cells, 506,384 of them
+wait limit of the port's splitter. It gave 2,541,917 cells, 506,384 of them
 flip-flops, and 1,580 SRAM macros, in 3.50 mm2, in about 29 minutes of wall
 time with three threads on a shared machine. The synthesis tool's
-placement-aware estimate misses the clock by 10.8 ps, from the MSHR unit's
+placement-aware estimate missed the clock by 10.8 ps, from the MSHR unit's
 memory-read choice (`read_id_reg`) to its `mem_rd_mshr` output, whose register
-also selects the 32 MSHRs' state for the read's valid. Next come +0.4 ps from
+then also selected the 32 MSHRs' state for the read's valid. Next come +0.4 ps from
 a victim-buffer valid register of the write-back unit to its `wb_busy` output
 and +0.5 ps from the fill buffer's line register into its class register. The
 data-operation queue's head, at -5.0 ps on 918e5d9, is no longer among them.
@@ -270,6 +283,18 @@ carries 375 ps of the constraints' input budget, where in the block it comes
 from a register of the tag pipeline. The estimate meets the clock by 0.2 ps,
 against 2.7 ps before, on the read-target path of `hl_mshr_tgt` into
 `sv_rsp_data`, which did not change.
+
+The MSHR unit's read register now holds its MSHR one-hot beside its number and
+forms its valid bit when it is loaded, and whole lines are kept in
+`full_reg`, so every `mem_rd_*` output comes straight from a flip-flop
+(Harstad-LLC microarchitecture, Memory reads). Synthesized alone at 32 MSHRs
+(`make synth TOP=hl_mshr`) the unit then shows -345.0 ps in its netlist
+report before buffering and misses the estimate by 55.4 ps, against -250.4 ps
+and +0.2 ps before. The paths are the same two, from `mq_line_addr` into the
+fill buffer's `class_reg` and from `hl_mshr_tgt` into `sv_rsp_data`, whose RTL
+the change did not touch. The same RTL with two operands of one AND swapped
+gave -191.2 ps and -23.9 ps, so these unit figures do not measure the change.
+In the full-size run of 5c07984 the block's estimate meets the clock.
 
 Layout (`make pnr-UNIT`) was run unit by unit through the router at the slow
 (WC) and fast (BC) corners at 1,875 ps, because the whole block is far past the
@@ -363,7 +388,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Workload runs and Verilator | Every long workload run replays its operation log through the reference model, and the 48 replays of `make workloads` on 2f75077 passed. The Verilator forms of the workload short forms run only in `make test` with eight or more jobs and in `make test-long`. `make milp` was last run on a design before 918e5d9 and not again. |
 | Compressed optimal checked in mode 0 only | `make milp` and `milp_short` compare the hardware with the superblock-homogeneous optimal on runs with `CTRL` 0x0C alone, at 16 and 4 sets, on the sets with the most accesses and hits of each run. `make milp` took 33 minutes with three jobs at the lowest priority beside a CI run, and `milp_short` 2.5 minutes at 46, above the aims of about 30 and 2 minutes. |
 | Both dueling hit-rate comparisons are ties | On the half-cache loop with a scan, mode 0 with the predictor and plain SRRIP each hit every loop access once compression is off (40.00% at the full size, 49.90% at 16 sets), so the check can fail but does not show the predictor doing better. At the full size compression now turns off at the second decision of each bank, because the first pass of the loop gives two epochs without a read hit. |
-| Timing misses the clock by 10.8 ps in the synthesis tool's estimate (`make synth`) | On commit ae31522 the estimate misses by 10.8 ps on the MSHR unit's `mem_rd_mshr` output, and the write-back unit's `wb_busy` path and the fill buffer's class register meet it by only 0.4 and 0.5 ps. The 5.0 ps miss of 918e5d9 on the data-operation queue's head was removed by a registered head, which was the second attempt at the estimate in this release, and no third change was made. The netlist report before buffering shows -381.2 ps on the write-back unit's victim-entry search and -354.4 ps on the aging of the operation way's scorer (Measured results). Synthesized alone (`make synth TOP=hl_mshr`) the MSHR unit shows -250.4 ps before buffering on its MSHR-stage compares from the `mq_line_addr` input. In the layout of `hl_mshr` at 2 MSHRs (`make pnr-hl_mshr`) the `mem_rd_mshr` output meets setup by 1,045.1 ps at WC, as OpenSTA reads the routed netlist with its parasitics, but there `read_id_reg` is one bit with few loads, so that layout does not show the full-size path, and the RTL of that path was not changed. The block has not been laid out whole, so neither figure is a sign-off figure. The reservation counts of admission are still formed in the admission cycle (Admission counts formed in their cycle). The predictor's new charge path into the capacity compare is timed within the predictor's own layout (`make pnr-hl_pred`). The wait limit of the port's splitter came after the run and was synthesized only within the port's layout. |
+| Timing margins in the estimate and before buffering | `make synth` on 5c07984 meets the clock in the synthesis tool's placement-aware estimate with +4.6 ps, so the margin is small. The netlist report before buffering shows -348.8 ps from a read target's valid register into the bank's response queue. The prefetcher unit `hl_pf` is not part of that run, because the banks do not instantiate it yet. Synthesized alone at 32 MSHRs (`make synth TOP=hl_mshr`) the MSHR unit misses its own estimate by 55.4 ps on the read-target path into `sv_rsp_data`, whose input budget is the constraints' and not the block's, and its figures move by up to about 150 ps with changes that keep the logic. The read arbiter's mask chain (`hl_arb_rr`, a serial OR over 32 requests) is the unit estimate's latest register path, at -3.1 ps. The block has not been laid out whole, so neither figure is a sign-off figure. The reservation counts of admission are still formed in the admission cycle (Admission counts formed in their cycle). |
 | Layout covers units, not the block | `hl_top` and the bank's own logic between its units are not laid out, so paths between units are timed only against each unit's port delays. Every other unit is laid out on its own. Eight units were laid out from 918e5d9, the slave port from 509c3e8, six units from a955182, three from 2f75077, `hl_bank_adm` again from d95b207 and `hl_wb` again from 5caf252, and the RTL of the six of a955182 has not changed since. `hl_mshr` is laid out whole at its smallest size, which is still 62,045 cells. Its own logic was not moved into a unit of its own, because the unit test `miss_unit`, the formal proof `mshr`, the MSHR checker, the operation log and the planted fault M002 read its registers and wires by name, so such a split would change those tests. `hl_tag` is 52,047 cells, `hl_bank_rsp` 33,833 (with its decompressor), `hl_wb` 45,883 and `hl_data` 40,410 at their reduced sizes, and all but `hl_bank_rsp` are above the 40,000 at which a layout is split. `hl_tag` was not tried at a smaller size. Nine units pass the equivalence check only with the unknown constants of their RTL left free. The minimum input delay of 0 in the constraints counts against the whole clock tree. `hl_xbar_rsp`, `hl_wb`, `hl_bank_adm`, `hl_repl`, `hl_port` and `hl_mshr` need a second hold repair, and `hl_tag` and `hl_bank_adm` meet hold by under 0.001 ps. The 128 by 64 register files of `hl_tag` and `hl_pred` route cleanly only when they are moved onto the M3 and M5 track grids, and without the move the router left 334 and 392 violations at their pin edges. |
 | Netlist checks at the reduced size only | `make gate-synth` and `make gate` were last run on commit 2f75077, which has the MSHR unit's pick register, the registered queue head and the splitter's wait limit but not the promoted-port tie of the bank's admission or the decompressor order of the write-back unit. The netlist of the whole block at 2 sets, 4 ways and 2 MSHRs (1,886,773 cells, 415,598 of them registers) leaves reset from unknown state with every control output known (`make gate-reset`), and passes `top_smoke` (`make gate-smoke`). On 918e5d9 the same checks gave 1,885,045 cells and 18,799 bytes of read data checked by the smoke test. The smoke test leaves out the test groups, and the reference model does not run on the netlist. No other test runs on a netlist, and none at the full size. |
 | Formal proofs bounded | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16 in `make formal`, which reaches the first three fills after reset, a fill of the fill way beside an operation of the other half and the decision of a fill that evicts a dirty line, but not a third line placed in one way (step 17). `make formal-deep`, outside CI, bounds them at depth 18, which reaches the third line, and its cover job reaches a fourth line in one way in step 19, beyond the bounded depth (22 minutes on a loaded machine). Three attempts at their induction did not close. The first two, with thirteen helper invariants over the whole pipeline, did not finish in the 15 to 60 minutes they were given. The third (`make formal-induct`, outside CI) states thirteen invariants about one set chosen by the solver. Its invariants held from reset to depth 16, but the induction step did not finish within 30 minutes, so the target fails (`doc/verification.rst`, Depths). The tag proof starts its reset sweep without the RAM wake-up wait, and its wrapper lists at most four outstanding lines where a bank at that size can hold ten (`doc/verification.rst`, Cuts and assumptions). Property 5 is bounded at depth 8, and the steps of the response bound at depth 19, which is below the bound itself. The wait bound of a compressed victim in the write-back unit is not proved, and `wb_bound` bounds only one of its steps, the decompressor's pass of one line, at depth 24. Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. On a heavily loaded machine a job can reach its time limit. |
