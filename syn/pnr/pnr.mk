@@ -2,11 +2,12 @@ PNR_DIR := $(BUILD)/pnr
 PNR_SETTINGS := syn/pnr
 PNR_CORES ?= 3
 PNR_UNITS := hl_pwr hl_xbar_rsp hl_cmp hl_dcmp hl_pred hl_repl hl_port hl_mshr_fb hl_mshr_tgt hl_csr \
-	hl_tag hl_data hl_wb hl_bank_iq hl_bank_mnt hl_bank_adm hl_bank_err hl_bank_mpq hl_bank_rsp hl_mshr
+	hl_tag hl_data hl_wb hl_bank_iq hl_bank_mnt hl_bank_adm hl_bank_err hl_bank_mpq hl_bank_rsp hl_mshr hl_pf
 
 # unit settings: file list, parameter overrides, core utilization and placement density
 PNR_LIST_hl_pred := rtl/hl_pred.f
 PNR_LIST_hl_pwr := rtl/hl_pwr.f
+PNR_LIST_hl_pf := rtl/hl_pf.f
 # reduced sizes, because these units are past 40,000 cells at full size
 PNR_PARAMS_hl_port := ROB_LINES=16 WR_LINES=4
 PNR_PARAMS_hl_mshr_fb := FILL_ENTRIES=2
