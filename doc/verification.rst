@@ -4655,10 +4655,12 @@ registers the write data and masks of all four ports (2,304 input bits)
 straight from its inputs, and was given the repair from its first layout.
 ``hl_mshr`` was given it for the same reason. At 2 MSHRs its data buffers are
 flops written straight from ``mq_wdata``, ``ext_data`` and ``mem_rsp_data``.
-In its layout the stock step stopped at its limit after 14,822 buffers, and
-the second repair then found 2,769 endpoints that missed hold and added
-10,434 buffers. ``hl_mshr`` also gets 30% utilization, so that its 4,540 port
-bits are spaced on the core edge as those of ``hl_mshr_fb`` are at 40%.
+In its layout of 2f75077 the stock step stopped at its limit after 14,822
+buffers, and the second repair then found 2,769 endpoints that missed hold and
+added 10,434 buffers. At b2666d0 the figures were 14,766 buffers, 1,818
+endpoints and 9,265 buffers. ``hl_mshr`` also gets 30% utilization, so that
+its 4,540 port bits are spaced on the core edge as those of ``hl_mshr_fb`` are
+at 40%.
 
 The macros of ``hl_tag`` and ``hl_pred`` are moved after macro placement by
 ``syn/pnr/macro_pin_access.tcl``, by at most 72 nm along x, so that an M3
@@ -4748,12 +4750,13 @@ a955182. The first layout of ``hl_port`` at 509c3e8, without the second hold
 repair, missed hold by 134.6 ps at WC and 117.4 ps at BC with every net routed
 and no DRC violation, and the second passed in 270 s on a lightly loaded
 machine. ``hl_cmp`` and ``hl_dcmp`` gave the same figures as in their layouts
-of a6d4d58. The hold slacks of ``hl_tag`` are +0.0006 ps at both corners.
+of a6d4d58.
 ``hl_bank_adm`` was laid out again from d95b207 after promoted ports came to
 share its round robin, and from 619bfcc after the wait limits of its sources
 were added, with ``PNR_CORES=2``. At d95b207 it gave 13,495 and 46,399 cells
 and a WC setup slack of 58.3 ps. Its hold slack rounds to 0.000 ps at both
-corners in the report. ``hl_wb`` was laid out again from 5caf252 after compressed
+corners in the report (+0.0004 ps in ``6_layout_checks.rpt`` of its layout
+of b2666d0). ``hl_wb`` was laid out again from 5caf252 after compressed
 victims came to take its decompressor in the order of their data. That layout
 passed the equivalence check without the unknown constants left free, which
 its layout of 918e5d9 needed.
@@ -4768,8 +4771,71 @@ the layouts of a955182. ``hl_bank_mpq``, ``hl_bank_rsp`` and ``hl_mshr`` were
 laid out from 2f75077 at a lowered priority and a load average of 10 to 75.
 ``hl_bank_mpq`` ran with ``PNR_CORES=2`` beside ``hl_bank_rsp`` with
 ``PNR_CORES=1``. ``hl_mshr`` ran with ``PNR_CORES=2`` beside ``hl_bank_rsp``
-(992 s), and again with the default of three cores and no other layout running, with the same
-figures. The table gives the second time.
+(992 s), and again with the default of three cores and no other layout
+running, with the same figures, in 837 s.
+
+The units that changed or were added after 619bfcc were laid out from the RTL
+of b2666d0: ``hl_pf``, ``hl_bank_mnt``, ``hl_bank_adm``, ``hl_tag`` and
+``hl_mshr``. They ran two at once with the default of three cores each, at a
+lowered priority on six of the eight cores, at a load average of 11 to 21,
+the small units first. The files of ``hl_bank_adm`` and ``hl_bank_mnt`` are
+those of 619bfcc, and ``hl_bank_adm`` gave the same cells, area and slacks as
+in its layout of that commit. ``hl_pf`` is not yet instantiated in
+``hl_bank`` in this RTL. It is laid out alone from ``rtl/hl_pf.f``, at full
+size and with the default settings, and its equivalence check leaves free an
+unknown constant that the reference reports in ``hl_pf``. Its clock gate
+latch (``u_clock_gate.enable_latch``) is timed as an endpoint of the layout.
+The earlier layouts of the other four gave these routed figures, in the units
+of the results table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RTL commit
+     - Cells (routed)
+     - Area
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Wall time
+   * - ``hl_tag``
+     - 918e5d9
+     - 74,558
+     - 13,388
+     - 194.8
+     - 0.0
+     - 865.6
+     - 0.0
+     - 1,556 s
+   * - ``hl_bank_mnt``
+     - a955182
+     - 1,722
+     - 203
+     - 770.3
+     - 34.7
+     - 953.5
+     - 11.0
+     - not recorded
+   * - ``hl_bank_adm``
+     - 619bfcc
+     - 44,091
+     - 4,863
+     - 81.3
+     - 0.0
+     - 616.4
+     - 0.0
+     - 303 s
+   * - ``hl_mshr``
+     - 2f75077
+     - 97,156
+     - 11,803
+     - 155.5
+     - 72.7
+     - 389.0
+     - 25.3
+     - 837 s
 
 .. list-table::
    :header-rows: 1
@@ -4942,17 +5008,17 @@ figures. The table gives the second time.
    * - ``hl_tag``
      - ``NUM_SETS=256 NUM_WAYS=4``
      - 52,047
-     - 74,558
+     - 75,701
      - 10
-     - 13,388
-     - 194.8
+     - 13,478
+     - 196.7
      - 0.0
-     - 865.6
+     - 844.5
      - 0.0
      - 0
      - equivalent (x free)
-     - 918e5d9
-     - 1,556 s
+     - b2666d0
+     - 217 s
      - ``make pnr-hl_tag``
    * - ``hl_data``
      - ``NUM_SETS=256 NUM_WAYS=4``
@@ -5004,15 +5070,15 @@ figures. The table gives the second time.
      - 1,123
      - 1,722
      - 0
-     - 203
-     - 770.3
-     - 34.7
-     - 953.5
-     - 11.0
+     - 204
+     - 761.8
+     - 24.6
+     - 953.4
+     - 9.2
      - 0
      - equivalent
-     - a955182
-     - not recorded
+     - b2666d0
+     - 39 s
      - ``make pnr-hl_bank_mnt``
    * - ``hl_bank_adm``
      - full
@@ -5026,8 +5092,8 @@ figures. The table gives the second time.
      - 0.0
      - 0
      - equivalent
-     - 619bfcc
-     - 303 s
+     - b2666d0
+     - 92 s
      - ``make pnr-hl_bank_adm``
    * - ``hl_bank_err``
      - full
@@ -5076,19 +5142,34 @@ figures. The table gives the second time.
      - ``make pnr-hl_bank_rsp``
    * - ``hl_mshr``
      - ``NUM_MSHRS=2 FILL_ENTRIES=2 NUM_TARGETS=4``
-     - 62,045
-     - 97,156
+     - 61,860
+     - 95,471
      - 0
-     - 11,803
-     - 155.5
-     - 72.7
-     - 389.0
-     - 25.3
+     - 11,683
+     - 158.5
+     - 69.8
+     - 497.7
+     - 23.5
      - 0
      - equivalent (x free)
-     - 2f75077
-     - 837 s
+     - b2666d0
+     - 220 s
      - ``make pnr-hl_mshr``
+   * - ``hl_pf``
+     - full
+     - 23,725
+     - 27,350
+     - 0
+     - 3,401
+     - 183.1
+     - 49.7
+     - 397.1
+     - 17.6
+     - 0
+     - equivalent (x free)
+     - b2666d0
+     - 86 s
+     - ``make pnr-hl_pf``
 
 ``hl_data`` is 40,410 cells at its reduced size, just above the 40,000
 guide (38,952 before its stage 2 was split).
@@ -5111,9 +5192,17 @@ shows.
 
 ``hl_tag`` is 52,047 cells at its reduced size, above the 40,000 guide
 (34,796 on the RTL of a955182), because it now contains the fill way with a
-second ``hl_repl``. A smaller size was not tried. Its stock hold repair
-stopped at its buffer limit after 12,623 buffers, and the routed layout still
-meets hold at both corners, by +0.0006 ps.
+second ``hl_repl``. A smaller size was not tried. With the placement and
+decision stages in ``hl_tag_place``, which ``hl_tag`` and ``hl_tag_fill`` each
+instantiate, synthesis gives the same 52,047 cells at b2666d0. In that layout
+the stock hold repair after clock tree synthesis found 1,809 endpoints and
+stopped at its buffer limit after 12,563 buffers. The repair after global
+routing then found 1,178 and added 5,047 buffers, and the routed layout meets
+hold at both corners by +0.0012 ps. At 918e5d9 the first repair stopped after
+12,623 buffers and the margin was +0.0006 ps. The netlist report of synthesis
+at b2666d0, before buffering, misses by 207.7 ps on the path from
+``set_reg[5][2]`` into ``u_place.u_repl.evict_reg[7]``, and the routed layout
+meets setup by 196.7 ps at ``WC``.
 
 ``hl_bank_mpq`` is laid out at the size of the bank's data-operation queue,
 677 bits wide (``DOP_W`` of ``hl_bank``), 8 entries deep, with one push and a
@@ -5128,22 +5217,26 @@ left out as a box.
 
 ``hl_mshr`` is laid out whole at 2 MSHRs and 2 fill entries, the fewest that
 its parameters allow, and at 4 targets, the size of the formal job ``mshr``.
-It is 62,045 cells there (61,754 at 2 targets and 62,317 at 8), above the
-40,000 guide, and its fill buffer alone is 37,114. Its own logic was not moved
+It is 61,860 cells there at b2666d0 (62,045 at 2f75077, and on that RTL
+61,754 at 2 targets and 62,317 at 8), above the 40,000 guide, and its fill
+buffer alone is 37,114 at 2f75077. Its own logic was not moved
 into a unit of its own, because ``tb_miss.sv``, ``hl_mshr_prove.sv``, the bind
 of ``hl_mshr_chk``, the operation log and the planted fault M002 name its
-registers and wires, so such a split would change those tests. The
-``mem_rd_mshr`` output meets setup by 1,045.1 ps at ``WC`` in this layout,
-read with OpenSTA from the routed netlist, constraints and parasitics of
-``make pnr-hl_mshr``. There ``read_id_reg`` is one bit with few loads, so the
-layout does not show the full-size path that the synthesis estimate of the
-block misses by 10.8 ps.
+registers and wires, so such a split would change those tests. In the
+layout of b2666d0 every ``mem_rd_*`` output starts at a flop of the read
+register and meets setup at ``WC`` by 1,116.0 ps or more (worst
+``mem_rd_line_addr[9]`` from ``read_line_reg[9]``), read with OpenSTA from the
+routed netlist, constraints and parasitics of ``make pnr-hl_mshr``. In the
+layout of 2f75077 the ``mem_rd_mshr`` output met setup by 1,045.1 ps there.
+At 2 MSHRs the read choice is one bit with few loads, so neither layout shows
+the full-size path that the synthesis estimate of the block missed by 10.8 ps
+before the change.
 
 MSHR read register
 ------------------
 
-The read register of ``hl_mshr`` changed after the layout above, which is
-therefore of the earlier RTL. The register now holds its MSHR one-hot beside
+The read register of ``hl_mshr`` changed after its layout of 2f75077, and
+the layout of b2666d0 in the results table is of the changed RTL. The register now holds its MSHR one-hot beside
 the number and forms its valid bit when it is loaded, and whole lines are kept
 in ``full_reg`` (Harstad-LLC microarchitecture, Memory reads). Every
 ``mem_rd_*`` output is now driven straight from a flop. The unit was
@@ -5180,7 +5273,7 @@ gave -226.6 ps and -35.7 ps. No path into or out of the read register is among
 the 20 endpoints of the netlist report after the change. The estimate's
 latest path between registers runs through the read arbiter's mask chain
 (``hl_arb_rr``) into ``u_read_arb.mask_reg`` at -3.1 ps, where it had
-+57.2 ps before. The full-size synthesis and the layout were not run on this
++57.2 ps before. The full-size synthesis of the block was not run on this
 RTL.
 
 On the changed RTL the MSHR unit test (``make test-miss_unit``) and the
