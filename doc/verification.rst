@@ -4782,8 +4782,11 @@ the small units first. The files of ``hl_bank_adm`` and ``hl_bank_mnt`` are
 those of 619bfcc, and ``hl_bank_adm`` gave the same cells, area and slacks as
 in its layout of that commit. ``hl_pf`` is not yet instantiated in
 ``hl_bank`` in this RTL. It is laid out alone from ``rtl/hl_pf.f``, at full
-size and with the default settings, and its equivalence check leaves free an
-unknown constant that the reference reports in ``hl_pf``. Its clock gate
+size and with the default settings. Its equivalence check leaves free the
+three unknown constants of the reference, which are the defaults that the
+reference gives the if-else chains of ``cand_count_reg``, ``cand_queue_reg``
+and ``cand_idx_reg`` for a cycle with neither ``evaluate`` nor
+``cand_active``. Its clock gate
 latch (``u_clock_gate.enable_latch``) is timed as an endpoint of the layout.
 The earlier layouts of the other four gave these routed figures, in the units
 of the results table.
