@@ -181,8 +181,8 @@ make target that measured it.
 | Hardware hits per set against the superblock-homogeneous optimal | at most the optimal | at most the optimal in all 68 sets, mode 0 only, on a design before 918e5d9 | `make milp` | met on the earlier design, not run again |
 | Miss bandwidth of the master ports, 64-cycle memory | 128 B per cycle | 91.9 B per cycle, 114.6 with a 32-cycle memory | `make test-top_miss_bw`, `make test-top_miss_bw_32` | missed |
 | Full-size synthesis at the slow corner | no negative slack at 1,875 ps | estimate +4.6 ps (5c07984) | `make synth` | met in the estimate |
-| Layout with every net routed, no DRC violation and no negative setup or hold slack at WC and BC | every unit, whole or at a reduced size | 20 units pass at full or reduced size, `hl_mshr` among them at 62,045 cells. `hl_top` and the bank's own logic between its units are not laid out | `make pnr-UNIT` | met for every unit, the block not laid out whole |
-| Routed netlist equal to its RTL | every unit laid out | proven for the 20 units, for nine with the unknown constants of their RTL left free | `make pnr-UNIT` | met |
+| Layout with every net routed, no DRC violation and no negative setup or hold slack at WC and BC | every unit, whole or at a reduced size | 21 units pass at full or reduced size, `hl_mshr` among them at 61,860 cells from synthesis, and the prefetcher unit `hl_pf` alone. `hl_top` and the bank's own logic between its units are not laid out | `make pnr-UNIT` | met for every unit, the block not laid out whole |
+| Routed netlist equal to its RTL | every unit laid out | proven for the 21 units, for ten with the unknown constants of their RTL left free | `make pnr-UNIT` | met |
 | Synthesized netlist from unknown state, and one top-level test | control outputs known after reset, test passes | both at 2 sets, 4 ways, 2 MSHRs (2f75077) | `make gate` | met at the reduced size |
 | Line and branch coverage with the test plan's cover points | 90% each, every bin | 99.7% and 99.1%, 133 of 133 bins (c38718e, eight cores) | `make coverage` | met |
 | Planted faults | every survivor killed by a new test or proven, at most two waived | 80 rows: 50 killed, 14 proven, none waived, 1 survivor (M075), 11 whose line is gone, 4 that do not build | `make mutants` | missed by one survivor |
@@ -299,7 +299,13 @@ In the full-size run of 5c07984 the block's estimate meets the clock.
 Layout (`make pnr-UNIT`) was run unit by unit through the router at the slow
 (WC) and fast (BC) corners at 1,875 ps, because the whole block is far past the
 40,000 cells at which a layout is split. Units over that size were laid out at
-reduced sizes. The ten units changed by the fill way of the tag pipeline, the
+reduced sizes. The units changed by the wait limits of bank admission
+(`hl_bank_adm`, `hl_bank_mnt`), the MSHR unit's read register (`hl_mshr`) and
+the shared placement module of the tag pipeline (`hl_tag`), and the
+prefetcher unit `hl_pf`, alone at full size from `rtl/hl_pf.f`, were laid out
+from the RTL of b2666d0, two at once at a lowered priority at a load average
+of 11 to 21. In the layouts of `hl_tag` and `hl_bank_adm` hold is met by under
+0.002 ps. Before that, the units changed by the fill way of the tag pipeline, the
 shorter MSHR life, the predictor's sampler charge and the set-dueling rule were
 laid out from the RTL of 918e5d9. The slave port was laid out again from
 509c3e8 after the wait limit of its splitter was added, with the second hold
@@ -339,16 +345,17 @@ the settings.
 | `hl_mshr_fb` | `FILL_ENTRIES=2` | 54,406 | 0 | 6,583 | 212.4 / 69.3 | 419.0 / 23.6 | 0 | 918e5d9 | 18 min 6 s | `make pnr-hl_mshr_fb` |
 | `hl_mshr_tgt` | full | 6,722 | 0 | 844 | 156.9 / 76.9 | 835.9 / 32.6 | 0 | 918e5d9 | 7 min 15 s | `make pnr-hl_mshr_tgt` |
 | `hl_csr` | full | 14,823 | 0 | 1,834 | 390.3 / 66.4 | 845.0 / 17.7 | 0 | a955182 | not recorded | `make pnr-hl_csr` |
-| `hl_tag` | `NUM_SETS=256 NUM_WAYS=4` | 74,558 | 10 | 13,388 | 194.8 / 0.0006 | 865.6 / 0.0006 | 0 | 918e5d9 | 25 min 56 s | `make pnr-hl_tag` |
+| `hl_tag` | `NUM_SETS=256 NUM_WAYS=4` | 75,701 | 10 | 13,478 | 196.7 / 0.0012 | 844.5 / 0.0012 | 0 | b2666d0 | 3 min 37 s | `make pnr-hl_tag` |
 | `hl_data` | `NUM_SETS=256 NUM_WAYS=4` | 70,981 | 16 | 53,252 | 68.3 / 59.8 | 855.2 / 16.4 | 0 | a955182 | not recorded | `make pnr-hl_data` |
 | `hl_wb` | `VB_ENTRIES=8 NUM_MSHRS=2` | 87,761 | 18 | 14,142 | 35.4 / 11.8 | 385.0 / 16.8 | 0 | 5caf252 | 39 min 24 s | `make pnr-hl_wb` |
 | `hl_bank_iq` | full | 10,109 | 0 | 1,328 | 354.0 / 70.3 | 755.2 / 19.0 | 0 | 918e5d9 | 6 min 59 s | `make pnr-hl_bank_iq` |
-| `hl_bank_mnt` | full | 1,722 | 0 | 203 | 770.3 / 34.7 | 953.5 / 11.0 | 0 | a955182 | not recorded | `make pnr-hl_bank_mnt` |
-| `hl_bank_adm` | full | 46,399 | 0 | 5,016 | 58.3 / 0.000 | 614.1 / 0.000 | 0 | d95b207 | 11 min 21 s | `make pnr-hl_bank_adm` |
+| `hl_bank_mnt` | full | 1,722 | 0 | 204 | 761.8 / 24.6 | 953.4 / 9.2 | 0 | b2666d0 | 39 s | `make pnr-hl_bank_mnt` |
+| `hl_bank_adm` | full | 44,091 | 0 | 4,863 | 81.3 / 0.000 | 616.4 / 0.000 | 0 | b2666d0 | 1 min 32 s | `make pnr-hl_bank_adm` |
 | `hl_bank_err` | full | 14,834 | 0 | 1,916 | 234.7 / 75.5 | 695.6 / 22.5 | 0 | 918e5d9 | 9 min 41 s | `make pnr-hl_bank_err` |
 | `hl_bank_mpq` | `WIDTH=677 DEPTH=8 PUSHES=1 HEAD_REG=1` | 31,111 | 0 | 4,022 | 448.2 / 81.3 | 802.9 / 26.5 | 0 | 2f75077 | 2 min 46 s | `make pnr-hl_bank_mpq` |
 | `hl_bank_rsp` | `RSPQ_DEPTH=4` | 52,644 | 0 | 6,695 | 160.2 / 46.3 | 389.9 / 15.0 | 0 | 2f75077 | 16 min 46 s | `make pnr-hl_bank_rsp` |
-| `hl_mshr` | `NUM_MSHRS=2 FILL_ENTRIES=2 NUM_TARGETS=4` | 97,156 | 0 | 11,803 | 155.5 / 72.7 | 389.0 / 25.3 | 0 | 2f75077 | 13 min 57 s | `make pnr-hl_mshr` |
+| `hl_mshr` | `NUM_MSHRS=2 FILL_ENTRIES=2 NUM_TARGETS=4` | 95,471 | 0 | 11,683 | 158.5 / 69.8 | 497.7 / 23.5 | 0 | b2666d0 | 3 min 40 s | `make pnr-hl_mshr` |
+| `hl_pf` | full | 27,350 | 0 | 3,401 | 183.1 / 49.7 | 397.1 / 17.6 | 0 | b2666d0 | 1 min 26 s | `make pnr-hl_pf` |
 
 Planted faults (`make mutants`): the table holds 80 drawn rows. Of the 65 that
 still apply, 50 are killed by their tests, 14 survivors are proven equivalent
