@@ -1560,6 +1560,23 @@ module tb;
     step(30);
   endtask
 
+  // reset while enabled drops the events of its last cycle
+  task automatic run_reset_enabled();
+    take_policy = TAKE_ALL;
+    restart(4);
+    rst_n = 1'b0;
+    step(1);
+    used_valid = 1'b1;
+    used_sig = 16'h0101;
+    late_valid = 1'b1;
+    unused_count = UNUSED_W'(2);
+    step(1);
+    rst_n = 1'b1;
+    settle();
+    pf_en = 1'b0;
+    step(2);
+  endtask
+
   // random stimulus on a fixed seed
   logic [SIG_W-1:0] sig_pool[SIG_POOL];
   logic [SB_W-1:0] superblock_pool[SB_POOL];
@@ -1714,6 +1731,7 @@ module tb;
     run_replace_skip();
     run_saturation();
     run_gate();
+    run_reset_enabled();
     run_random();
     step(5);
     $display(
