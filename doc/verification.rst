@@ -3321,8 +3321,8 @@ in the table with status ``line-gone``. The runner does not run such a row,
 fails it when its text is still in the file, and counts it in the summary.
 
 A drawn row whose fault does not build keeps status ``no-build`` and is not
-run. Rows M018, M021, M057 and M076 are such rows, whose loops counted down
-and never ended at elaboration. A further draw from the same files replaced
+run. Rows M018, M021, M057, M076 and M101 are such rows, whose loops counted
+down and never ended at elaboration. A further draw from the same files replaced
 each of them, so every group of files keeps the number of rows it was drawn
 for.
 
@@ -3443,6 +3443,28 @@ map gives, because the operation way's instance holds the same lines.
    * - M082
      - reset of ``mq_valid``
      - ``1'b0`` to ``1'b1``
+
+The prefetcher unit (``hl_pf.v`` and ``hl_pf_filter.v``) joined with its own
+unit test and no rows. Its share was set as that of the fill way, at the rate
+of the last draw of whole units, 21 rows from the 139 candidate lines of the
+way power, maintenance command and admission files. The two files of the
+prefetcher hold 162 candidate lines (80 with a condition), which gives 24
+rows. They were drawn with seed 43 as M083 to M106, 12 from lines with a
+condition and 12 from other statements::
+
+   dv/mutants/draw.sh -n 24 -s 43 -m dv/mutants/tests.tsv rtl/hl_pf.v rtl/hl_pf_filter.v
+
+``dv/mutants/tests.tsv`` maps ``rtl/hl_pf.*`` to ``pf_unit``. M101 makes a
+loop count down and did not build, so it is ``no-build``, and M107 was drawn
+in its place by the same command with ``-n 1``. As with M080, a draw of one
+row takes a line with a condition, so the built rows of the prefetcher are 13
+lines with a condition and 11 other statements.
+
+The same release changed ``hl_bank_adm.v``, ``hl_bank_mnt.v``, ``hl_mshr.v``
+and the tag pipeline. Every row of ``hl_bank_mnt.v`` and row M002 of
+``hl_mshr.v`` still find their text, and ``hl_bank_adm.v``, which came from the
+split of the bank, holds no row. M009 had left ``hl_mshr.v`` before and was
+replaced by M079. No unit lost a row to the change, so nothing else was drawn.
 
 Equivalence proofs
 ------------------
@@ -3587,6 +3609,16 @@ unknown values.
        set. With 4 sets each half holds two sets, so stages of one half and of
        different sets are included, and forwarding compares whole sets and
        moves whole rows at any number of sets and ways
+   * - M089
+     - ``hl_pf``, default parameters
+     - shared
+     - the two conditions differ only when ``open_count`` equals ``degree``,
+       where both choices give the same count, at any width
+   * - M096
+     - ``hl_pf``, default parameters
+     - shared
+     - the extra turn of the generate loop assigns bits past the end of the
+       four counter log vectors, which are dropped, at any ``TRAINS``
 
 M060 and M064 differ at the ports of their module, so each is proven over the
 module together with the modules that drive or read the difference in
@@ -3758,12 +3790,173 @@ M076 M077 M080 M081 M082``. The baselines of ``tag_unit`` and
      - ``no-build``
      - not run
 
-The proof row of M074 in ``dv/mutants/proofs/proofs.tsv`` still names a row
-whose text is gone, so ``make mutant-proofs`` fails at M074 (``old text not
-found``) until that proof row is removed. ``make mutants`` was not run in
-full after the move, so the Row verdicts table above is still that of
-c38718e. By the statuses in the table, the 82 rows are now 51 killed, 13
-proven, 1 listed survivor (M075), 13 ``line-gone`` and 4 ``no-build``.
+``dv/mutants/proofs/proofs.tsv`` no longer holds a proof of M074, whose text
+is gone. ``make mutant-proofs`` has not been run since.
+
+The rows of the prefetcher and every row of the files changed with it
+(``hl_mshr.v``, ``hl_bank_mnt.v``, ``hl_tag.v``, ``hl_tag_fill.v`` and
+``hl_tag_place.v``) were then run with ``MUTANT_JOBS=2 dv/mutants/run.sh
+dv/mutants/table.tsv`` and the row ids. The baselines of ``pf_unit``,
+``miss_unit``, ``bank_mnt_unit``, ``tag_unit`` and ``top_fill_pair`` passed.
+M002, M066 to M069, M071, M077, M080, M081 and M082 were killed by the same
+tests as before, and M070 and M075 passed their tests and were proven again.
+M006, M009, M073 and M074 stayed ``line-gone`` and M076 ``no-build``.
+
+.. list-table:: Rows of the prefetcher
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+     - Verdict
+     - Failing check
+   * - M083
+     - ``take`` of the filter
+     - ``1'b0`` to ``1'b1``
+     - ``killed``
+     - checker: an insertion takes more than one filter entry
+   * - M084
+     - ``active`` of the clock gate
+     - ``!`` removed
+     - ``killed``
+     - testbench: the gate enable is low in reset
+   * - M085
+     - saturation of ``acc_next``
+     - ``!=`` to ``==``
+     - ``killed``
+     - testbench: accuracy 31 where 24 is expected
+   * - M086
+     - queue write pointer
+     - ``+`` to ``-``
+     - ``killed``
+     - checker: the queue pointers disagree with the count
+   * - M087
+     - ``cand_drop``
+     - ``&&`` to ``||``
+     - ``killed``
+     - testbench: a drop counted where none is expected
+   * - M088
+     - ``insert_valid``
+     - ``!`` removed
+     - ``killed``
+     - testbench: a candidate without its filter entry
+   * - M089
+     - ``selected``
+     - ``<`` to ``<=``
+     - ``proven``
+     - none
+   * - M090
+     - ``trig_load``
+     - ``!`` removed
+     - ``killed``
+     - testbench: an evaluation is missing
+   * - M091
+     - floor of ``acc_next``
+     - ``1'b0`` to ``1'b1``
+     - ``killed``
+     - testbench: accuracy 30 where 3 is expected
+   * - M092
+     - reset of the accuracy event registers
+     - ``||`` to ``&&``
+     - ``killed``
+     - testbench, reset case: a counter is trained after reset
+   * - M093
+     - F1 match of the entry inserted in that cycle
+     - ``&&`` to ``||``
+     - ``killed``
+     - testbench: the gate enable is unknown
+   * - M094
+     - ``victim_id`` of the filter
+     - ``|`` to ``&``
+     - ``killed``
+     - testbench: a candidate takes the wrong filter entry
+   * - M095
+     - ``pick_mask_2``
+     - ``1'b0`` to ``1'b1``
+     - ``killed``
+     - testbench: the queued mask of a trigger record differs
+   * - M096
+     - generate loop of the counter log fields
+     - ``<`` to ``<=``
+     - ``proven``
+     - none
+   * - M097
+     - ``ev_pf_dropped``
+     - ``+`` to ``-``
+     - ``killed``
+     - testbench: the drop count differs
+   * - M098
+     - ``issue_sum``
+     - ``+`` to ``-``
+     - ``killed``
+     - testbench: the issue threshold of a trigger record differs
+   * - M099
+     - ``replaceable`` of the filter
+     - ``~`` removed
+     - ``killed``
+     - testbench: a candidate takes the wrong filter entry
+   * - M100
+     - shift of ``cand_queue_reg``
+     - ``1'b0`` to ``1'b1``
+     - ``killed``
+     - testbench: a line counted as dropped at a disable
+   * - M101
+     - training loop over ``lead_id``
+     - ``+`` to ``-``
+     - ``no-build``
+     - not run
+   * - M102
+     - shift of ``cand_idx_reg``
+     - ``1'b0`` to ``1'b1``
+     - ``survived-known``
+     - none
+   * - M103
+     - invalidation of a filter entry
+     - ``1'b0`` to ``1'b1``
+     - ``killed``
+     - testbench: a candidate takes the wrong filter entry
+   * - M104
+     - unused term of ``acc_sum``
+     - ``1'b0`` to ``1'b1``
+     - ``killed``
+     - testbench: accuracy 31 where 24 is expected
+   * - M105
+     - reset of the filter's ``pointer_reg``
+     - ``1'b0`` to ``1'b1``
+     - ``killed``
+     - testbench: a candidate takes the wrong filter entry
+   * - M106
+     - ``train_sum``
+     - ``+`` to ``-``
+     - ``killed``
+     - testbench: the value of a counter record differs
+   * - M107
+     - ``late_valid_reg``
+     - ``&&`` to ``||``
+     - ``killed``
+     - testbench: accuracy 25 where 24 is expected
+
+M089 and M096 passed ``pf_unit`` and were then proven by the shared engine
+over ``hl_pf`` (Proven rows). ``make mutant-proof-M089`` and ``make
+mutant-proof-M096`` each passed in less than a minute.
+
+M092 passed ``pf_unit`` in its first run. It keeps the registers of the used,
+late and unused events out of reset while ``PF_CTRL.EN`` is set, so an event
+in the last reset cycle trains its counter after reset. The unit test now
+resets the unit while it is enabled, with a used event, a late event and two
+unused events in the last reset cycle, and expects no counter to be trained
+after reset, because reset empties the registers. ``make test-pf_unit`` and
+``make test-pf_unit_verilator`` pass on the design with that case, and
+``pf_unit`` then killed M092.
+
+M102 is a listed survivor (``dv/mutants/known.tsv``). It shifts ones in place
+of zeros into the emptied slot of the candidate register. That slot is never
+processed, because the candidate count runs out with the loaded slots, and
+it reaches only the candidate line outputs (``pf_push_line_addr``,
+``log_cand_line_addr`` and the insertion address of the filter) while no
+candidate is active. Every engine compares every output of its module, so
+none of them can prove the row, and a check that reads those outputs only
+with their valid bits cannot see it.
 
 Verilator runs
 ==============
