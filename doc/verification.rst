@@ -3958,6 +3958,33 @@ candidate is active. Every engine compares every output of its module, so
 none of them can prove the row, and a check that reads those outputs only
 with their valid bits cannot see it.
 
+``make mutants MUTANT_JOBS=3`` then ran the whole table on 2d1ba2b, on four
+cores of a shared machine, in 3 min 46 s. Every baseline passed, every proven
+row passed its test and then its proof, and the target passed. The run moved
+the line hints of 21 rows whose lines had moved in the design.
+
+.. list-table:: Row verdicts of the full run on 2d1ba2b
+   :header-rows: 1
+
+   * - Status
+     - Rows
+   * - ``killed``
+     - 72
+   * - ``proven``
+     - 16
+   * - ``waived``
+     - 0
+   * - ``survived-known``
+     - 1 (M102)
+   * - ``line-gone``
+     - 13
+   * - ``no-build``
+     - 5
+   * - total
+     - 107
+
+``make mutant-proofs`` was not run on its own, and ``.ci/run`` was not run.
+
 Verilator runs
 ==============
 
