@@ -3908,7 +3908,7 @@ M006, M009, M073 and M074 stayed ``line-gone`` and M076 ``no-build``.
    * - M102
      - shift of ``cand_idx_reg``
      - ``1'b0`` to ``1'b1``
-     - ``survived-known``
+     - ``waived``
      - none
    * - M103
      - invalidation of a filter entry
@@ -3949,14 +3949,18 @@ after reset, because reset empties the registers. ``make test-pf_unit`` and
 ``make test-pf_unit_verilator`` pass on the design with that case, and
 ``pf_unit`` then killed M092.
 
-M102 is a listed survivor (``dv/mutants/known.tsv``). It shifts ones in place
+M102 is waived (``dv/mutants/waivers.tsv``), the first of the two waivers
+that the requirements allow. It shifts ones in place
 of zeros into the emptied slot of the candidate register. That slot is never
 processed, because the candidate count runs out with the loaded slots, and
 it reaches only the candidate line outputs (``pf_push_line_addr``,
 ``log_cand_line_addr`` and the insertion address of the filter) while no
 candidate is active. Every engine compares every output of its module, so
 none of them can prove the row, and a check that reads those outputs only
-with their valid bits cannot see it.
+with their valid bits cannot see it. A miter that compares those outputs
+only under their valid bits was not written. After the full run below the row
+moved from ``dv/mutants/known.tsv`` to the waivers, and
+``dv/mutants/run.sh dv/mutants/table.tsv M102`` then gave ``waived``.
 
 ``make mutants MUTANT_JOBS=3`` then ran the whole table on 2d1ba2b, on four
 cores of a shared machine, in 3 min 46 s. Every baseline passed, every proven
@@ -3973,7 +3977,7 @@ the line hints of 21 rows whose lines had moved in the design.
    * - ``proven``
      - 16
    * - ``waived``
-     - 0
+     - 0 (M102 waived after the run)
    * - ``survived-known``
      - 1 (M102)
    * - ``line-gone``
