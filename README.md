@@ -61,17 +61,17 @@ and `tools/README.rst` lists the tool versions and which tool runs each step.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on `rtl/hl_top.f` at the full size and at 2 sets, 4 ways, 2 MSHRs, waivers in `rtl/lint/hl_top.vlt` |
-| `make test` | every unit and top-level test in the simulator except `LONG_TESTS` (Makefile), and every unit test also in Verilator (`NAME_verilator`); with fewer than eight jobs 16 top-level tests in Verilator (`TOP_VERILATOR_CI` in `dv/top.mk`), with eight or more every top-level test outside `LONG_TESTS`; in parallel with the longest first, ending with an `N passed, N failed` line and the wall and CPU seconds of the runs (`build/tests/NAME.time`) |
+| `make lint` | Verilator `-Wall` and slang on `rtl/hl_top.f` at the full size and at 2 sets, 4 ways, 2 MSHRs, and on `rtl/hl_pf.f`, the prefetcher unit that the top level does not instantiate yet, waivers in `rtl/lint/hl_top.vlt` |
+| `make test` | every unit and top-level test in the simulator except `LONG_TESTS` (Makefile), every unit test also in Verilator (`NAME_verilator`), and the 22 top-level tests of `TOP_VERILATOR_CI` (`dv/top.mk`) in Verilator at any number of jobs, which together hit every cover bin of the test plan; in parallel with the longest first, ending with an `N passed, N failed` line and the wall and CPU seconds of the runs (`build/tests/NAME.time`) |
 | `make test-long` | the `LONG_TESTS` alone: further seeds of the random runs, the long error, invalidate and power-down runs, the reported fill-rate and miss-bandwidth runs and two workload short forms, outside CI (`TEST_SET=all` runs every test) |
 | `make test VERILATOR_SCOPE=all` | the same with the Verilator form of every top-level test outside `LONG_TESTS` at any number of jobs, from one Verilator build per size holding that size's tests |
-| `make elab` | synthesis read of the whole design, failing on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make elab` | synthesis read of the whole design and of `rtl/hl_pf.f` alone, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make formal` | the five SymbiYosys proofs of `dv/formal` at 2 sets, 4 ways and 2 MSHRs, one line per property, failing on a failed or undecided proof not listed as a known issue |
 | `make formal-deep` | the tag proof of properties 1 and 2 at depth 18 and its covers, one of them four lines in one way, outside CI (about 22 minutes on a loaded machine) |
 | `make formal-induct` | the one-set induction of properties 1 and 2 and its invariants bounded from reset, outside CI, failing while the induction step does not finish |
 | `make mutants` | planted faults of `dv/mutants/table.tsv`, each applied to a copy of `rtl/` and run against its test, with the equivalence proof of a listed survivor |
 | `make mutant-proofs` | the equivalence proofs of the proven planted faults alone |
-| `make coverage` | line and branch coverage of the RTL merged from the Verilator runs of `make test`, per file and in total, failing under 90% of lines or branches or when a run left no data, and the cover bins never hit |
+| `make coverage` | line and branch coverage of the RTL merged from the Verilator runs of `make test`, per file and in total, and the cover bins hit out of the total; fails under 90% of lines or branches, when a run left no data, and when a cover bin is never hit unless `dv/coverage/hl_cov_unreachable.tsv` lists it with its reason (the list is empty) |
 | `make coverage-all` | the same over every unit test and every top-level test in Verilator, the long ones included, outside CI |
 | `make model` | the Murphi protocol models (needs the Debian package `rumur`), outside CI |
 | `make synth` | full-size synthesis against the ASAP7 slow corner at 1,875 ps, outside CI |
@@ -185,7 +185,7 @@ make target that measured it.
 | Routed netlist equal to its RTL | every unit laid out | proven for the 21 units, for ten with the unknown constants of their RTL left free | `make pnr-UNIT` | met |
 | Synthesized netlist from unknown state, and one top-level test | control outputs known after reset, test passes | both at 2 sets, 4 ways, 2 MSHRs (2f75077) | `make gate` | met at the reduced size |
 | Line and branch coverage with the test plan's cover points | 90% each, every bin | 99.7% and 99.1%, 133 of 133 bins (c38718e, eight cores) | `make coverage` | met |
-| Planted faults | every survivor killed by a new test or proven, at most two waived | 80 rows: 50 killed, 14 proven, none waived, 1 survivor (M075), 11 whose line is gone, 4 that do not build | `make mutants` | missed by one survivor |
+| Planted faults | every survivor killed by a new test or proven, at most two waived | 107 rows: 72 killed, 16 proven, 1 waived (M102), 13 whose line is gone, 5 that do not build | `make mutants` | met |
 | Properties 1 to 5 at 2 sets, 4 ways and 2 MSHRs | proved, or bounded at a stated depth | 3 and 4 proved by induction, 1 and 2 bounded at depth 16 (18 in `make formal-deep`), 5 bounded at depth 8 with the steps of its response bound at depth 19 and the bound itself not reached | `make formal` | 3 and 4 proved, 1, 2 and 5 bounded |
 | CI time on eight cores | an aim of half an hour | 39 min 0 s (c38718e) | `make lint test elab coverage formal mutants` | missed |
 
@@ -357,15 +357,16 @@ the settings.
 | `hl_mshr` | `NUM_MSHRS=2 FILL_ENTRIES=2 NUM_TARGETS=4` | 95,471 | 0 | 11,683 | 158.5 / 69.8 | 497.7 / 23.5 | 0 | b2666d0 | 3 min 40 s | `make pnr-hl_mshr` |
 | `hl_pf` | full | 27,350 | 0 | 3,401 | 183.1 / 49.7 | 397.1 / 17.6 | 0 | b2666d0 | 1 min 26 s | `make pnr-hl_pf` |
 
-Planted faults (`make mutants`): the table holds 80 drawn rows. Of the 65 that
-still apply, 50 are killed by their tests, 14 survivors are proven equivalent
-to the design by SymbiYosys miters (`make mutant-proofs`), none is waived and
-1 survives as a known issue. M024 and M048 were proven after the last full
-run, by `dv/mutants/run.sh` on those two rows. Eleven rows are `line-gone`
-because their lines left the design (M006 and M009 with the fill way and the
-move stage of this release), and four are `no-build` because their faults did
-not build when drawn. The fill way (`hl_tag_fill`) has five rows that build,
-drawn after it joined the design (`doc/verification.rst`, Planted faults).
+Planted faults (`make mutants`): the table holds 107 drawn rows. Of the 89
+that still apply, 72 are killed by their tests, 16 survivors are proven
+equivalent to the design by SymbiYosys miters (`make mutant-proofs`), M075
+among them, and one (M102) is waived with its reason. Thirteen rows are
+`line-gone` because their lines left the design (M073 and M074 with the move
+of the fill stages into `hl_tag_place`), and five are `no-build` because
+their faults did not build when drawn. The prefetcher unit `hl_pf`, which the
+banks do not instantiate yet, has 24 rows that build, drawn with seed 43 when
+its unit test first passed and run against `pf_unit`, and `hl_tag_place` has
+two, drawn with seed 42 (`doc/verification.rst`, Planted faults).
 
 Formal proofs (`make formal`, at 2 sets, 4 ways and 2 MSHRs per bank, scopes
 and cuts in `doc/verification.rst`, Formal proofs):
@@ -392,7 +393,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | --- | --- |
 | Miss bandwidth is 91.9 B per cycle against the target of 128 (`make test-top_miss_bw`) | With a 32-cycle memory it is 114.6 B per cycle (`make test-top_miss_bw_32`), and with a quarter of the evicted lines dirty 74.5 B per cycle of reads and 18.8 of write-backs (`make test-top_miss_bw_dirty`). This was the second attempt. A fill now has its own way into the tag pipeline beside an operation of the other set parity, which admitted 73 of 128 fills beside a request in `make test-top_fill_pair`, but the 32-cycle figure moved only from 113.7 to 113.9, and a bank now uses 0.87 of the two admissions it can take per cycle, so admission was not the limit there. An MSHR is now freed when its line moves into the fill buffer, two cycles after R, and a miss's read is issued from its MSHR stage, which moved the 64-cycle figure from 89.8 to 92.1. The pick register of the move stage changed the three figures from 92.1, 113.9 and 76.1 to 91.9, 114.6 and 74.5, each from one run of the design before and after it. The dirty run lost 2.1 B per cycle at a second seed too (76.8 to 74.7 with `SEED=2`). In that run about two thirds of the memory responses wait for the move stage, because the fill buffer is full, and a probe outside the project counted 15.8 cycles on average from such a response to its move against 14.0 before. The cause was not traced. Admission counts an MSHR from cycle 1 of its request to R + 1, so with a memory latency `L` the 128 MSHRs carry at most 128 x 64 / (L + 8) B per cycle, 113.8 at 64 cycles, and the target of 128 is out of reach at that latency by design (Harstad-LLC microarchitecture, Miss path). In both runs the slave ports hold AR in 78% to 82% of cycles with 24 to 27 bursts open per port and 119 to 134 cycles from AR to the last R, and what holds the port queues at 32 cycles, where the MSHRs average 17 of 32, was not traced. |
 | Compression gains little on two scan workloads | In `make workloads` on 2f75077, run to its end, no workload loses hit rate with compression (the sampler charges a reused line the space it takes in a way, and set dueling no longer clears compression on the first epoch without a read hit), but `scan_loop_stride4` gains 0.88 points and `scan_loop_heavy` 2.08. When the leader groups' misses are within the margin and both groups hit, the decision compares only macros per read hit, so a group that hits several times as often can still lose it (`scan_loop_even` on 918e5d9, bank 0: 14 read hits against 2, compression cleared). The promoted-port tie and the decompressor order of the write-back unit came after that run. |
-| Workload runs and Verilator | Every long workload run replays its operation log through the reference model, and the 48 replays of `make workloads` on 2f75077 passed. The Verilator forms of the workload short forms run only in `make test` with eight or more jobs and in `make test-long`. `make milp` was last run on a design before 918e5d9 and not again. |
+| Workload runs and Verilator | Every long workload run replays its operation log through the reference model, and the 48 replays of `make workloads` on 2f75077 passed. The Verilator forms of the workload short forms run only with `VERILATOR_SCOPE=all` and in `make coverage-all`. `make milp` was last run on a design before 918e5d9 and not again. |
 | Compressed optimal checked in mode 0 only | `make milp` and `milp_short` compare the hardware with the superblock-homogeneous optimal on runs with `CTRL` 0x0C alone, at 16 and 4 sets, on the sets with the most accesses and hits of each run. `make milp` took 33 minutes with three jobs at the lowest priority beside a CI run, and `milp_short` 2.5 minutes at 46, above the aims of about 30 and 2 minutes. |
 | Both dueling hit-rate comparisons are ties | On the half-cache loop with a scan, mode 0 with the predictor and plain SRRIP each hit every loop access once compression is off (40.00% at the full size, 49.90% at 16 sets), so the check can fail but does not show the predictor doing better. At the full size compression now turns off at the second decision of each bank, because the first pass of the loop gives two epochs without a read hit. |
 | Timing margins in the estimate and before buffering | `make synth` on 5c07984 meets the clock in the synthesis tool's placement-aware estimate with +4.6 ps, so the margin is small. The netlist report before buffering shows -348.8 ps from a read target's valid register into the bank's response queue. The prefetcher unit `hl_pf` is not part of that run, because the banks do not instantiate it yet. Synthesized alone at 32 MSHRs (`make synth TOP=hl_mshr`) the MSHR unit misses its own estimate by 55.4 ps on the read-target path into `sv_rsp_data`, whose input budget is the constraints' and not the block's, and its figures move by up to about 150 ps with changes that keep the logic. The read arbiter's mask chain (`hl_arb_rr`, a serial OR over 32 requests) is the unit estimate's latest register path, at -3.1 ps. The block has not been laid out whole, so neither figure is a sign-off figure. The reservation counts of admission are still formed in the admission cycle (Admission counts formed in their cycle). |
@@ -400,8 +401,8 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Netlist checks at the reduced size only | `make gate-synth` and `make gate` were last run on commit 2f75077, which has the MSHR unit's pick register, the registered queue head and the splitter's wait limit but not the promoted-port tie of the bank's admission or the decompressor order of the write-back unit. The netlist of the whole block at 2 sets, 4 ways and 2 MSHRs (1,886,773 cells, 415,598 of them registers) leaves reset from unknown state with every control output known (`make gate-reset`), and passes `top_smoke` (`make gate-smoke`). On 918e5d9 the same checks gave 1,885,045 cells and 18,799 bytes of read data checked by the smoke test. The smoke test leaves out the test groups, and the reference model does not run on the netlist. No other test runs on a netlist, and none at the full size. |
 | Formal proofs bounded | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16 in `make formal`, which reaches the first three fills after reset, a fill of the fill way beside an operation of the other half and the decision of a fill that evicts a dirty line, but not a third line placed in one way (step 17). `make formal-deep`, outside CI, bounds them at depth 18, which reaches the third line, and its cover job reaches a fourth line in one way in step 19, beyond the bounded depth (22 minutes on a loaded machine). Three attempts at their induction did not close. The first two, with thirteen helper invariants over the whole pipeline, did not finish in the 15 to 60 minutes they were given. The third (`make formal-induct`, outside CI) states thirteen invariants about one set chosen by the solver. Its invariants held from reset to depth 16, but the induction step did not finish within 30 minutes, so the target fails (`doc/verification.rst`, Depths). The tag proof starts its reset sweep without the RAM wake-up wait, and its wrapper lists at most four outstanding lines where a bank at that size can hold ten (`doc/verification.rst`, Cuts and assumptions). Property 5 is bounded at depth 8, and the steps of the response bound at depth 19, which is below the bound itself. The wait bound of a compressed victim in the write-back unit is not proved, and `wb_bound` bounds only one of its steps, the decompressor's pass of one line, at depth 24. Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. On a heavily loaded machine a job can reach its time limit. |
 | Response bound as specified | The interface states the bound a port gives in `ROB_LINES`, `WR_LINES`, the bank answer time `L` and the longest burst `P` (Latency and bandwidth): `T_R` and `T_W` when every burst has one AxQOS, worked out by reasoning from the port RTL, and `T_RM` and `T_WM` for any mix of AxQOS, which add `QOS_WAIT_LIMIT` and were worked out from the interface alone (`doc/verification.rst`, Formal proofs). Neither is proved. `a_response_bound` checks the one that applies wherever the other conditions hold in a top-level test, with the `L` and `P` seen since the port was last idle. In the simulator runs of every top-level test outside `LONG_TESTS` (`doc/verification.rst`, Simulation) no burst took more than 7.5% of its bound, and none more than 0.4% of the mixed bound, which takes every wait at its worst at once. The long tests and the Verilator forms were not run with the mixed bound. The formal job `port_bound` checks the steps of the one-AxQOS sum at small sizes to depth 19 only, which is below the bound itself, and no formal job checks the mixed bound. The bounds are large (with bursts of two beats `17L + 4195` cycles for a read at the default sizes, `273L + 4443` with mixed AxQOS), because each of the other reorder-buffer lines can stream once, through the round-robin line arbiter, ahead of every line of a burst, and with mixed AxQOS each line can lose its place to `QOS_WAIT_LIMIT` lines of the other direction. `L` is now stated in cycles from the wait limits, `L` = 165,307 + 21`M` + 1,916`V` at the default sizes, where `M` and `V` are the memory's read and write-back times and hold once the master ports drain, so `T_R` is 84,952,572 + 10,773`M` + 982,908`V` cycles (Latency and bandwidth). It leaves out poison and scrub operations after errors, maintenance operations taken during a wait and the drain of a way power-down (design review P11). `a_response_bound_stated` and `a_answer_bound` of `hl_port_order_chk` check the stated `L` in every top-level test, with `M` and `V` measured in the run (the measured `V` counts dirty victims only and the measured `M` leaves out extraction reads, so it can be smaller than the stated one), and leave out any burst or line that meets a poison, scrub or maintenance operation or a stalled R, B or W channel. In the simulator runs of the top-level tests outside `LONG_TESTS` on the first form of the bound the worst line answer was 6.6% of it. The bound is so large that these checks are weak. The one-AxQOS step needs a bank queue of at least two entries, which the microarchitecture gives (four), and both bounds take from the port RTL at most three bursts ahead of a burst in its acceptance queue, which neither the interface nor the microarchitecture states. |
-| Coverage and cover bins | `make coverage` in CI merges the Verilator runs of `make test`. In the `.ci/run` of c38718e on eight cores, which ran 112 top-level and 13 unit Verilator forms with the shared cover instances, it gave 99.7% of lines (3,568 of 3,578) and 99.1% of branches (3,100 of 3,128) with all 133 cover bins hit. `make coverage-all` on this release's design, which merged all 135 Verilator forms, gave 99.7% of lines and 99.1% of branches, with 130 of 133 cover bins hit. In that run Verilator counted the tag pipeline's cover points and the predictor's counter bins for bank 0 alone, because it writes the counts of one instance for every instance of a covergroup declared in a module. Each of those groups now has one shared instance, whose counts equal the operation log of `top_mnt_ecc_verilator`, and the 135 forms were not run again with it. Of the three bins not hit, a fill with four victim lines and a maintenance operation that meets a tag error appear in the operation logs of the same run, and `cg_commands.cp_power_mask.within_64` (a partition-mask write during a power-down) is made by `top_pwr_mask_race`, which came after that run and whose Verilator form alone hit it in each of its 10 rounds (`doc/verification.rst`, Cover bins). |
-| Verilator forms | With eight or more jobs `make test` runs every top-level form outside `LONG_TESTS` (112 of the 129 forms), with fewer it runs 16. In a run of every form of `make test VERILATOR_SCOPE=all TEST_SET=all` on 918e5d9, all 135 top-level and unit forms ran to their end. 134 passed, and `top_mshr_error_full_write_verilator` failed in the reference model, which the failed-read rule of this release has since brought to the RTL's outcome. That test, `top_mshr_error_empty_mask`, and the newer `top_mshr_error_empty_mask_write` and `top_pwr_mask_race` passed in Verilator on the merged design, and `top_qos_split` runs in Verilator only in `make test` with eight or more jobs. The simulator forms of that run were not run, so no form was compared with its simulator run. |
+| Coverage and cover bins | `make coverage` in CI merges the Verilator runs of `make test`, which are the same 22 top-level and 14 unit forms at any number of jobs, chosen so that together they hit every cover bin of the test plan. It fails when a bin is never hit unless `dv/coverage/hl_cov_unreachable.tsv` lists it with its reason (the list is empty). Two bins are hit only a few times (`cg_commands.cp_range_mask.within_64` once and `cg_fill.cp_victims.three` twice), so a timing change in their tests can leave them unhit, which `make coverage` then reports. With eight cores CI now runs 22 top-level Verilator forms instead of 112, so the Verilator assertions of the other forms run only in the simulator in CI, and eight-core coverage falls from 99.7% and 99.1% to the figures above. `make coverage-all`, which merges every Verilator form, was last run on the release 1.0 design (99.7%, 99.1%, 130 of 133 bins before the shared cover instances). |
+| Verilator forms | `make test` runs the 22 top-level forms of `TOP_VERILATOR_CI` at any number of jobs, and every form with `VERILATOR_SCOPE=all`. In a run of every form of `make test VERILATOR_SCOPE=all TEST_SET=all` on 918e5d9, all 135 top-level and unit forms ran to their end. 134 passed, and `top_mshr_error_full_write_verilator` failed in the reference model, which the failed-read rule of this release has since brought to the RTL's outcome. That test, `top_mshr_error_empty_mask`, and the newer `top_mshr_error_empty_mask_write` and `top_pwr_mask_race` passed in Verilator on the merged design, and `top_qos_split` runs in Verilator only with `VERILATOR_SCOPE=all`. The simulator forms of that run were not run, so no form was compared with its simulator run. |
 | Maintenance admission share | The rule of one operation in eight cycles counts only cycles in which the operation is admissible. Poison and scrub operations outrank it, an operation short of victim-buffer credits or queue room waits, and `top_mnt_load` measures the share under read-hit load only. A clear reserves four victim-buffer credits and a data operation it never uses. |
 | Maintenance checks | Memory is compared with the shadow at completion for range commands, set-and-way commands on every way and power-down of every way. An invalidate with traffic to its scope (`top_err_inv_range`, `top_err_inv_set_way`) is checked by settling the scope from reads after completion and comparing with the reference model, and the reads made while it runs are checked only against every value their bytes have held. A record with `result=tag_error` does not say whether the operation was by range or by set and way, so the model accepts either outcome. A range operation loses the lines of its superblock held in a way with an uncorrectable tag error. |
 | RAM wake-up time | The 16 cycles (`HL_RAM_WAKE_CYCLES`) are the model's figure, because the ASAP7 macros have no sleep pin and state no wake-up time. The wrappers and the power unit take the same define, and nothing checks that they agree. In Verilator the lost words are a seeded pattern, and reads of them are not checked. |
@@ -415,7 +416,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Admission wait limits derived, not proved | Every admission source of a bank has a wait limit (microarchitecture, Wait limits), and a fill is admitted within `W_F` = 372 + 5`V` cycles of its offer. `make test-top_set_stream_fill` makes bank 0 admit an operation on one set in every cycle (92 consecutive cycles while the miss waited), and its fill was admitted 94 cycles after the miss against the stated 770 at that size. `make test-top_set_stream_fill_write` does the same with write hits and reads every written line back (fill after 96 cycles). Both failed on the design before the limits (fill after 818 and 822 cycles). The limits are derived by reading and asserted in `hl_bank_chk` in every top-level test, not proved. The checker leaves out the cycles without victim-buffer credit, MSHR or read target instead of bounding them by `M` and `V`, and its port bound is the full-size figure at every size (design review P12, P14). No test serves 64 read targets of one bank, holds a promoted port on a four-pass range clean, or keeps the room away from a waiting maintenance operation (rows A1, A4, P9). An urgent maintenance operation that lacks only victim-buffer credit still holds the port requests of its bank, and a promoted port that is held stops every grant of its bank until its hold ends (rows P13, P15). |
 | Hits under misses at the target exactly | `make test-top_hit_under_miss` measures 1.000 hits per cycle per bank against a target of 1.0, so one lost cycle fails it. A hit that follows an operation on its own set keeps its MSHR reservation until its decision. |
 | Error injection under traffic | In `top_err_random_1` to `_3` each injection is armed while its bank takes no request, and its first read is made while its set and the sets of earlier uncorrectable data errors take none, so that the log entry can be checked. Other banks keep their four-port load. Reads of a superblock with an uncorrectable data error may answer SLVERR on any of its four lines, because the testbench does not know the ways. The model checks the poison of such a line only when the line is refilled. `top_err_load` arms sixteen injections under four-port load with no bank or set held, and the model finds the write that took each flip from the errors, scrubs and poison operations that follow. It allows SLVERR anywhere in a bank after an uncorrectable injection there, leaves reads of a bank unchecked for 1,500 cycles after an uncorrectable tag injection, checks the error log by type, set, way and macro but not its order, and does not see the banks' queues. Its `+seed` plusarg does not change the run in the simulator, where only the simulator seed (`SEED` of make) picks the sequence. Of simulator seeds 2 to 7, seed 3 failed in the model at a data scrub that no located fault owed, because two read hits of a line found its corrected injection before the scrubs of the first had rewritten it, and the model had removed the fault at the first read. The model now keeps a corrected macro in error until its scrub passes, and `top_err_load_2` runs seed 3 in `LONG_TESTS`. Both runs pass in the simulator (`make test-top_err_load`, `make test-top_err_load_2`), and the Verilator form of `top_err_load_2`, whose sequence differs, was not run (`doc/verification.rst`, Errors). In the run of `top_err_load` no poisoned line was refilled, and at seed 4, outside the suite, one was. An earlier failure of the same kind, with one more static process in the testbench, was not run again, so its cause is not confirmed. A maintenance write-back still removes a corrected fault in the model, although the macro keeps its error while the line stays resident. |
-| Planted faults not settled | M075 survives `top_fill_pair` and is equivalent by reading (the fill way writes back an unchanged RRPV row after a decision that places nothing), but it is not proven, so it counts as a survivor of the target. The copy adds a write to the RRPV RAM, so the cut engine of `dv/mutants/miter.py`, which compares RAM port activity, cannot prove it (run on `hl_tag`, it stopped while reading the design, at latches that the SystemVerilog reader makes in `hl_tag_mnt.v`), and a miter of the whole tag pipeline under the admission rules of the bank was not written. M024 and M048, which change a reset value, are proven by the cut engine, which shares the read data of every RAM between the two copies and compares their RAM ports. Their proofs took 148 s and 38 s in `dv/mutants/run.sh dv/mutants/table.tsv M024 M048` on a shared machine, and `make -j1 mutant-proofs` proved all 14 listed rows there in 16 min 23 s (M024 with an earlier, slower merge step). `make mutants` was not run in full after that change. The decompressor order brought the bank's queue module into `hl_wb`, and the proofs of M035 and M036 on `hl_wb` then stopped at a register without a name, which the reader builds for a function's local. The miter now deletes those registers as the formal jobs do, and both proved again (`make mutant-proof-M035`, 70 s). |
+| Planted fault waived | M102 of the prefetcher unit shifts ones in place of zeros into the emptied slot of the candidate register. That slot is never processed, and it reaches only data outputs whose valid bits are low, so the row is equivalent by reading. Every engine of `dv/mutants/miter.py` compares every output of its module, so none can prove it, and a miter that compares those outputs only under their valid bits was not written. It is waived, the first of the two waivers the requirements allow (`dv/mutants/waivers.tsv`). M075 is now proven by a step engine that keeps the RAM words as registers shared by both copies, over the fill way and the RRPV arrays, under two admission rules (`make mutant-proof-M075`, 54 s). |
 | Predictor limits | The 16-bit partial tag lets lines that differ only in higher tag bits share a history entry, `CTRL.PRED_EN` must change only while the banks are idle, and traffic concentrated on one sampled set is held at admission while the sample queue is full. The dueling tests run with `PRED_EN` clear, so the predictor and dueling together are covered by `top_pred_modes`, `top_pred_reset` and the random runs only. The sampler rate is checked at 16 sets only. |
 | Reference model limits | The model does not check read data, response codes or latency, and checks the error counters only where a test logs an `errcnt` record (the `top_err_random_*` and `top_err_load*` tests). The scoreboard checks read data and responses. The testbench logs a register write when its APB task returns, a few cycles after the register changed, so tests change `CTRL` and `SIG_SRC` only while no request is in flight. A missing counter write is found 256 cycles after its sample, and writes still queued at the end of a log are counted, not failed, except in `top_pred_sample_queue`. Whether a miss after an MSHR that leaves without a fill joined it or took a new MSHR is read from the `join` field of the log, which the logger bound into the MSHR stage adds. A log without that field keeps both outcomes after the memory read, and the model then accepts a fill that matches either miss. A miss logged before the R handshake of its line's memory read must join. |
 | Admission counts formed in their cycle | Port-request holds are registered one cycle ahead from each bank queue's head, second entry and entering line, but the reservation counts (response places, MSHRs, read targets, error records, data operations, internal-queue places) are still formed in the admission cycle. Registering them exactly needs next-cycle values from the response, MSHR, error and internal-queue units, and a cautious form could cost admission cycles while `top_hit_under_miss` is exactly at its target. The registered holds are cautious in two cases, a fill-buffer entry that leaves after its write-back and a non-read in cycle 4 that makes no tag write, each holding for one extra cycle, and that cost is not measured. The entering-line view runs from a port's burst splitter through `hl_top` into the bank's next-cycle compares and is timed only within each unit. |
