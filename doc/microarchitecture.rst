@@ -2888,7 +2888,8 @@ one-hot match is registered. In the cycle after that (F2) the matched entry is
 invalidated and its counter trained. An F1 compare leaves out the entries that
 F2 invalidates in the same cycle, and also compares with the entry that the
 candidate register inserts in that cycle, whose match then names the new
-entry. A demand that passes cycle 5 after the evaluation of its line's
+entry. An entry replaced in that cycle is compared as the new entry only, so an
+event of the replaced line finds nothing. A demand that passes cycle 5 after the evaluation of its line's
 candidate therefore still finds the entry, unless the evaluation of that
 candidate waited behind an earlier trigger.
 
@@ -3153,7 +3154,11 @@ candidate is processed, and at the end of that cycle the trigger register,
 the candidate register, the queue, the event registers and the filter are
 emptied. The queued lines and the
 candidates to be queued are counted as dropped before memory, and the trigger
-is lost. Prefetch operations already admitted complete, marked MSHRs read
+is lost. The F2 stage still trains its counter in that cycle, which has no
+later effect because the counters are loaded again when ``EN`` is set. The
+filter's replacement pointer returns to entry 0 with the filter. Events that
+reach ``hl_pf`` in the first cycle with ``EN`` set are taken and train the
+counters after the load. Prefetch operations already admitted complete, marked MSHRs read
 memory and are filled by the rules above, and the prefetched bits keep their
 values and their events. While the enable is clear ``hl_pf`` takes no trigger
 and no event.
@@ -3279,12 +3284,19 @@ Cycles are those of the tag pipeline.
      - 1
      - level
      - a register of ``hl_pf`` holds work
+   * - ``gate_enable``
+     - out
+     - 1
+     - level
+     - the enable of the clock gate of ``hl_pf``: reset, a change of
+       ``pf_en``, or ``pf_en`` with ``busy`` or any input event
    * - ``log_*``
      - out
      -
      -
      - fields of the ``pft``, ``pfcand``, ``pfdrop``, ``pfflush``, ``pfload``
-       and ``pfc`` records
+       and ``pfc`` records, with one ``pfcand`` slot and four ``pfc`` slots
+       in each cycle
 
 The MSHR count of condition 3 and the demand-line compare are in
 ``hl_mshr``, and the admission conditions in ``hl_bank_adm``.
@@ -3382,8 +3394,11 @@ saturated at 4) and ``keep`` (``D``), decimal.
      - in the first cycle with the enable set
      - ``value`` (``ISSUE_TH``), decimal
    * - ``pfflush``
-     - in the first cycle with the enable clear, when it discards work
-     - ``dropped``, decimal
+     - in the first cycle with the enable clear, when the trigger register,
+       the candidate register, the queue or the filter holds anything
+     - ``dropped``, the lines counted as dropped before memory, decimal
+       (0 when only a trigger, shadow candidates or filter entries are
+       discarded)
    * - ``fbrel``
      - in the last cycle of a fill-buffer entry that leaves without a fill
        (a line whose miss had an empty mask, or whose memory read failed),
@@ -3393,14 +3408,17 @@ saturated at 4) and ``keep`` (``D``), decimal.
      - for every trigger, in its evaluation cycle, or in the cycle after its
        cycle 5 when it is lost
      - ``line``, ``port``, ``entry`` (two hexadecimal digits), ``value``,
-       ``acc``, ``issue`` (``I``), ``roomth`` (``R``), ``degree``, ``cand``,
+       ``acc``, ``issue`` (``I``), ``roomth`` (``R``), ``degree`` (the
+       register field, 0 included), ``cand``,
        ``room``, ``held``, ``queue`` and ``shadow`` (one hexadecimal digit
        each), or ``line``, ``port`` and ``lost=1``
    * - ``pfcand``
      - for every selected candidate, in its cycle in the candidate register
      - ``line``, ``action`` (``queue``, ``shadow``, ``full`` or
        ``nofilter``) and ``slot``, the filter entry taken (decimal, or ``-``
-       when none)
+       when none). A candidate to be queued that meets a full queue is
+       ``full`` whatever the filter, and any other candidate that finds no
+       filter entry is ``nofilter``
    * - ``pfdrop``
      - for a head dropped at admission
      - ``line`` and ``hold`` (``fill`` or ``maint``)
