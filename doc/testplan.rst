@@ -70,6 +70,15 @@ Unit tests
        way power sequencer powers two ways down and one up against a
        generator model, and the clear sweep must start exactly
        ``HL_RAM_WAKE_CYCLES`` cycles after the sleep pins fall
+   * - ``pf_unit``
+     - the prefetcher unit (``hl_pf``) alone against a cycle model of its
+       specification in the testbench, which compares every output and log
+       record in every cycle: candidate order and degree, the issue and room
+       thresholds with the room count, shadow entries and their training, the
+       filter's skip, replacement and same-cycle compares, the accuracy bands,
+       queue overflow, the counter load at the enable's rise and the flush at
+       its fall, reset while enabled, the clock-gate enable, and a random run
+       of 400,000 cycles with two resets, under ``hl_pf_chk``
    * - ``refmodel_unit``
      - the reference model on hand-made operation logs in ``dv/tests/cases``
 
