@@ -168,6 +168,18 @@ module hl_mshr_prove (
 `else
     if (rst_n && started_reg) begin
       a_mshr_unique : assert (!(valid[0] && valid[1] && line0 == line1));
+      h_drain : assert (!dut.drain_valid_reg || valid[dut.drain_id_reg] && dut.draining_reg[dut.drain_id_reg]);
+      h_drain_data : assert (!dut.drain_valid_reg || dut.arrived_reg[dut.drain_id_reg] ||
+                             !issued[dut.drain_id_reg] && dut.full_reg[dut.drain_id_reg]);
+      h_arrived : assert ((arrived & ~issued & ~dut.full_reg & valid) == 2'b00);
+      h_extract : assert ((extract & ~issued & valid) == 2'b00);
+      h_pick : assert (!dut.pick_valid_reg || dut.complete[dut.pick_id_reg] && dut.pick_reg == (dut.pick_id_reg ? 2'b10 : 2'b01));
+      h_pick_empty : assert (dut.pick_valid_reg || dut.pick_reg == 2'b00);
+      h_draining : assert (dut.draining_reg == (dut.drain_valid_reg ? (dut.drain_id_reg ? 2'b10 : 2'b01) : 2'b00));
+      a_full : assert (dut.full_reg == {&dut.wmask_reg[1], &dut.wmask_reg[0]});
+      a_offer : assert (dut.read_valid_reg == |(dut.read_hot_reg & valid & ~issued &
+                        ~{&dut.wmask_reg[1], &dut.wmask_reg[0]}));
+      a_choice : assert (dut.read_hot_reg == 2'b00 || dut.read_hot_reg == (dut.read_id_reg ? 2'b10 : 2'b01));
     end
 `endif
   end
