@@ -1739,7 +1739,11 @@ CI runs the target.
      - ``mshr``
      - ``hl_mshr``, 2 fill-buffer entries, 4 read targets
      - smtbmc yices, k-induction
-     - proved, induction depth 8
+     - proved, induction depth 8, together with the read register's valid
+       (``a_offer``), its one-hot choice (``a_choice``) and the whole-line
+       flags (``a_full``), and their helper invariants on the drain and pick
+       registers. With them the job took 2 s, and a copy with the one-hot
+       encoding of ``a_choice`` swapped failed
    * - 5, every request is answered once, in order per ID, in bound
      - ``port``, ``port_bound``
      - ``hl_port`` with a bank stub, 4 read lines (2 for ``port_bound``), 2
