@@ -186,7 +186,7 @@ make target that measured it.
 | Synthesized netlist from unknown state, and one top-level test | control outputs known after reset, test passes | both at 2 sets, 4 ways, 2 MSHRs (2f75077) | `make gate` | met at the reduced size |
 | Line and branch coverage with the test plan's cover points | 90% each, every bin | 99.7% and 99.1%, 133 of 133 bins (c38718e, eight cores) | `make coverage` | met |
 | Planted faults | every survivor killed by a new test or proven, at most two waived | 107 rows: 72 killed, 16 proven, 1 waived (M102), 13 whose line is gone, 5 that do not build | `make mutants` | met |
-| Properties 1 to 5 at 2 sets, 4 ways and 2 MSHRs | proved, or bounded at a stated depth | 3 and 4 proved by induction, 1 and 2 bounded at depth 16 (18 in `make formal-deep`), 5 bounded at depth 8 with the steps of its response bound at depth 19 and the bound itself not reached | `make formal` | 3 and 4 proved, 1, 2 and 5 bounded |
+| Properties 1 to 5 at 2 sets, 4 ways and 2 MSHRs | proved, or bounded at a stated depth | 3 and 4 proved by induction, 1 and 2 bounded at depth 16 (18 in `make formal-deep`), 5 bounded at depth 8 with the steps of its response bound at depth 19 and the bound itself not reached, the bound now a number once the master ports drain and checked in every top-level test | `make formal` | 3 and 4 proved, 1, 2 and 5 bounded |
 | CI time on eight cores | an aim of half an hour | 39 min 0 s (c38718e) | `make lint test elab coverage formal mutants` | missed |
 
 The missed targets, the targets not measured on this design and the open
