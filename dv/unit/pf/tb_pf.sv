@@ -895,13 +895,15 @@ module tb;
             log_pft_issue,
             log_pft_roomth,
             $sformatf(
-                "cand=%0h room=%0d held=%0h queue=%0h shadow=%0h lost=%0b",
+                "cand=%0h room=%0d held=%0h queue=%0h shadow=%0h lost=%0b port=%0d degree=%0d",
                 log_pft_cand,
                 log_pft_room,
                 log_pft_held,
                 log_pft_queue,
                 log_pft_shadow,
-                log_pft_lost
+                log_pft_lost,
+                log_pft_port,
+                log_pft_degree
             )
         );
       if (log_cand_valid === 1'b1)
@@ -927,6 +929,56 @@ module tb;
       if (op_ev_valid)
         $display("%0d op event kind %0d line %0h", cycle, op_ev_kind, op_ev_line_addr);
       if (trig_valid) $display("%0d trigger line %0h sig %0h", cycle, trig_line_addr, trig_sig);
+    end
+  end
+
+  // input trace for the python model
+  localparam REGS_W = 1 + NUM_PORTS + DEGREE_W + 2 * CTR_W;
+  logic [REGS_W-1:0] traced_regs = 'x;
+  always @(posedge clk) begin
+    if (trace && !rst_n) begin
+      $display("%0d in reset", cycle);
+      traced_regs = 'x;
+    end
+    if (trace && rst_n) begin
+      if ({pf_en, pf_port_mask, pf_degree, pf_issue_th, pf_room_th} !== traced_regs)
+        $display(
+            "%0d in regs en=%0b mask=%0h degree=%0d issue=%0d room=%0d",
+            cycle,
+            pf_en,
+            pf_port_mask,
+            pf_degree,
+            pf_issue_th,
+            pf_room_th
+        );
+      traced_regs = {pf_en, pf_port_mask, pf_degree, pf_issue_th, pf_room_th};
+      if (trig_valid)
+        $display(
+            "%0d in trig line=%0h sig=%0h port=%0d cand=%0h room=%0d",
+            cycle,
+            trig_line_addr,
+            trig_sig,
+            trig_port,
+            trig_cand,
+            trig_room
+        );
+      if (op_ev_valid) $display("%0d in op kind=%0d line=%0h", cycle, op_ev_kind, op_ev_line_addr);
+      if (fill_ev_valid)
+        $display("%0d in fill placed=%0b line=%0h", cycle, fill_ev_placed, fill_ev_line_addr);
+      if (rel_ev_valid) $display("%0d in rel line=%0h", cycle, rel_ev_line_addr);
+      if (used_valid) $display("%0d in used sig=%0h", cycle, used_sig);
+      if (late_valid) $display("%0d in late", cycle);
+      if (unused_count != 0) $display("%0d in unused count=%0d", cycle, unused_count);
+      if (pf_take) $display("%0d in take", cycle);
+      if (pf_drop) $display("%0d in drop", cycle);
+      if ((pf_take || pf_drop) && pf_valid === 1'b1)
+        $display("%0d head line=%0h port=%0d", cycle, pf_line_addr, pf_port);
+      if (log_load_valid === 1'b1) $display("%0d pfload value=%0d", cycle, log_load_value);
+      if (log_flush_valid === 1'b1) $display("%0d pfflush dropped=%0d", cycle, log_flush_dropped);
+      if (log_lost_valid === 1'b1)
+        $display("%0d pftlost line=%0h port=%0d", cycle, log_lost_line_addr, log_lost_port);
+      if (log_drop_valid === 1'b1) $display("%0d pfdrop line=%0h", cycle, log_drop_line_addr);
+      if (ev_pf_dropped !== '0) $display("%0d dropped count=%0d", cycle, ev_pf_dropped);
     end
   end
 
