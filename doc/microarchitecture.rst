@@ -3395,7 +3395,8 @@ saturated at 4) and ``keep`` (``D``), decimal.
      - ``value`` (``ISSUE_TH``), decimal
    * - ``pfflush``
      - in the first cycle with the enable clear, when the trigger register,
-       the candidate register, the queue or the filter holds anything
+       the candidate register, the queue, the event registers or the filter
+       holds anything
      - ``dropped``, the lines counted as dropped before memory, decimal
        (0 when only a trigger, shadow candidates or filter entries are
        discarded)
@@ -3406,7 +3407,8 @@ saturated at 4) and ``keep`` (``D``), decimal.
      - ``line`` and ``pf`` (1 when the line still carries the mark)
    * - ``pft``
      - for every trigger, in its evaluation cycle, or in the cycle after its
-       cycle 5 when it is lost
+       cycle 5 when it is lost, or in the first cycle with the enable clear
+       when it is still in the trigger register then
      - ``line``, ``port``, ``entry`` (two hexadecimal digits), ``value``,
        ``acc``, ``issue`` (``I``), ``roomth`` (``R``), ``degree`` (the
        register field, 0 included), ``cand``,
