@@ -391,7 +391,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 
 | Issue | Reason or state |
 | --- | --- |
-| Superblock prefetcher not in the banks | The prefetcher is specified (`doc/interface.rst`, Prefetcher and the registers `PF_CTRL`, `PF_LIMIT` and `PF_CNT`; `doc/microarchitecture.rst`, Superblock prefetcher; design review rows PF1 to PF17), and its unit `hl_pf` is built, linted, read by synthesis, laid out alone (`make pnr-hl_pf`) and tested alone in both simulators against a cycle model of the specification (`make test-pf_unit`, `make test-pf_unit_verilator`). The banks do not instantiate it yet: the register block has none of its registers (reads and writes of their addresses answer `PSLVERR` as before), and the tag pipeline, admission, the MSHR unit, placement, the reference model, the top-level tests and the proofs have no prefetch operation, so the block behaves exactly as before. None of the prefetcher's goals is measured. The `top_pf_*` tests that the review rows name do not exist yet. |
+| Superblock prefetcher not in the banks | The prefetcher is specified (`doc/interface.rst`, Prefetcher and the registers `PF_CTRL`, `PF_LIMIT` and `PF_CNT`; `doc/microarchitecture.rst`, Superblock prefetcher; design review rows PF1 to PF17), and its unit `hl_pf` is built, linted, read by synthesis, laid out alone (`make pnr-hl_pf`) and tested alone in both simulators against a cycle model of the specification (`make test-pf_unit`, `make test-pf_unit_verilator`). The banks do not instantiate it yet: the register block has none of its registers (reads and writes of their addresses answer `PSLVERR` as before), and the tag pipeline, admission, the MSHR unit, placement, the reference model, the top-level tests and the proofs have no prefetch operation, so the block behaves exactly as before. The reference model holds the prefetcher of one bank (`dv/model/hl_ref_pf.py`), checked by `make test-refmodel_unit` with directed cases and replays of two traces of the unit test (`dv/tests/cases/pf/`), but the top-level replay does not use it yet. None of the prefetcher's goals is measured. The `top_pf_*` tests that the review rows name do not exist yet. |
 | Miss bandwidth is 91.9 B per cycle against the target of 128 (`make test-top_miss_bw`) | With a 32-cycle memory it is 114.6 B per cycle (`make test-top_miss_bw_32`), and with a quarter of the evicted lines dirty 74.5 B per cycle of reads and 18.8 of write-backs (`make test-top_miss_bw_dirty`). This was the second attempt. A fill now has its own way into the tag pipeline beside an operation of the other set parity, which admitted 73 of 128 fills beside a request in `make test-top_fill_pair`, but the 32-cycle figure moved only from 113.7 to 113.9, and a bank now uses 0.87 of the two admissions it can take per cycle, so admission was not the limit there. An MSHR is now freed when its line moves into the fill buffer, two cycles after R, and a miss's read is issued from its MSHR stage, which moved the 64-cycle figure from 89.8 to 92.1. The pick register of the move stage changed the three figures from 92.1, 113.9 and 76.1 to 91.9, 114.6 and 74.5, each from one run of the design before and after it. The dirty run lost 2.1 B per cycle at a second seed too (76.8 to 74.7 with `SEED=2`). In that run about two thirds of the memory responses wait for the move stage, because the fill buffer is full, and a probe outside the project counted 15.8 cycles on average from such a response to its move against 14.0 before. The cause was not traced. Admission counts an MSHR from cycle 1 of its request to R + 1, so with a memory latency `L` the 128 MSHRs carry at most 128 x 64 / (L + 8) B per cycle, 113.8 at 64 cycles, and the target of 128 is out of reach at that latency by design (Harstad-LLC microarchitecture, Miss path). In both runs the slave ports hold AR in 78% to 82% of cycles with 24 to 27 bursts open per port and 119 to 134 cycles from AR to the last R, and what holds the port queues at 32 cycles, where the MSHRs average 17 of 32, was not traced. |
 | Compression gains little on two scan workloads | In `make workloads` on 2f75077, run to its end, no workload loses hit rate with compression (the sampler charges a reused line the space it takes in a way, and set dueling no longer clears compression on the first epoch without a read hit), but `scan_loop_stride4` gains 0.88 points and `scan_loop_heavy` 2.08. When the leader groups' misses are within the margin and both groups hit, the decision compares only macros per read hit, so a group that hits several times as often can still lose it (`scan_loop_even` on 918e5d9, bank 0: 14 read hits against 2, compression cleared). The promoted-port tie and the decompressor order of the write-back unit came after that run. |
 | Workload runs and Verilator | Every long workload run replays its operation log through the reference model, and the 48 replays of `make workloads` on 2f75077 passed. The Verilator forms of the workload short forms run only with `VERILATOR_SCOPE=all` and in `make coverage-all`. `make milp` was last run on a design before 918e5d9 and not again. |
