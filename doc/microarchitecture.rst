@@ -2889,9 +2889,12 @@ invalidated and its counter trained. An F1 compare leaves out the entries that
 F2 invalidates in the same cycle, and also compares with the entry that the
 candidate register inserts in that cycle, whose match then names the new
 entry. An entry replaced in that cycle is compared as the new entry only, so an
-event of the replaced line finds nothing. A demand that passes cycle 5 after the evaluation of its line's
-candidate therefore still finds the entry, unless the evaluation of that
-candidate waited behind an earlier trigger.
+event of the replaced line finds nothing. Selected candidate ``k`` (1 to 3) of
+an evaluation in cycle ``E`` is inserted in cycle ``E + k``. A demand of its
+line whose F1 compare falls in that cycle or later finds the entry, and one
+whose F1 compare comes earlier misses it. Training events that reach one
+counter in one cycle are summed before the counter saturates, and their
+``pfc`` slots are in the order operation way, used event, fill way, release.
 
 .. list-table::
    :header-rows: 1
