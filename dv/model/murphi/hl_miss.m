@@ -3,14 +3,21 @@ const
   NUM_WAYS: 2;
   NUM_MSHRS: 2;
   NUM_PORTS: 2;
-  NUM_REQS: 4;
+  NUM_REQS: 3;
   MAX_WRITES: 2;
+  NUM_PREFETCHES: 1;
+  MAX_ERRORS: 1;
 
   -- a dirty line that is not placed takes the victim-buffer entry its fill reserved;
   -- false sends it through the separate write-back queue instead
   NOT_PLACED_TO_VICTIM: true;
   -- a line waiting in the write-back queue counts as a write-back in flight
   WBQ_IN_HAZARD: true;
+  -- a demand that joins, merges into or is served from a marked MSHR or entry clears the mark
+  DEMAND_CLEARS_MARK: true;
+  -- a prefetch is dropped when an MSHR or the fill buffer holds its line;
+  -- false compares with the MSHRs only
+  PREFETCH_SEES_FILL: true;
 
 type
   LineId: scalarset(NUM_LINES);
@@ -19,6 +26,8 @@ type
   PortId: scalarset(NUM_PORTS);
   ReqId: 0..NUM_REQS-1;
   ReqCount: 0..NUM_REQS;
+  PrefetchCount: 0..NUM_PREFETCHES;
+  ErrorCount: 0..MAX_ERRORS;
   Value: 0..MAX_WRITES;
   Half: 0..1;
   Data: array [Half] of Value;
@@ -48,6 +57,8 @@ type
     data: Data;
     written: HalfMask;
     dirty: boolean;
+    prefetch: boolean;
+    failed: boolean;
     targets: array [ReqId] of boolean;
   end;
 
@@ -56,6 +67,16 @@ type
     line: LineId;
     data: Data;
     dirty: boolean;
+  end;
+
+  FillEntry: record
+    valid: boolean;
+    line: LineId;
+    data: Data;
+    dirty: boolean;
+    prefetch: boolean;
+    failed: boolean;
+    offered: boolean;
   end;
 
   VictimState: enum { VB_FREE, VB_DATA, VB_ACK };
@@ -71,6 +92,7 @@ type
   end;
   DataMessage: record
     valid: boolean;
+    failed: boolean;
     data: Data;
   end;
 
@@ -80,10 +102,17 @@ var
   writes: Value;
   write_budget: Value;
   truth: array [LineId] of Data;
+  poisoned: array [LineId] of boolean;
+
+  prefetch_queued: boolean;
+  prefetch_line: LineId;
+  prefetches: PrefetchCount;
+  prefetch_enable: boolean;
+  errors: ErrorCount;
 
   ways: array [WayId] of Way;
   mshrs: array [MshrId] of Mshr;
-  fill: Entry;
+  fill: FillEntry;
   wbq: Entry;
   victim: Victim;
 
@@ -133,9 +162,17 @@ end;
 
 procedure check_read(r: ReqId; data: Data);
 begin
-  for h: Half do
-    assert data[h] >= requests[r].low[h] "read returns data older than its serialization";
-  endfor;
+  if !poisoned[requests[r].line] then
+    for h: Half do
+      assert data[h] >= requests[r].low[h] "read returns data older than its serialization";
+    endfor;
+  endif;
+  retire(r);
+end;
+
+-- a failed read answers SLVERR, which carries no data to check
+procedure fail_read(r: ReqId);
+begin
   retire(r);
 end;
 
@@ -165,6 +202,19 @@ begin
   victim.data := data;
 end;
 
+procedure clear_mark(var prefetch: boolean);
+begin
+  if DEMAND_CLEARS_MARK then prefetch := false; endif;
+end;
+
+function in_flight(l: LineId): boolean;
+begin
+  for m: MshrId do
+    if mshrs[m].state != MSHR_FREE & mshrs[m].line = l then return true; endif;
+  endfor;
+  return PREFETCH_SEES_FILL & fill.valid & fill.line = l;
+end;
+
 startstate
 begin
   undefine requests;
@@ -174,7 +224,13 @@ begin
   write_budget := 0;
   for l: LineId do
     for h: Half do truth[l][h] := 0; memory[l][h] := 0; endfor;
+    poisoned[l] := false;
   endfor;
+  prefetch_queued := false;
+  undefine prefetch_line;
+  prefetches := 0;
+  prefetch_enable := true;
+  errors := 0;
   undefine ways;
   for w: WayId do ways[w].valid := false; endfor;
   for m: MshrId do
@@ -232,7 +288,7 @@ endruleset;
 ruleset r: ReqId do
   rule "admit request"
     requests[r].state = REQ_QUEUED & !older_queued(r) & free_mshrs() > 0
-    & !(fill.valid & fill.line = requests[r].line)
+    & !(fill.valid & fill.offered & fill.line = requests[r].line)
   ==>
   var line: LineId; hit: boolean; hit_way: WayId; found: boolean; found_mshr: MshrId;
       new_mshr: MshrId; is_write: boolean;
@@ -249,6 +305,7 @@ ruleset r: ReqId do
         found := true; found_mshr := m;
       endif;
     endfor;
+    if found then clear_mark(mshrs[found_mshr].prefetch); endif;
 
     if hit then
       if requests[r].write then
@@ -265,10 +322,24 @@ ruleset r: ReqId do
           if requests[r].mask[h] then mshrs[found_mshr].written[h] := true; endif;
         endfor;
         mshrs[found_mshr].dirty := true;
+        if mshrs[found_mshr].failed then poisoned[line] := true; endif;
       else
         requests[r].low := truth[line];
         requests[r].state := REQ_WAITING;
         mshrs[found_mshr].targets[r] := true;
+      endif;
+    elsif fill.valid & fill.line = line then
+      -- admitted before the move, reaching the entry within its wait
+      clear_mark(fill.prefetch);
+      if requests[r].write then
+        apply_write(r, fill.data);
+        fill.dirty := true;
+        if fill.failed then poisoned[line] := true; endif;
+      elsif fill.failed then
+        fail_read(r);
+      else
+        requests[r].low := truth[line];
+        check_read(r, fill.data);
       endif;
     else
       for m: MshrId do
@@ -277,6 +348,8 @@ ruleset r: ReqId do
       mshrs[new_mshr].state := MSHR_HAZARD;
       mshrs[new_mshr].line := line;
       mshrs[new_mshr].dirty := false;
+      mshrs[new_mshr].prefetch := false;
+      mshrs[new_mshr].failed := false;
       for t: ReqId do mshrs[new_mshr].targets[t] := false; endfor;
       for h: Half do mshrs[new_mshr].written[h] := false; endfor;
       if requests[r].write then
@@ -300,6 +373,57 @@ ruleset r: ReqId do
   end;
 endruleset;
 
+-- prefetcher, admitted as the lowest source
+
+ruleset l: LineId do
+  rule "queue prefetch"
+    prefetch_enable & !prefetch_queued & prefetches < NUM_PREFETCHES
+  ==>
+  begin
+    prefetch_queued := true;
+    prefetch_line := l;
+    prefetches := prefetches + 1;
+  end;
+endruleset;
+
+rule "admit prefetch"
+  prefetch_queued & free_mshrs() > 0
+  & !(exists r: ReqId do requests[r].state = REQ_QUEUED & !older_queued(r)
+      & !(fill.valid & fill.offered & fill.line = requests[r].line) endexists)
+==>
+var line: LineId; resident: boolean; new_mshr: MshrId;
+begin
+  line := prefetch_line;
+  resident := false;
+  for w: WayId do
+    if ways[w].valid & ways[w].line = line then resident := true; endif;
+  endfor;
+  if !resident & !in_flight(line) then
+    for m: MshrId do
+      if mshrs[m].state = MSHR_FREE then new_mshr := m; endif;
+    endfor;
+    mshrs[new_mshr].state := MSHR_HAZARD;
+    mshrs[new_mshr].line := line;
+    mshrs[new_mshr].dirty := false;
+    mshrs[new_mshr].prefetch := true;
+    mshrs[new_mshr].failed := false;
+    for t: ReqId do mshrs[new_mshr].targets[t] := false; endfor;
+    for h: Half do mshrs[new_mshr].written[h] := false; endfor;
+  endif;
+  prefetch_queued := false;
+  undefine prefetch_line;
+end;
+
+-- clearing the enable empties the queue, and admitted prefetches complete
+rule "clear prefetch enable"
+  prefetch_enable
+==>
+begin
+  prefetch_enable := false;
+  prefetch_queued := false;
+  undefine prefetch_line;
+end;
+
 -- MSHRs
 
 ruleset m: MshrId do
@@ -318,9 +442,17 @@ ruleset m: MshrId do
   ==>
   begin
     assert mshrs[m].state = MSHR_READ "read data for an MSHR that did not ask";
-    for h: Half do
-      if !mshrs[m].written[h] then mshrs[m].data[h] := read_response[m].data[h]; endif;
-    endfor;
+    if read_response[m].failed then
+      mshrs[m].failed := true;
+      for h: Half do
+        if !mshrs[m].written[h] then mshrs[m].data[h] := 0; endif;
+      endfor;
+      if mshrs[m].dirty then poisoned[mshrs[m].line] := true; endif;
+    else
+      for h: Half do
+        if !mshrs[m].written[h] then mshrs[m].data[h] := read_response[m].data[h]; endif;
+      endfor;
+    endif;
     mshrs[m].state := MSHR_COMPLETE;
     undefine read_response[m];
     read_response[m].valid := false;
@@ -332,7 +464,7 @@ ruleset m: MshrId do
   begin
     for t: ReqId do
       if mshrs[m].targets[t] then
-        check_read(t, mshrs[m].data);
+        if mshrs[m].failed then fail_read(t); else check_read(t, mshrs[m].data); endif;
         mshrs[m].targets[t] := false;
       endif;
     endfor;
@@ -347,15 +479,26 @@ ruleset m: MshrId do
     fill.line := mshrs[m].line;
     fill.data := mshrs[m].data;
     fill.dirty := mshrs[m].dirty;
+    fill.prefetch := mshrs[m].prefetch;
+    fill.failed := mshrs[m].failed;
+    fill.offered := false;
     free_mshr(m);
   end;
 endruleset;
+
+-- end of the fill-buffer wait, after which requests to the line are held
+rule "offer fill"
+  fill.valid & !fill.offered
+==>
+begin
+  fill.offered := true;
+end;
 
 -- fills reserve the victim-buffer entry at admission and place in any way
 
 ruleset w: WayId do
   rule "fill placed"
-    fill.valid & victim.state = VB_FREE
+    fill.valid & fill.offered & victim.state = VB_FREE & !(fill.failed & !fill.dirty)
   ==>
   begin
     if ways[w].valid & ways[w].dirty then
@@ -371,16 +514,37 @@ ruleset w: WayId do
 endruleset;
 
 rule "fill not placed"
-  fill.valid & victim.state = VB_FREE & !wbq.valid
+  fill.valid & fill.offered & victim.state = VB_FREE & !wbq.valid
+  & !fill.prefetch & !fill.failed
 ==>
 begin
   if fill.dirty then
     if NOT_PLACED_TO_VICTIM then
       evict(fill.line, fill.data);
     else
-      wbq := fill;
+      wbq.valid := true;
+      wbq.line := fill.line;
+      wbq.data := fill.data;
+      wbq.dirty := fill.dirty;
     endif;
   endif;
+  undefine fill;
+  fill.valid := false;
+end;
+
+rule "prefetch fill dropped"
+  fill.valid & fill.offered & fill.prefetch & !fill.failed
+==>
+begin
+  assert !fill.dirty "dropped prefetch fill carries write data";
+  undefine fill;
+  fill.valid := false;
+end;
+
+rule "failed line released"
+  fill.valid & fill.offered & fill.failed & !fill.dirty
+==>
+begin
   undefine fill;
   fill.valid := false;
 end;
@@ -425,7 +589,20 @@ ruleset m: MshrId do
   ==>
   begin
     read_response[m].valid := true;
+    read_response[m].failed := false;
     read_response[m].data := memory[read_request[m].line];
+    undefine read_request[m];
+    read_request[m].valid := false;
+  end;
+
+  rule "memory read fails"
+    read_request[m].valid & errors < MAX_ERRORS
+  ==>
+  begin
+    errors := errors + 1;
+    read_response[m].valid := true;
+    read_response[m].failed := true;
+    undefine read_response[m].data;
     undefine read_request[m];
     read_request[m].valid := false;
   end;
@@ -442,7 +619,7 @@ begin
 end;
 
 rule "idle"
-  issued = NUM_REQS
+  issued = NUM_REQS & !prefetch_queued
   & forall r: ReqId do requests[r].state = REQ_DONE endforall
   & forall m: MshrId do mshrs[m].state = MSHR_FREE endforall
   & !fill.valid & !wbq.valid & victim.state = VB_FREE
@@ -453,49 +630,66 @@ end;
 
 -- ownership
 
-invariant "one owner per line"
-  forall l: LineId do
-    (forall w: WayId do !(ways[w].valid & ways[w].line = l) endforall
-     | (forall m: MshrId do !(mshrs[m].state != MSHR_FREE & mshrs[m].line = l) endforall
-        & !(fill.valid & fill.line = l)
-        & forall w: WayId do forall v: WayId do
-            !(w != v & ways[w].valid & ways[v].valid & ways[w].line = l & ways[v].line = l)
-          endforall endforall))
-    & forall m: MshrId do forall n: MshrId do
-        !(m != n & mshrs[m].state != MSHR_FREE & mshrs[n].state != MSHR_FREE
-          & mshrs[m].line = l & mshrs[n].line = l)
-      endforall endforall
-    & forall m: MshrId do !(mshrs[m].state != MSHR_FREE & mshrs[m].line = l
-                            & fill.valid & fill.line = l) endforall
+invariant "no line resident twice"
+  forall w: WayId do forall v: WayId do
+    !(w != v & ways[w].valid & ways[v].valid & ways[w].line = ways[v].line)
+  endforall endforall;
+
+invariant "at most one MSHR or fill-buffer entry per line"
+  forall m: MshrId do
+    (forall n: MshrId do
+       !(m != n & mshrs[m].state != MSHR_FREE & mshrs[n].state != MSHR_FREE
+         & mshrs[m].line = mshrs[n].line)
+     endforall)
+    & !(mshrs[m].state != MSHR_FREE & fill.valid & fill.line = mshrs[m].line)
   endforall;
 
--- data
+invariant "a resident line is not in flight"
+  forall w: WayId do
+    ways[w].valid
+    -> (forall m: MshrId do !(mshrs[m].state != MSHR_FREE & mshrs[m].line = ways[w].line) endforall
+        & !(fill.valid & fill.line = ways[w].line))
+  endforall;
+
+-- prefetch mark
+
+invariant "a marked MSHR or entry holds no demand"
+  forall m: MshrId do
+    (mshrs[m].state != MSHR_FREE & mshrs[m].prefetch)
+    -> (!mshrs[m].dirty & forall t: ReqId do !mshrs[m].targets[t] endforall)
+  endforall
+  & ((fill.valid & fill.prefetch) -> !fill.dirty);
+
+-- data, not checked on a poisoned line
 
 invariant "owner holds the newest data"
   forall l: LineId do
-    forall w: WayId do
-      (ways[w].valid & ways[w].line = l)
-      -> (ways[w].data[0] = truth[l][0] & ways[w].data[1] = truth[l][1])
-    endforall
-    & ((fill.valid & fill.line = l) -> (fill.data[0] = truth[l][0] & fill.data[1] = truth[l][1]))
-    & forall m: MshrId do
-        (mshrs[m].state != MSHR_FREE & mshrs[m].line = l)
-        -> forall h: Half do
-             ((mshrs[m].state = MSHR_COMPLETE | mshrs[m].written[h])
-              -> mshrs[m].data[h] = truth[l][h])
-           endforall
-      endforall
+    !poisoned[l]
+    -> (forall w: WayId do
+          (ways[w].valid & ways[w].line = l)
+          -> (ways[w].data[0] = truth[l][0] & ways[w].data[1] = truth[l][1])
+        endforall
+        & ((fill.valid & fill.line = l & !fill.failed)
+           -> (fill.data[0] = truth[l][0] & fill.data[1] = truth[l][1]))
+        & forall m: MshrId do
+            (mshrs[m].state != MSHR_FREE & mshrs[m].line = l)
+            -> forall h: Half do
+                 (((mshrs[m].state = MSHR_COMPLETE & !mshrs[m].failed) | mshrs[m].written[h])
+                  -> mshrs[m].data[h] = truth[l][h])
+               endforall
+          endforall)
   endforall;
 
 invariant "clean copies match memory"
   forall w: WayId do
-    (ways[w].valid & !ways[w].dirty)
+    (ways[w].valid & !ways[w].dirty & !poisoned[ways[w].line])
     -> (memory[ways[w].line][0] = ways[w].data[0] & memory[ways[w].line][1] = ways[w].data[1])
   endforall;
 
 invariant "memory is current when nothing holds the line"
   forall l: LineId do
-    (forall w: WayId do !(ways[w].valid & ways[w].line = l) endforall
+    (!poisoned[l]
+     & forall w: WayId do !(ways[w].valid & ways[w].line = l) endforall
      & forall m: MshrId do !(mshrs[m].state != MSHR_FREE & mshrs[m].line = l) endforall
      & !(fill.valid & fill.line = l)
      & !(wbq.valid & wbq.line = l)
@@ -515,9 +709,10 @@ begin
 end;
 
 invariant "dirty data waiting for write-back is current"
-  ((wbq.valid & !owned(wbq.line))
+  ((wbq.valid & !owned(wbq.line) & !poisoned[wbq.line])
    -> (wbq.data[0] = truth[wbq.line][0] & wbq.data[1] = truth[wbq.line][1]))
-  & ((victim.state != VB_FREE & !owned(victim.line) & !(wbq.valid & wbq.line = victim.line))
+  & ((victim.state != VB_FREE & !owned(victim.line) & !poisoned[victim.line]
+      & !(wbq.valid & wbq.line = victim.line))
      -> (victim.data[0] = truth[victim.line][0] & victim.data[1] = truth[victim.line][1]));
 
 -- order
