@@ -3,10 +3,12 @@ const
   NUM_WAYS: 2;
   NUM_MSHRS: 2;
   NUM_PORTS: 2;
-  NUM_REQS: 4;
+  NUM_REQS: 3;
   MAX_WRITES: 2;
+  NUM_PREFETCHES: 1;
   RRPV_MAX: 7;
   RRPV_INSERT: 6;
+  RRPV_PREFETCH: 6;
   LAST_STAGE: 5;
 
   -- cycles from the move into the fill buffer to the offer to admission
@@ -16,6 +18,11 @@ const
   FORWARD_AT_WRITE: true;
   -- admission leaves a cycle empty four cycles after a tag writer
   TAG_WRITE_GAP: true;
+  -- a demand that reaches a marked MSHR or entry in c5 clears the mark
+  DEMAND_CLEARS_MARK: true;
+  -- a prefetch in c5 is dropped when an MSHR or the fill buffer holds its line;
+  -- false compares with the MSHRs only
+  PREFETCH_SEES_FILL: true;
 
 type
   LineId: 0..NUM_LINES-1;
@@ -25,11 +32,12 @@ type
   PortId: 0..NUM_PORTS-1;
   ReqId: 0..NUM_REQS-1;
   ReqCount: 0..NUM_REQS;
+  PrefetchCount: 0..NUM_PREFETCHES;
   Value: 0..MAX_WRITES;
   Rrpv: 0..RRPV_MAX;
   StageId: 0..LAST_STAGE;
   Delay: 0..FILL_DELAY;
-  Choice: 0..NUM_PORTS+1;
+  Choice: 0..NUM_PORTS+3;
 
   TagWay: record
     valid: boolean;
@@ -41,7 +49,7 @@ type
     rrpv: array [WayId] of Rrpv;
   end;
 
-  Kind: enum { OP_READ, OP_WRITE, OP_FILL };
+  Kind: enum { OP_READ, OP_WRITE, OP_FILL, OP_PREFETCH };
   Op: record
     valid: boolean;
     kind: Kind;
@@ -49,6 +57,9 @@ type
     line: LineId;
     data: Value;
     dirty: boolean;
+    prefetch: boolean;
+    mask_empty: boolean;
+    placed: boolean;
     copy: SetRow;
     hit: boolean;
     way: WayId;
@@ -74,6 +85,7 @@ type
     data: Value;
     written: boolean;
     dirty: boolean;
+    prefetch: boolean;
     targets: array [ReqId] of boolean;
   end;
 
@@ -82,6 +94,7 @@ type
     line: LineId;
     data: Value;
     dirty: boolean;
+    prefetch: boolean;
     age: Delay;
   end;
 
@@ -97,6 +110,9 @@ var
   writes: Value;
   write_budget: Value;
   truth: array [LineId] of Value;
+  prefetch_queued: boolean;
+  prefetch_line: LineId;
+  prefetches: PrefetchCount;
 
   pipe: array [StageId] of Op;
   tag_ram: SetRow;
@@ -207,10 +223,22 @@ begin
   return false;
 end;
 
+function prefetch_held(): boolean;
+begin
+  return prefetch_queued & fill.valid & fill.line = prefetch_line;
+end;
+
+function prefetch_ready(): boolean;
+begin
+  return prefetch_queued & !prefetch_held() & !gap_blocks() & free_mshrs() > mshr_reserved;
+end;
+
 function admission_choice(c: Choice): boolean;
 begin
-  if fill_ready() then return c = NUM_PORTS; endif;
+  -- the mask of a prefetch fill is read in c3 and may be empty
+  if fill_ready() then return c = NUM_PORTS | (c = NUM_PORTS + 3 & fill.prefetch); endif;
   if any_port_ready() then return c < NUM_PORTS & port_ready(c); endif;
+  if prefetch_ready() then return c = NUM_PORTS + 2; endif;
   return c = NUM_PORTS + 1;
 end;
 
@@ -223,7 +251,12 @@ begin
     if requests[r].state = REQ_QUEUED | requests[r].state = REQ_PIPE
        | requests[r].state = REQ_WAITING then return true; endif;
   endfor;
-  return free_mshrs() != NUM_MSHRS | fill.valid | victim.busy;
+  return free_mshrs() != NUM_MSHRS | fill.valid | victim.busy | prefetch_queued;
+end;
+
+procedure clear_mark(var prefetch: boolean);
+begin
+  if DEMAND_CLEARS_MARK then prefetch := false; endif;
 end;
 
 procedure serve(r: ReqId; data: Value);
@@ -256,7 +289,26 @@ begin
   op.hit := false;
   op.victim := false;
 
-  if op.kind = OP_FILL then
+  if op.kind = OP_FILL & op.prefetch then
+    -- only a place of zero cost, without aging
+    op.placed := false;
+    for w: WayId do
+      if !op.placed & !op.mask_empty & (!arch.tags[w].valid | arch.rrpv[w] = RRPV_MAX) then
+        op.placed := true;
+        op.way := w;
+      endif;
+    endfor;
+    if op.placed then
+      op.victim := arch.tags[op.way].valid & arch.tags[op.way].dirty;
+      op.new_row.tags[op.way].valid := true;
+      op.new_row.tags[op.way].line := op.line;
+      op.new_row.tags[op.way].dirty := op.dirty;
+      op.new_row.rrpv[op.way] := RRPV_PREFETCH;
+      op.write_tag := true;
+      op.write_rrpv[op.way] := true;
+    endif;
+  elsif op.kind = OP_FILL then
+    op.placed := true;
     best_cost := RRPV_MAX * NUM_WAYS + 1;
     for w: WayId do
       if arch.tags[w].valid then cost := RRPV_MAX - arch.rrpv[w]; else cost := 0; endif;
@@ -286,7 +338,7 @@ begin
     for w: WayId do
       if arch.tags[w].valid & arch.tags[w].line = op.line then op.hit := true; op.way := w; endif;
     endfor;
-    if op.hit then
+    if op.hit & op.kind != OP_PREFETCH then
       op.new_row.rrpv[op.way] := 0;
       op.write_rrpv[op.way] := true;
       if op.kind = OP_WRITE then
@@ -314,10 +366,35 @@ begin
 
   if op.kind = OP_FILL then
     victim_reserved := false;
-    data_ram[op.way] := op.data;
     assert fill.valid & fill.line = op.line "fill-buffer entry lost before the tag write";
+    assert fill.dirty = op.dirty & fill.prefetch = op.prefetch "fill-buffer entry changed after its offer";
+    if op.placed then
+      data_ram[op.way] := op.data;
+    else
+      assert !op.dirty "dropped prefetch fill carries write data";
+    endif;
     undefine fill;
     fill.valid := false;
+    return;
+  endif;
+
+  if op.kind = OP_PREFETCH then
+    if op.hit then return; endif;
+    mshr_reserved := mshr_reserved - 1;
+    found := false;
+    for m: MshrId do
+      if mshrs[m].state != MSHR_FREE & mshrs[m].line = op.line then found := true; endif;
+    endfor;
+    if found | (PREFETCH_SEES_FILL & fill.valid & fill.line = op.line) then return; endif;
+    for m: MshrId do
+      if mshrs[m].state = MSHR_FREE then new_mshr := m; endif;
+    endfor;
+    mshrs[new_mshr].state := MSHR_HAZARD;
+    mshrs[new_mshr].line := op.line;
+    mshrs[new_mshr].written := false;
+    mshrs[new_mshr].dirty := false;
+    mshrs[new_mshr].prefetch := true;
+    for t: ReqId do mshrs[new_mshr].targets[t] := false; endfor;
     return;
   endif;
 
@@ -348,6 +425,7 @@ begin
   endfor;
 
   if found then
+    clear_mark(mshrs[found_mshr].prefetch);
     if op.kind = OP_WRITE then
       mshrs[found_mshr].data := value;
       mshrs[found_mshr].written := true;
@@ -358,6 +436,7 @@ begin
       requests[op.req].state := REQ_WAITING;
     endif;
   elsif fill.valid & fill.line = op.line then
+    clear_mark(fill.prefetch);
     if op.kind = OP_WRITE then
       fill.data := value;
       fill.dirty := true;
@@ -373,6 +452,7 @@ begin
     mshrs[new_mshr].line := op.line;
     mshrs[new_mshr].written := false;
     mshrs[new_mshr].dirty := false;
+    mshrs[new_mshr].prefetch := false;
     for t: ReqId do mshrs[new_mshr].targets[t] := false; endfor;
     if op.kind = OP_WRITE then
       mshrs[new_mshr].data := value;
@@ -394,6 +474,9 @@ begin
   writes := 0;
   write_budget := 0;
   for l: LineId do truth[l] := 0; memory[l] := 0; endfor;
+  prefetch_queued := false;
+  undefine prefetch_line;
+  prefetches := 0;
   undefine pipe;
   for s: StageId do pipe[s].valid := false; endfor;
   undefine tag_ram;
@@ -430,6 +513,17 @@ ruleset p: PortId; l: LineId; write: boolean do
   end;
 endruleset;
 
+ruleset l: LineId do
+  rule "prefetch queued"
+    !prefetch_queued & prefetches < NUM_PREFETCHES
+  ==>
+  begin
+    prefetch_queued := true;
+    prefetch_line := l;
+    prefetches := prefetches + 1;
+  end;
+endruleset;
+
 -- one clock cycle of the tag pipeline
 
 ruleset c: Choice do
@@ -441,21 +535,37 @@ ruleset c: Choice do
     -- admission sees the state at the start of the cycle
     undefine op;
     op.valid := false;
-    if c = NUM_PORTS then
+    if c = NUM_PORTS | c = NUM_PORTS + 3 then
       op.valid := true;
       op.kind := OP_FILL;
+      op.mask_empty := c = NUM_PORTS + 3;
       op.line := fill.line;
       op.data := fill.data;
       op.dirty := fill.dirty;
+      op.prefetch := fill.prefetch;
       victim_reserved := true;
+    elsif c = NUM_PORTS + 2 then
+      op.valid := true;
+      op.kind := OP_PREFETCH;
+      op.line := prefetch_line;
+      op.prefetch := false;
+      mshr_reserved := mshr_reserved + 1;
+      prefetch_queued := false;
+      undefine prefetch_line;
     elsif c < NUM_PORTS then
       r := port_head(c);
       op.valid := true;
       op.req := r;
       op.line := requests[r].line;
+      op.prefetch := false;
       if requests[r].write then op.kind := OP_WRITE; else op.kind := OP_READ; endif;
       requests[r].state := REQ_PIPE;
       mshr_reserved := mshr_reserved + 1;
+    endif;
+    -- a held head is dropped whatever the other sources do
+    if prefetch_held() then
+      prefetch_queued := false;
+      undefine prefetch_line;
     endif;
     if fill.valid & fill.age < FILL_DELAY then fill.age := fill.age + 1; endif;
 
@@ -519,6 +629,7 @@ ruleset m: MshrId do
       fill.line := mshrs[m].line;
       fill.data := mshrs[m].data;
       fill.dirty := mshrs[m].dirty;
+      fill.prefetch := mshrs[m].prefetch;
       fill.age := 0;
       undefine mshrs[m];
       mshrs[m].state := MSHR_FREE;
@@ -560,6 +671,19 @@ end;
 
 invariant "one owner per line"
   forall l: LineId do owners(l) <= 1 endforall;
+
+invariant "no line resident twice"
+  forall w: WayId do forall v: WayId do
+    !(w != v & tag_ram.tags[w].valid & tag_ram.tags[v].valid
+      & tag_ram.tags[w].line = tag_ram.tags[v].line)
+  endforall endforall;
+
+invariant "a marked MSHR or entry holds no demand"
+  forall m: MshrId do
+    (mshrs[m].state != MSHR_FREE & mshrs[m].prefetch)
+    -> (!mshrs[m].dirty & forall t: ReqId do !mshrs[m].targets[t] endforall)
+  endforall
+  & ((fill.valid & fill.prefetch) -> !fill.dirty);
 
 invariant "reservations cover the operations in flight"
   mshr_reserved <= free_mshrs();
