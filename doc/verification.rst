@@ -2789,6 +2789,10 @@ Protocol models
 Two Murphi models in ``dv/model/murphi`` are checked by ``make model``, which
 generates, compiles and runs them with rumur, two threads each, and fails a
 model that reports an error or runs past 300 s. The target is not part of CI.
+Each model is run at two sizes. The prefetch size is the one written in the
+file. The demand size (``hl_miss_demand``, ``hl_pipe_demand``) is derived by
+the make rule, which sets ``NUM_REQS`` to 4 and ``NUM_PREFETCHES`` to 0 and
+fails when either constant is missing.
 
 .. list-table::
    :header-rows: 1
@@ -2798,26 +2802,44 @@ model that reports an error or runs past 300 s. The target is not part of CI.
      - Size
    * - ``hl_miss.m``
      - messages of one bank's miss path: port requests, the tag pipeline as
-       one atomic step and the point of serialization, MSHRs, the fill buffer,
-       the victim buffer with its hazard table, and memory with read and
-       write channels answered in any order
+       one atomic step and the point of serialization, MSHRs, the fill-buffer
+       wait in which requests admitted before the move still merge or are
+       served, the offer, the victim buffer with its hazard table, memory
+       with read and write channels answered in any order and a read that can
+       fail, and the prefetcher's queue head, the prefetch operation, the
+       prefetch mark, prefetch fills and the clearing of ``PF_CTRL.EN``
      - 1 set, 2 ways, 2 lines of one superblock, 2 MSHRs, 1 fill-buffer
-       entry, 1 victim-buffer entry, 2 ports, 4 requests with at most 2
-       writes, each line split in two halves, lines and ports symmetric
+       entry, 1 victim-buffer entry, 2 ports, 3 requests with at most 2
+       writes, 1 prefetch, 1 failed memory read, each line split in two
+       halves, lines and ports symmetric
    * - ``hl_pipe.m``
      - the tag pipeline cycle by cycle: admission with fills ahead of port
-       requests, MSHR and victim-buffer reservations, the fill-buffer hold and
-       offer delay, the tag-write gap, the tag and RRPV read in c1, the
-       decision with placement and aging in c4, the tag, RRPV and data write
-       and the MSHR stage in c5, and forwarding
+       requests and prefetches last, MSHR and victim-buffer reservations,
+       the fill-buffer hold and offer delay, the tag-write gap, the tag and
+       RRPV read in c1, the decision with placement and aging in c4, the tag,
+       RRPV and data write and the MSHR stage in c5, and forwarding. A
+       prefetch looks up its set like a read, writes no RRPV, and at the MSHR
+       stage is dropped or takes a marked MSHR. A prefetch fill is placed
+       only at a zero-cost way with RRPV 6 and without aging, or is dropped
      - 1 set, 2 ways, 2 lines, 2 MSHRs, 1 fill-buffer entry, 1
-       victim-buffer entry, 2 ports, 4 requests with at most 2 writes
+       victim-buffer entry, 2 ports, 3 requests with at most 2 writes, 1
+       prefetch
 
 In ``hl_miss.m`` a fill may go to any way or not be placed, because the choice
-is the reference model's concern. In ``hl_pipe.m`` the clock is one rule that
-moves every stage, and the MSHRs, memory and victim buffer act between clock
-edges in any order. Every value a write stores is one higher than the last, so
-a stale copy shows as a smaller value.
+is the reference model's concern. A prefetch fill may go to any way, since a
+zero-cost place can hold a dirty line at RRPV 7, or be dropped. In
+``hl_pipe.m`` the clock is one rule that moves every stage, and the MSHRs,
+memory and victim buffer act between clock edges in any order. With two lines
+in two ways a prefetch fill always finds a free way, so the fill of a marked
+entry may also be admitted with an empty allocation mask, which drops it.
+Every value a write stores is one higher than the last, so a stale copy shows
+as a smaller value.
+
+A failed memory read answers its read targets with SLVERR, which carries no
+data to check. A failed line that is clean is released without a fill. A
+failed line with a merged write is placed poisoned, and from then on the model
+stops checking the data of that line, because every read of it answers
+SLVERR.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -2825,12 +2847,17 @@ a stale copy shows as a smaller value.
    * - Property
      - Check
    * - ownership
-     - at most one of the tag ways, the MSHRs and the fill buffer holds a line
+     - no line is resident in two ways, at most one MSHR or fill-buffer entry
+       holds a line, and a resident line is in no MSHR or fill-buffer entry
+   * - prefetch mark
+     - a marked MSHR or fill-buffer entry holds no written data and no read
+       target, and a dropped prefetch fill carries no written data
    * - data
      - the owner holds the newest value, a clean way matches memory, and when
-       nothing owns a line the victim buffer or memory holds the newest value.
-       A read returns a value no older than the newest at its point in the tag
-       pipeline, which is stricter than the ordering rules of the interface
+       nothing owns a line the victim buffer or memory holds the newest value,
+       so no acknowledged write is lost. A read returns a value no older than
+       the newest at its point in the tag pipeline, which is stricter than the
+       ordering rules of the interface
    * - order
      - the requests of one port pass the tag pipeline in issue order
    * - messages
@@ -2838,8 +2865,9 @@ a stale copy shows as a smaller value.
        entry that wrote, and no read or write ID is reused while in flight
    * - stale state
      - (``hl_pipe.m``) the copy of the set an operation decides on in c4
-       equals the state after every older decision, and no tag read in c1
-       meets a tag write in c5
+       equals the state after every older decision, no tag read in c1 meets a
+       tag write in c5, and a fill-buffer entry does not change between the
+       admission of its fill and its tag write
    * - deadlock
      - a state other than the finished one in which no rule changes the
        state is an error
@@ -2878,10 +2906,16 @@ here, and the RTL must do the same.
        4, or no fill is ever admitted.
    * - MSHR reservation
      - A port request reserves an MSHR at admission. A hit returns it at the
-       decision, and a miss uses it or returns it at the MSHR stage.
+       decision, and a miss uses it or returns it at the MSHR stage. A
+       prefetch reserves one in the same way.
    * - full-line write miss
      - It takes an MSHR with complete data, so it reads no memory and never
        consults the hazard table.
+   * - prefetch hold
+     - ``hl_pipe.m`` drops a queued prefetch at admission when the fill
+       buffer holds its line at the start of the cycle, where the bank uses a
+       hold registered in the cycle before. A prefetch admitted in the cycle
+       of the move is then dropped at the MSHR stage instead.
 
 Counterexamples
 ---------------
@@ -2890,7 +2924,10 @@ Each case is a directed test for the top level. Cases 1 and 2 return in
 ``hl_miss.m`` with ``NOT_PLACED_TO_VICTIM`` false, which sends a line that is
 not placed through a separate write-back queue (case 1 also with
 ``WBQ_IN_HAZARD`` false), and case 3 returns in ``hl_pipe.m`` with
-``FORWARD_AT_WRITE`` false.
+``FORWARD_AT_WRITE`` false. Cases 4 and 5 are design review rows PF1 and PF2.
+Case 4 returns in both models with ``DEMAND_CLEARS_MARK`` false and the
+prefetch-mark invariant left out, since that invariant otherwise fails at the
+first merge. Case 5 returns in both models with ``PREFETCH_SEES_FILL`` false.
 
 .. list-table::
    :header-rows: 1
@@ -2917,29 +2954,86 @@ not placed through a separate write-back queue (case 1 also with
        in t + 5 while it is written, after the forwarding window of c4.
      - The read of L0 decides on the old RRPV of L1, and a fill decided on
        such a copy can choose a different victim than the rules give.
+   * - 4, write merged into a marked MSHR
+     - A prefetch of L1 takes a marked MSHR. A partial write of L1 merges
+       into it and is acknowledged, the read returns, and the line moves to
+       the fill buffer still marked. In ``hl_pipe.m`` the write is admitted
+       one cycle after the prefetch, the prefetch's read returns and moves
+       before the write reaches c5, the write merges into the fill-buffer
+       entry, and the fill is admitted with an empty mask.
+     - The prefetch fill is dropped with the written half, and the write is
+       lost.
+   * - 5, prefetch behind a line in the fill buffer
+     - In ``hl_miss.m`` a full-line write of L0 misses and its MSHR moves to
+       the fill buffer at once, and a prefetch of L0 is admitted after the
+       move. In ``hl_pipe.m`` a read miss of L0 is admitted in cycle t and a
+       prefetch of L0 in t + 1, and the read's data returns and moves before
+       the prefetch reaches c5.
+     - The prefetch finds no MSHR of L0 and takes one, so two entries hold
+       the line, and its memory read would return the line from before the
+       write.
 
 The models also show which rules they depend on. Each of these changes gives
 a counterexample: no hazard check before a memory read, no fill-buffer hold,
 no tag-write gap (``TAG_WRITE_GAP`` false), and an offer delay of four cycles
 (``FILL_DELAY``), where a write merged into the fill buffer after the fill
-took its line is lost.
+took its line is lost. These changes were not run at the present sizes.
+
+Results
+-------
+
+With the specified rules no model reports an error. The figures are from
+``make -j2 model``, two threads per model, without the compile time, with
+two models running at once on a shared machine. The whole target took 4 min.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Time
+   * - ``hl_miss``
+     - 4,498,899
+     - 68 s
+   * - ``hl_pipe``
+     - 2,838,008
+     - 44 s
+   * - ``hl_miss_demand``
+     - 10,847,012
+     - 175 s
+   * - ``hl_pipe_demand``
+     - 3,404,341
+     - 56 s
+
+A run of ``hl_miss.m`` with ``NUM_REQS`` set to 4 and the prefetch, compiled
+and run as ``make model`` does but outside that target, was stopped at 300 s
+without a result, so the prefetch size has three requests. That is the
+smallest size at which a prefetch meets a read, a partial write and a
+full-line write of its line, but it leaves no room for two demands of one port
+behind the prefetch.
 
 Limits
 ------
 
-``make model`` explored 2.2 million states of ``hl_miss.m`` in about one
-minute and 3.4 million states of ``hl_pipe.m`` in about 75 s, each with two
-threads and without the compile time. The models leave out tag and data
-errors, scrub and poison operations, memory errors, reset, maintenance,
-compression, zero lines and the predictor. ``hl_pipe.m`` also leaves out full-line writes,
-allocation masks, the response queue and data-operation queue reservations,
-the read target limit and AxQOS, which it replaces by a free choice among the
-ports that may be admitted. Same-ID order at the slave ports, which the read
-reorder buffer and the write tracker keep, is outside both models. So is a
-miss whose port has an empty partition mask, which passes no fill through the
-tag pipeline and writes its line back whole when writes were merged into it.
-In ``hl_miss.m`` every miss ends in a fill, and only the fill may be left
-unplaced.
+The models leave out tag and data errors, scrub and poison operations, reset,
+maintenance, compression, zero lines and the predictor. ``hl_pipe.m`` also
+leaves out memory errors, full-line writes, allocation masks of demand fills,
+the response queue and data-operation queue reservations, the read target
+limit and AxQOS, which it replaces by a free choice among the ports that may
+be admitted. Same-ID order at the slave ports, which the read reorder buffer
+and the write tracker keep, is outside both models. So is a miss whose port
+has an empty partition mask, which passes no fill through the tag pipeline
+and writes its line back whole when writes were merged into it. In
+``hl_miss.m`` every demand miss ends in a fill or, after a failed read of a
+clean line, in a release.
+
+Of the prefetcher, the models contain one queued prefetch and its operation.
+They leave out triggers, signature counters, the filter, the queue beyond its
+head, ``PF_LIMIT`` (a prefetch may take the last free MSHR), the fill-buffer
+share of condition 4, RRPVs and free slots in ``hl_miss.m``, the ``F_c <= D``
+rule, the prefetched bit and the counters. The clearing of ``PF_CTRL.EN`` is
+in ``hl_miss.m`` only. A line poisoned by a failed read is no longer checked
+for data.
 
 Tag unit test
 =============
