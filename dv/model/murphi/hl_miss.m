@@ -305,7 +305,10 @@ ruleset r: ReqId do
         found := true; found_mshr := m;
       endif;
     endfor;
-    if found then clear_mark(mshrs[found_mshr].prefetch); endif;
+    if found then
+      cover "prefetch mark cleared in an MSHR" mshrs[found_mshr].prefetch;
+      clear_mark(mshrs[found_mshr].prefetch);
+    endif;
 
     if hit then
       if requests[r].write then
@@ -330,14 +333,17 @@ ruleset r: ReqId do
       endif;
     elsif fill.valid & fill.line = line then
       -- admitted before the move, reaching the entry within its wait
+      cover "prefetch mark cleared in the fill buffer" fill.prefetch;
       clear_mark(fill.prefetch);
       if requests[r].write then
+        cover "write merged into the fill buffer" true;
         apply_write(r, fill.data);
         fill.dirty := true;
         if fill.failed then poisoned[line] := true; endif;
       elsif fill.failed then
         fail_read(r);
       else
+        cover "read served from the fill buffer" true;
         requests[r].low := truth[line];
         check_read(r, fill.data);
       endif;
@@ -398,7 +404,9 @@ begin
   for w: WayId do
     if ways[w].valid & ways[w].line = line then resident := true; endif;
   endfor;
+  cover "prefetch dropped for a line in flight" !resident & in_flight(line);
   if !resident & !in_flight(line) then
+    cover "prefetch takes an MSHR" true;
     for m: MshrId do
       if mshrs[m].state = MSHR_FREE then new_mshr := m; endif;
     endfor;
@@ -419,6 +427,7 @@ rule "clear prefetch enable"
   prefetch_enable
 ==>
 begin
+  cover "prefetch enable cleared with a marked MSHR" exists m: MshrId do mshrs[m].state != MSHR_FREE & mshrs[m].prefetch endexists;
   prefetch_enable := false;
   prefetch_queued := false;
   undefine prefetch_line;
@@ -443,6 +452,7 @@ ruleset m: MshrId do
   begin
     assert mshrs[m].state = MSHR_READ "read data for an MSHR that did not ask";
     if read_response[m].failed then
+      cover "prefetch read fails" mshrs[m].prefetch;
       mshrs[m].failed := true;
       for h: Half do
         if !mshrs[m].written[h] then mshrs[m].data[h] := 0; endif;
@@ -501,6 +511,8 @@ ruleset w: WayId do
     fill.valid & fill.offered & victim.state = VB_FREE & !(fill.failed & !fill.dirty)
   ==>
   begin
+    cover "prefetch fill evicts a dirty line" fill.prefetch & ways[w].valid & ways[w].dirty;
+    cover "poisoned fill placed" fill.failed;
     if ways[w].valid & ways[w].dirty then
       evict(ways[w].line, ways[w].data);
     endif;
@@ -537,6 +549,7 @@ rule "prefetch fill dropped"
 ==>
 begin
   assert !fill.dirty "dropped prefetch fill carries write data";
+  cover "prefetch fill dropped" true;
   undefine fill;
   fill.valid := false;
 end;
@@ -545,6 +558,7 @@ rule "failed line released"
   fill.valid & fill.offered & fill.failed & !fill.dirty
 ==>
 begin
+  cover "prefetch line released after a failed read" fill.prefetch;
   undefine fill;
   fill.valid := false;
 end;

@@ -369,8 +369,10 @@ begin
     assert fill.valid & fill.line = op.line "fill-buffer entry lost before the tag write";
     assert fill.dirty = op.dirty & fill.prefetch = op.prefetch "fill-buffer entry changed after its offer";
     if op.placed then
+      cover "prefetch fill placed" op.prefetch;
       data_ram[op.way] := op.data;
     else
+      cover "prefetch fill dropped" true;
       assert !op.dirty "dropped prefetch fill carries write data";
     endif;
     undefine fill;
@@ -379,12 +381,15 @@ begin
   endif;
 
   if op.kind = OP_PREFETCH then
+    cover "prefetch hit" op.hit;
     if op.hit then return; endif;
     mshr_reserved := mshr_reserved - 1;
     found := false;
     for m: MshrId do
       if mshrs[m].state != MSHR_FREE & mshrs[m].line = op.line then found := true; endif;
     endfor;
+    cover "prefetch dropped for a line in an MSHR" found;
+    cover "prefetch dropped for a line in the fill buffer" !found & fill.valid & fill.line = op.line;
     if found | (PREFETCH_SEES_FILL & fill.valid & fill.line = op.line) then return; endif;
     for m: MshrId do
       if mshrs[m].state = MSHR_FREE then new_mshr := m; endif;
@@ -425,6 +430,7 @@ begin
   endfor;
 
   if found then
+    cover "prefetch mark cleared in an MSHR" mshrs[found_mshr].prefetch;
     clear_mark(mshrs[found_mshr].prefetch);
     if op.kind = OP_WRITE then
       mshrs[found_mshr].data := value;
@@ -436,6 +442,7 @@ begin
       requests[op.req].state := REQ_WAITING;
     endif;
   elsif fill.valid & fill.line = op.line then
+    cover "prefetch mark cleared in the fill buffer" fill.prefetch;
     clear_mark(fill.prefetch);
     if op.kind = OP_WRITE then
       fill.data := value;
@@ -564,6 +571,7 @@ ruleset c: Choice do
     endif;
     -- a held head is dropped whatever the other sources do
     if prefetch_held() then
+      cover "prefetch held and dropped at admission" true;
       prefetch_queued := false;
       undefine prefetch_line;
     endif;
