@@ -5,9 +5,10 @@ MURPHI_BUILD := build/model/murphi
 MURPHI_MODELS := hl_miss hl_pipe hl_miss_demand hl_pipe_demand
 MURPHI_TIME_LIMIT := 300
 
-# four demand requests and no prefetch, the size before prefetches were added
+# four demand requests and no prefetch, so the prefetch covers are removed
 MURPHI_DEMAND_SIZE := -e 's/^  NUM_REQS: [0-9]*;/  NUM_REQS: 4;/' \
-  -e 's/^  NUM_PREFETCHES: [0-9]*;/  NUM_PREFETCHES: 0;/'
+  -e 's/^  NUM_PREFETCHES: [0-9]*;/  NUM_PREFETCHES: 0;/' \
+  -e '/^ *cover "prefetch /d'
 
 .PHONY: test-refmodel_unit model
 
