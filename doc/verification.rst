@@ -2830,8 +2830,11 @@ is the reference model's concern. A prefetch fill may go to any way, since a
 zero-cost place can hold a dirty line at RRPV 7, or be dropped. In
 ``hl_pipe.m`` the clock is one rule that moves every stage, and the MSHRs,
 memory and victim buffer act between clock edges in any order. With two lines
-in two ways a prefetch fill always finds a free way, so the fill of a marked
-entry may also be admitted with an empty allocation mask, which drops it.
+in two ways a fill always finds a free way, so the fill of a marked entry may
+also be admitted with an empty allocation mask, which drops it. For the same
+reason no fill in ``hl_pipe.m`` evicts a line or ages the set. Its victim
+path, its hazard check before a memory read and its RRPVs above 6 are never
+reached, and those rules are checked in ``hl_miss.m`` only.
 Every value a write stores is one higher than the last, so a stale copy shows
 as a smaller value.
 
@@ -2871,6 +2874,29 @@ SLVERR.
    * - deadlock
      - a state other than the finished one in which no rule changes the
        state is an error
+
+Every event below is a cover of the models. rumur reports a cover that is
+never hit as an error, so ``make model`` fails when a change makes one of them
+unreachable. The demand size removes the covers whose names begin with
+``prefetch``.
+
+.. list-table:: Covers
+   :header-rows: 1
+
+   * - Model
+     - Events
+   * - ``hl_miss.m``
+     - a prefetch takes an MSHR, a prefetch is dropped for a line in flight,
+       the mark is cleared in an MSHR and in the fill buffer, a write merges
+       into the fill buffer, a read is served from it, a prefetch read fails,
+       a marked line is released after a failed read, a prefetch fill evicts
+       a dirty line, a prefetch fill is dropped, a poisoned fill is placed,
+       and the enable is cleared with a marked MSHR
+   * - ``hl_pipe.m``
+     - a prefetch hits, a prefetch is held and dropped at admission, a
+       prefetch is dropped in c5 for a line in an MSHR and for a line in the
+       fill buffer, the mark is cleared in an MSHR and in the fill buffer, and
+       a prefetch fill is placed and dropped
 
 Decisions
 ---------
@@ -2994,16 +3020,16 @@ two models running at once on a shared machine. The whole target took 4 min.
      - Time
    * - ``hl_miss``
      - 4,498,899
-     - 68 s
+     - 66 s
    * - ``hl_pipe``
      - 2,838,008
-     - 44 s
+     - 42 s
    * - ``hl_miss_demand``
      - 10,847,012
-     - 175 s
+     - 170 s
    * - ``hl_pipe_demand``
      - 3,404,341
-     - 56 s
+     - 55 s
 
 A run of ``hl_miss.m`` with ``NUM_REQS`` set to 4 and the prefetch, compiled
 and run as ``make model`` does but outside that target, was stopped at 300 s
