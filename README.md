@@ -430,5 +430,5 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | CI time | `.ci/run` on a clean clone with an empty HOME and CI=true passed on commit c38718e on eight cores in 39 min 0 s (254 passed, 0 failed, with 112 top-level Verilator forms; coverage 99.7% of lines and 99.1% of branches with all 133 cover bins hit; `make formal` with every cover reached and no known failure; planted faults 50 killed, 14 proven, none waived, 1 listed survivor), above the aim of half an hour, because with eight or more jobs `make test` also runs every top-level Verilator form outside `LONG_TESTS`. Limited to two cores (`taskset -c 0,1`) the same command ran on 959d17f in 53 min 10 s, within the limit of an hour, and failed in `make mutants` on the proofs of M035 and M036, which the next commit repaired (157 passed, 0 failed, 16 top-level Verilator forms, coverage 99.2% and 97.4% with 99 of 133 bins, `make formal` passed). The two-core run was not repeated after the repair, which adds about two minutes of proof. Other jobs ran on the machine during both runs. The commits after c38718e change documents only. |
 | Test run times | Several maintenance and error tests take 60 to 300 s of CPU each, above the aim of about a minute per test. The longest runs are in `make test-long` (`LONG_TESTS`), outside CI: `top_err_random_2` and `_3`, `top_err_load_2`, `top_err_inv_range`, `top_pwr_drain_backlog`, further seeds of the random runs, `top_fill_rate`, two miss-bandwidth runs and two workload short forms. CI keeps one fixed-seed random run of every feature. |
 | Unit sizes and repeated connections | `hl_bank` is about 1,030 lines and `hl_tag` 828, almost all declarations and named connections of their sub-units. The placement and decision stages of both ways of the tag pipeline are one module, `hl_tag_place`, and the duplicate finder now lists 11 runs between `hl_tag.v` and `hl_tag_fill.v` (26 before): the two instances' connection lists, the wires of the decision record, the two connection lists of the operation log module `hl_tag_log` and a six-line valid shift register. Moving `hl_tag_log` into `hl_tag_place` would remove most of the rest, but the tag unit test and the log binding name it by its place in each way. |
-| Protocol models | The Murphi models leave out errors, reset, maintenance, compression and the empty-mask path (`doc/verification.rst`, Protocol models). |
+| Protocol models | The Murphi models leave out tag and data errors, reset, maintenance, compression and the empty-mask path. Of the prefetcher they contain one queued prefetch, its operation, the mark and its fill, and `make model` runs each model at the prefetch size (3 requests, 1 prefetch) and at the demand size (4 requests), in 3 min 49 s on this design with no error. `hl_pipe.m` has no failed memory read and never evicts a line, so its victim path, aging and the hazard check before a memory read are checked only in `hl_miss.m`, and `hl_miss.m` with 4 requests and a prefetch did not finish in 300 s (`doc/verification.rst`, Protocol models). |
 | SRAM macro behaviour | The simulation models hold read data until the next read and return old data on a register-file read of the address being written. The Liberty files do not state either. |
