@@ -4933,8 +4933,17 @@ took 18 min 18 s of wall time with 2,137 s of CPU. ``make test`` gave 163
 passed and 0 failed, and ``make coverage`` the figures under Coverage with 133
 of 133 bins. The six added forms took 193.6 s of wall time and 192.0 s of CPU
 together, and the build of the 22 tests 235 s and 187 s
-(``build/tests/verilator-ci-s16_w4_m4.time``). ``.ci/run`` was not run with
-this set, so lint, elaboration, formal and mutants are not in that time.
+(``build/tests/verilator-ci-s16_w4_m4.time``).
+
+``.ci/run`` on a clean clone of 4eb4c09, with an empty HOME, CI=true and
+``taskset -c 0,1``, passed in 29 min 34 s of wall time with 55 min 0 s of
+user CPU, while layouts and protocol models ran on the other six cores. It
+gave 167 passed and 0 failed, 99.5% of lines and 98.4% of branches with 133
+of 133 cover bins, ``make formal`` with properties 3 and 4 proved and 1, 2
+and 5 bounded, and planted faults 72 killed, 16 proven, 1 waived and none
+surviving. On eight cores ``make lint test elab coverage formal mutants``
+passed on 5c07984, before the prefetcher unit, in 14 min 52 s with 165
+passed.
 
 Layout
 ======
