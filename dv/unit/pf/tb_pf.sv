@@ -1508,18 +1508,23 @@ module tb;
     expect_pushes("held entry removed in the evaluation cycle", expected);
   endtask
 
-  // a full filter passes over the shadow entry whose F2 update is in this cycle
-  task automatic run_replace_skip();
-    logic [LINE_W-1:0] busy_line;
+  // restart with both thresholds at 7 and fill the filter with shadow entries of one signature
+  task automatic fill_filter_with_shadows(logic [SIG_W-1:0] signature);
     take_policy = TAKE_ALL;
     restart(3);
     pf_issue_th = 3'd7;
     pf_room_th  = 3'd7;
     for (int k = 0; k < 11; k++) begin
-      trigger(line_of(fresh_superblock(), 0), 16'h0063, 0, 4'b1110, 0);
+      trigger(line_of(fresh_superblock(), 0), signature, 0, 4'b1110, 0);
       step(4);
     end
     settle();
+  endtask
+
+  // a full filter passes over the shadow entry whose F2 update is in this cycle
+  task automatic run_replace_skip();
+    logic [LINE_W-1:0] busy_line;
+    fill_filter_with_shadows(16'h0063);
     trigger(line_of(fresh_superblock(), 0), 16'h0064, 0, 4'b0010, 0);
     busy_line = filter_line[pointer];
     op_event(KIND_NO_MSHR, busy_line);
@@ -1530,15 +1535,7 @@ module tb;
   // a demand reaches the shadow entry that a candidate replaces in the same cycle
   task automatic run_replace_hazard();
     logic [LINE_W-1:0] old_line;
-    take_policy = TAKE_ALL;
-    restart(3);
-    pf_issue_th = 3'd7;
-    pf_room_th  = 3'd7;
-    for (int k = 0; k < 11; k++) begin
-      trigger(line_of(fresh_superblock(), 0), 16'h0061, 0, 4'b1110, 0);
-      step(4);
-    end
-    settle();
+    fill_filter_with_shadows(16'h0061);
     trigger(line_of(fresh_superblock(), 0), 16'h0062, 0, 4'b1110, 0);
     step(1);
     old_line = filter_line[pointer];
