@@ -633,7 +633,7 @@ module hl_csr #(
   end
 
   assign s_apb_prdata  = rdata_reg;
-  assign s_apb_pready  = ready_reg;
+  assign s_apb_pready  = rst_n && ready_reg;
   assign s_apb_pslverr = slverr_reg;
 
   wire unused_apb = ^{s_apb_pprot, s_apb_paddr[1:0]};

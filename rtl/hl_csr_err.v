@@ -259,7 +259,7 @@ module hl_csr_err #(
     end
   end
 
-  assign irq = irq_reg;
+  assign irq = rst_n && irq_reg;
 
   // register fields
   assign error_seen = error_count != 3'd0;
