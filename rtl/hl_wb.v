@@ -534,12 +534,12 @@ module hl_wb #(
   assign m_axi_awburst = `HL_BURST_INCR;
   assign m_axi_awcache = AXI_CACHE;
   assign m_axi_awprot = AXI_PROT;
-  assign m_axi_awvalid = aw_valid_reg;
+  assign m_axi_awvalid = rst_n && aw_valid_reg;
   assign m_axi_wdata = out_data_reg[`HL_LINE_W-1:0];
   assign m_axi_wstrb = {`HL_M_STRB_W{1'b1}};
   assign m_axi_wuser = out_data_reg[`HL_LINE_W];
   assign m_axi_wlast = 1'b1;
-  assign m_axi_wvalid = w_valid_reg;
+  assign m_axi_wvalid = rst_n && w_valid_reg;
 
   // write responses
   reg b_error_reg;
@@ -702,7 +702,7 @@ module hl_wb #(
   assign m_axi_arburst = `HL_BURST_INCR;
   assign m_axi_arcache = AXI_CACHE;
   assign m_axi_arprot = AXI_PROT;
-  assign m_axi_arvalid = ar_valid_reg;
+  assign m_axi_arvalid = rst_n && ar_valid_reg;
 
   // read data, routed by ID
   reg r_valid_reg;
