@@ -312,7 +312,9 @@ module tb;
   int most_dropped;
   int shadow_without_entry[4];
   int full_without_entry[4];
-  int quiet_flushes[2];
+  int quiet_flushes;
+  int event_flushes;
+  int f2_used_disables[2];
 
   function automatic void model_clear();
     trig_full   = 1'b0;
@@ -367,6 +369,20 @@ module tb;
   function automatic bit filter_holds_entries();
     for (int e = 0; e < ENTRIES; e++) if (filter_valid[e]) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // events registered at the end of their cycle 5, or of the admission drop
+  function automatic bit events_registered();
+    bit held;
+    held = f1_used || accuracy_pending;
+    for (int s = 0; s < SOURCES; s++) held = held || f1_valid[s];
+    return held;
+  endfunction
+
+  // what the disable empties, and so what gives the pfflush record
+  function automatic bit flush_holds();
+    return trig_full || cand_count != 0 || queue_count != 0 || events_registered() ||
+        filter_holds_entries();
   endfunction
 
   function automatic bit inputs_present();
@@ -527,11 +543,16 @@ module tb;
       check_bit("pf_valid", pf_valid, 1'b0);
       check_value("ev_pf_dropped at the disable", ev_pf_dropped, dropped);
       if (dropped > most_dropped) most_dropped = dropped;
-      if (dropped != 0) check_bit("log_flush_valid", log_flush_valid, 1'b1);
-      else if (!model_work() && !filter_holds_entries())
-        check_bit("log_flush_valid", log_flush_valid, 1'b0);
+      // A used event in F2 alone is left unchecked. The F2 stage still trains in this cycle,
+      // and whether its registers count among the event registers is open.
+      if (flush_holds() || !model_work())
+        check_bit("log_flush_valid", log_flush_valid, flush_holds());
+      else f2_used_disables[log_flush_valid===1'b1]++;
       if (log_flush_valid === 1'b1) check_value("pfflush dropped", log_flush_dropped, dropped);
-      if (dropped == 0 && (trig_full || cand_count != 0)) quiet_flushes[log_flush_valid===1'b1]++;
+      if (dropped == 0 && (trig_full || cand_count != 0)) quiet_flushes++;
+      if (events_registered() && !trig_full && cand_count == 0 && queue_count == 0 &&
+          !filter_holds_entries())
+        event_flushes++;
       check_bit("pft lost at the disable", log_pft_valid && log_pft_lost, trig_full);
       if (trig_full && log_pft_valid === 1'b1) begin
         check_line("pft lost line", log_pft_line_addr, trig_reg_line);
@@ -982,12 +1003,18 @@ module tb;
     end
   end
 
-  // observed pushes and drops, for the directed checks
+  // observed pushes, drops and pfflush records, for the directed checks
   logic [LINE_W-1:0] pushed[$];
   int dropped_total = 0;
+  int flush_records = 0;
+  int flush_dropped = 0;
   always @(posedge clk) begin
     if (rst_n && pf_push_valid === 1'b1) pushed.push_back(pf_push_line_addr);
     if (rst_n && ev_pf_dropped !== 'x) dropped_total += ev_pf_dropped;
+    if (rst_n && log_flush_valid === 1'b1) begin
+      flush_records++;
+      flush_dropped = log_flush_dropped;
+    end
   end
 
   // stimulus
@@ -1626,6 +1653,60 @@ module tb;
     step(2);
   endtask
 
+  // a single event registered in the last enabled cycle gives a pfflush record, nothing dropped
+  task automatic run_flush_events();
+    string names[6] = '{"used", "late", "unused", "demand", "fill", "release"};
+    take_policy = TAKE_ALL;
+    foreach (names[event_kind]) begin
+      int records_before;
+      logic [LINE_W-1:0] line;
+      line  = line_of(fresh_superblock(), 1);
+      rst_n = 1'b0;
+      pf_en = 1'b0;
+      step(2);
+      rst_n = 1'b1;
+      pf_en = 1'b1;
+      step(10);
+
+      case (event_kind)
+        0: begin
+          used_valid = 1'b1;
+          used_sig   = 16'h0b0c;
+        end
+        1: late_valid = 1'b1;
+        2: unused_count = 3'd2;
+        3: demand(line);
+        4: begin
+          fill_ev_valid = 1'b1;
+          fill_ev_placed = 1'b0;
+          fill_ev_line_addr = line;
+        end
+        default: begin
+          rel_ev_valid = 1'b1;
+          rel_ev_line_addr = line;
+        end
+      endcase
+      step(1);
+
+      records_before = flush_records;
+      pf_en = 1'b0;
+      step(1);
+      if (flush_records - records_before != 1)
+        report($sformatf(
+               "%s event in the last enabled cycle: %0d pfflush records, expected 1",
+               names[event_kind],
+               flush_records - records_before
+               ));
+      else if (flush_dropped != 0)
+        report($sformatf(
+               "%s event in the last enabled cycle: pfflush dropped %0d, expected 0",
+               names[event_kind],
+               flush_dropped
+               ));
+      step(3);
+    end
+  endtask
+
   // random stimulus on a fixed seed
   logic [SIG_W-1:0] sig_pool[SIG_POOL];
   logic [SB_W-1:0] superblock_pool[SB_POOL];
@@ -1782,6 +1863,7 @@ module tb;
     run_gate();
     run_reset_enabled();
     run_random();
+    run_flush_events();
     step(5);
     $display(
         "%0d evaluations: %0d all queued, %0d split by room, %0d all shadow, %0d with held lines",
@@ -1803,8 +1885,10 @@ module tb;
     $display(
         "queued lines meeting a full queue and a full filter logged as full %0d, as nofilter %0d",
         full_without_entry[ACTION_FULL], full_without_entry[ACTION_NOFILTER]);
-    $display("disables discarding only a trigger or shadows: %0d without pfflush, %0d with",
-             quiet_flushes[0], quiet_flushes[1]);
+    $display("disables dropping nothing: %0d with a trigger or shadows, %0d with events only",
+             quiet_flushes, event_flushes);
+    $display("disables with a used event in F2 alone, unchecked: %0d without pfflush, %0d with",
+             f2_used_disables[0], f2_used_disables[1]);
     $display("%0d candidates not held because F2 removed their entry, %0d shadows passed over %s",
              held_released, replacement_skips, "for their F2 update");
     $display("most lines dropped in one cycle: %0d", most_dropped);
@@ -1814,7 +1898,7 @@ module tb;
     if (full_drops == 0 || nofilter_drops == 0 || replacements == 0 || lost_triggers == 0 ||
         admission_drops == 0 || saturations == 0 || same_cycle_matches == 0 ||
         gate_closed_cycles == 0 || evaluations_room_split == 0 || evaluations_held == 0 ||
-        held_released == 0 || replacement_skips == 0 || replace_hazards == 0)
+        held_released == 0 || replacement_skips == 0 || replace_hazards == 0 || event_flushes == 0)
       report("a case of the test plan was not reached");
     if (errors != 0) $error("TEST FAILED: %0d errors", errors);
     else $display("TEST PASSED");
