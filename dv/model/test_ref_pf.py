@@ -495,6 +495,23 @@ class Enable(unittest.TestCase):
         self.assertFalse(bench.model.busy())
         self.assertEqual(bench.model.filter, [None] * 32)
 
+    def test_single_event_gives_flush(self):
+        line = line_of(SB, 1)
+        cases = (("used", dict(used=0x0B0C)), ("late", dict(late=True)), ("unused", dict(unused=2)),
+                 ("demand", dict(op=(pf.KIND_DEMAND, line))), ("fill", dict(fill=(0, line))),
+                 ("release", dict(release=line)))
+        for name, event in cases:
+            with self.subTest(event=name):
+                bench = Bench()
+                bench.steps(9)
+                bench.step(**event)
+                bench.set(en=0)
+                records = bench.step()
+                self.assertEqual(records, [("pfflush", dict(dropped=0))])
+                bench.steps(3)
+                self.assertEqual(bench.of("pfc"), [])
+                self.assertEqual(bench.dropped, 0)
+
     def test_disabled_takes_nothing(self):
         bench = Bench()
         bench.set(en=0)
