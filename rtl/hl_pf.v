@@ -529,7 +529,8 @@ module hl_pf #(
   assign log_load_valid = rise;
   assign log_load_value = pf_issue_th;
   assign log_flush_valid = fall && (trig_full_reg || cand_count_reg != {COUNT_W{1'b0}}
-      || queue_count_reg != {QCOUNT_W{1'b0}} || filter_events || filter_holding);
+      || queue_count_reg != {QCOUNT_W{1'b0}} || used_valid_reg || late_valid_reg
+      || unused_count_reg != {UNUSED_W{1'b0}} || filter_events || filter_holding);
   assign log_flush_dropped = flush_count;
 
   assign log_pft_valid = evaluate || fall && trig_full_reg;
