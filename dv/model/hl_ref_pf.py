@@ -215,7 +215,10 @@ class Prefetcher:
     def disable_cycle(self, records):
         # F2 still trains in the first cycle with the enable clear
         self.train(records)
-        discards = self.busy() or any(self.filter)
+        # the lost register and F2 are not emptied unrecorded, so they give no pfflush
+        discards = bool(self.trigger or self.candidates or self.queue
+                        or self.accuracy_change is not None or self.f1_events
+                        or self.f1_used is not None or any(self.filter))
         dropped = len(self.queue) + sum(1 for candidate in self.candidates if candidate.queue)
         # the trigger in its register is lost and logged as such
         if self.trigger is not None:

@@ -512,6 +512,16 @@ class Enable(unittest.TestCase):
                 self.assertEqual(bench.of("pfc"), [])
                 self.assertEqual(bench.dropped, 0)
 
+    def test_used_event_in_f2_gives_no_flush(self):
+        bench = Bench()
+        bench.steps(9)
+        bench.step(used=0x0B0C)
+        bench.step()
+        bench.set(en=0)
+        records = bench.step()
+        self.assertEqual([kind for kind, _ in records], ["pfc"])
+        self.assertEqual(bench.dropped, 0)
+
     def test_disabled_takes_nothing(self):
         bench = Bench()
         bench.set(en=0)
