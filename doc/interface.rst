@@ -414,10 +414,10 @@ free, either outcome is correct and the testbench accepts both.
      - a later read never returns older data than an earlier read whose R was
        complete before the later AR handshake
    * - a write racing a clean or clean-and-invalidate command
-     - a write whose B handshake precedes the command's start is in memory
-       when the command completes. A write whose B handshake follows the start
-       may be in memory or only in the cache at completion, and a later read
-       returns its data in either case
+     - for a command that is not empty, a write whose B handshake precedes
+       the command's start is in memory when the command completes. A write
+       whose B handshake follows the start may be in memory or only in the
+       cache at completion, and a later read returns its data in either case
    * - a write racing an invalidate command
      - a write whose B handshake precedes the start is dropped when its line
        is dirty in the tags as the operation passes, which is the purpose of
@@ -478,8 +478,8 @@ Latency and bandwidth
 An unloaded read hit on an uncompressed line gives its first R beat at most
 14 cycles after the AR handshake, and on a compressed line at most 23 cycles
 after it. A read hit on a zero line is no slower than one on an uncompressed
-line. Each port sustains one R beat per cycle.
-Four ports reading hits spread over the banks keep at least 90% of R cycles busy
+line. Each port sustains one R beat per cycle. At the default parameters, four
+ports reading hits spread over the banks keep at least 90% of R cycles busy
 when their masters never stall R.
 
 Every accepted burst is answered exactly once, by its last R beat or its B. A
@@ -751,10 +751,11 @@ memory must be reset with the block.
 Registers
 =========
 
-All registers are 32 bits at word addresses. An access to an address not
-listed completes with ``PSLVERR`` set, writes nothing and reads 0. Access types
-are RO (read only, writes ignored), RW, W1C (write 1 to clear), W1S (write 1 to
-start, reads the busy state) and RC (write any value to clear).
+All registers are 32 bits at word addresses. Bits outside the listed fields
+read 0 and ignore writes. An access to an address not listed completes with
+``PSLVERR`` set, writes nothing and reads 0. Access types are RO (read only,
+writes ignored), RW, W1C (write 1 to clear), W1S (write 1 to start, reads the
+busy state) and RC (write any value to clear).
 
 .. list-table::
    :header-rows: 1
@@ -896,7 +897,7 @@ start, reads the busy state) and RC (write any value to clear).
      - ``MNT_BASE_LO``
      - RW
      - 0x00000000
-     - [31:8] address bits [31:8] of the first superblock, [7:0] read 0
+     - [31:8] address bits [31:8] of the first superblock
    * - 0x094
      - ``MNT_BASE_HI``
      - RW
@@ -906,7 +907,7 @@ start, reads the busy state) and RC (write any value to clear).
      - ``MNT_LIMIT_LO``
      - RW
      - 0x00000000
-     - [31:8] address bits [31:8] of the last superblock, [7:0] read 0
+     - [31:8] address bits [31:8] of the last superblock
    * - 0x09C
      - ``MNT_LIMIT_HI``
      - RW
@@ -940,8 +941,8 @@ start, reads the busy state) and RC (write any value to clear).
      - RW
      - 0x00000000
      - counter k of bank b, 32 bits, wrapping. k = 0 read hits, 1 read misses,
-       2 write hits, 3 write misses, 4 fills, 5 dirty write-backs,
-       6 data macros enabled on read hits
+       2 write hits, 3 write misses, 4 fills and refills, 5 write-backs,
+       6 data macros enabled on read hits (Counters)
    * - 0x180 + 0x20b + 4k
      - ``PF_CNT[b][k]``
      - RW
@@ -964,13 +965,14 @@ Every error counts in ``ERR_CORRECTED`` or ``ERR_UNCORRECTABLE`` and sets its
 Memory errors (types 5 and 6) come from the write-back unit of a bank pair and
 log only the address, with ``BANK``, ``WAY``, ``MACRO``, ``SYNDROME`` and
 ``ERR_SET`` reading 0. A read that finds an uncorrectable data error logs it
-each time, also when the line is already poisoned. When several errors arrive in
-one cycle, the lowest bank is logged first, then write-back unit 0, then 1, and
-the others set ``OVERFLOW``. An error arriving in the cycle that software clears
-``VALID`` is logged. A new ``IRQ_STATUS`` event wins over a write-1-to-clear of
-the same bit in the same cycle. The error counts follow the log one cycle later.
-A write with no strobe set to ``ERR_CORRECTED`` or ``ERR_UNCORRECTABLE`` clears
-nothing.
+each time, also when the line is already poisoned. A read that finds errors in
+several macros reports them one per cycle, lowest macro first. When several
+errors arrive in one cycle, the lowest bank is logged first, then write-back
+unit 0, then 1, and the others set ``OVERFLOW``. An error arriving in the cycle
+that software clears ``VALID`` is logged. A new ``IRQ_STATUS`` event wins over
+a write-1-to-clear of the same bit in the same cycle. The error counts follow
+the log one cycle later. A write with no strobe set to ``ERR_CORRECTED`` or
+``ERR_UNCORRECTABLE`` clears nothing.
 
 Error detection
 ---------------
@@ -1084,7 +1086,8 @@ holds when the operation passes the tag pipeline. Each bank receives its
 operations set by set in increasing order and, within a set, way by way in
 increasing order, at most one per cycle and independently of the other banks.
 Ways that are powered down (``PWR_STATUS``) are left out. A command with
-``FIRST`` above ``LAST``, or with no way or no bank left, is empty.
+``FIRST`` above ``LAST``, or with no way or no bank left, is empty, and
+completes without waiting for writes still in the miss path.
 
 .. list-table:: Effect on a line in the scope
    :header-rows: 1
@@ -1159,11 +1162,12 @@ not placed. At completion memory therefore holds, for every line of the scope,
 the data it held at the start or a write-back made while the command ran, and a
 line dropped by the command reads that data until it is written again.
 
-Errors do not stop a command. Every error logged between the start and the
-completion sets ``MNT_STATUS.ERROR``, whatever request met it, and is logged
-and counted as any other. An uncorrectable tag error met by an operation
-invalidates the faulty ways, whose dirty lines are lost, and the operation acts
-on the other ways of the set. A dirty line whose data read finds an
+Errors do not stop a command. Every error reported between the start and the
+completion, one that only sets ``OVERFLOW`` included, sets
+``MNT_STATUS.ERROR``, whatever request met it, and is logged and counted as any
+other. An uncorrectable tag error met by an operation invalidates the faulty
+ways, whose dirty lines are lost, and the operation acts on the other ways of
+the set. A dirty line whose data read finds an
 uncorrectable error is written back with ``m_axi_wuser`` set. A write-back
 answered with an error counts as answered for completion.
 
@@ -1225,9 +1229,11 @@ The sleep of step 3 follows the completion of step 2 within a bound. Let cycle
 rule for a command (``sweep_done``, Harstad-LLC microarchitecture, Way power
 sequencer). ``PWR_STATUS`` shows the ways asleep by ``C + 64 + E``, and a change
 that powers no way up sets ``IRQ_STATUS.PWR_DONE`` and clears ``START`` by
-``C + 64 + E``. ``E`` is the largest number of data macro errors that one bank
-reports from ``C + 1`` until the ways sleep, counted per macro and per read, so
-a read of a 64 B line with an error in every macro counts four. The bound holds
+``C + 64 + E``. A power-down completes, and ``START`` clears, only once
+``PWR_STATUS`` shows its ways asleep. ``E`` is the largest number of data macro
+errors that one bank reports from ``C + 1`` until the ways sleep, counted per
+macro and per read, so a read of a 64 B line with an error in every macro
+counts four. The bound holds
 under any traffic on the slave ports and any backpressure on the master
 ports. Step 2 itself has no bound, because its completion waits for the B
 responses of its write-backs. While step 3 waits, a bank admits no operation on
@@ -1242,7 +1248,7 @@ in every simulation.
 Requests keep flowing during a change. A line in a way being powered down is hit
 until its operation passes, and misses are placed in the other ways of their
 masks. A port whose effective mask becomes empty has its lines not placed, as
-with an empty ``PART_MASK``. Every error logged between the start and the
+with an empty ``PART_MASK``. Every error reported between the start and the
 completion of a change sets ``MNT_STATUS.ERROR``, as for a command. An
 uncorrectable tag error met by a clean-and-invalidate loses the dirty lines of
 the faulty ways. Reset discards a running change, and every way is powered up
@@ -1252,9 +1258,11 @@ Counters
 --------
 
 A read or write line request counts as a hit or a miss once, when it passes the
-tag pipeline. A request that finds its line in a miss status holding register
-or in the fill buffer counts as a miss. Fills count when their tag write is
-made, and dirty write-backs when their line leaves the bank.
+tag pipeline, except that a request that meets an uncorrectable tag error counts
+as neither. A request that finds its line in a miss status holding register or
+in the fill buffer counts as a miss. Fills and refills count when their tag
+write is made. Write-backs count when they leave for the master port, also
+those of the merged data of a line that is not placed.
 
 Prefetcher
 ----------
@@ -1330,8 +1338,8 @@ behind prefetches than without them, for which no bound is stated.
      - 8
      - MSHRs of a bank that a prefetch never takes
 
-Other bits of both registers read 0. A write takes effect in the cycle after
-its APB access phase. A change of ``EN`` from 0 to 1 resets the prefetcher's
+A write to ``PF_CTRL`` or ``PF_LIMIT`` takes effect in the cycle after its APB
+access phase. A change of ``EN`` from 0 to 1 resets the prefetcher's
 confidence state and loads every confidence counter with ``ISSUE_TH``, so the
 thresholds are written before ``EN`` or with it. A write of 1 to a set ``EN``
 changes nothing. ``EN`` and ``PORT_MASK`` are sampled when a
