@@ -2286,8 +2286,8 @@ until the cycle after its B handshake. ``wb_freed`` is high for one cycle, the
 first cycle in which ``wb_busy`` of that slot is low again, so every slot that
 is busy in some cycle gets a ``wb_freed`` pulse in a later cycle. A slot is
 taken again at the earliest in its ``wb_freed`` cycle. Write-backs of
-maintenance operations count as dirty write-backs when they leave for the
-master port, as every other write-back does.
+maintenance operations count in ``CNT[b][5]`` when they leave for the master
+port, as every other write-back does.
 
 Read hits and extraction
 ------------------------
@@ -2892,9 +2892,7 @@ entry. An entry replaced in that cycle is compared as the new entry only, so an
 event of the replaced line finds nothing. Selected candidate ``k`` (1 to 3) of
 an evaluation in cycle ``E`` is inserted in cycle ``E + k``. A demand of its
 line whose F1 compare falls in that cycle or later finds the entry, and one
-whose F1 compare comes earlier misses it. Training events that reach one
-counter in one cycle are summed before the counter saturates, and their
-``pfc`` slots are in the order operation way, used event, fill way, release.
+whose F1 compare comes earlier misses it.
 
 .. list-table::
    :header-rows: 1
@@ -3230,7 +3228,8 @@ Cycles are those of the tag pipeline.
      - in
      - 1, 34, 16, 2, 4, 2
      - 5
-     - trigger record
+     - trigger record. ``hl_pf`` takes a trigger only with ``pf_en`` and the
+       port's bit of ``pf_port_mask`` set
    * - ``op_ev_valid``, ``op_ev_kind``, ``op_ev_line_addr``
      - in
      - 1, 2, 34
@@ -3266,7 +3265,7 @@ Cycles are those of the tag pipeline.
      - out
      - 1, 34
      - 0
-     - second entry of the queue
+     - second entry of the queue, low whenever ``pf_valid`` is
    * - ``pf_push_valid``, ``pf_push_line_addr``
      - out
      - 1, 34
@@ -3286,7 +3285,9 @@ Cycles are those of the tag pipeline.
      - out
      - 1
      - level
-     - a register of ``hl_pf`` holds work
+     - a register of ``hl_pf`` holds work: the trigger, lost or candidate
+       register, the queue, an event register, or an F2 stage that holds a
+       match or a used event. Filter entries alone are not work
    * - ``gate_enable``
      - out
      - 1
@@ -3299,7 +3300,9 @@ Cycles are those of the tag pipeline.
      -
      - fields of the ``pft``, ``pfcand``, ``pfdrop``, ``pfflush``, ``pfload``
        and ``pfc`` records, with one ``pfcand`` slot and four ``pfc`` slots
-       in each cycle
+       in each cycle. ``log_cand_action`` is 0 queue, 1 shadow, 2 full, 3
+       nofilter. ``log_lost_*`` carries a trigger lost on arrival, and
+       ``log_pft_*`` with ``log_pft_lost`` set one emptied by the disable
 
 The MSHR count of condition 3 and the demand-line compare are in
 ``hl_mshr``, and the admission conditions in ``hl_bank_adm``.
@@ -3429,8 +3432,11 @@ saturated at 4) and ``keep`` (``D``), decimal.
      - ``line`` and ``hold`` (``fill`` or ``maint``)
    * - ``pfc``
      - for every signature counter that one or more events train in a cycle,
-       also when it saturates
-     - ``entry``, ``value`` after the write and ``delta`` (signed decimal)
+       also when it saturates, as one record in the slot of the first of those
+       events. The slots are in the order operation way, used event, fill
+       way, release
+     - ``entry``, ``value`` after the write and ``delta`` (signed decimal),
+       the sum of the events' changes before saturation
 
 Every record also has ``cycle`` and ``bank``. A ``pfc`` record of cycle ``C``
 applies from the evaluations of cycle ``C + 1``, and a lost ``pft`` record
