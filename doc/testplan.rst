@@ -81,12 +81,10 @@ Unit tests
        of 400,000 cycles with two resets, under ``hl_pf_chk``. After the random
        run, one used, late, unused, demand, fill or release event at a time is
        registered in the last cycle before a disable and must give a
-       ``pfflush`` record with nothing dropped. In the first cycle with the
-       enable clear the model does not compare the ``pfc`` records or the
-       ``pft`` record of a trigger lost in the cycle before. It does not
-       compare ``pfflush`` either when a used event in F2 is all that the unit
-       holds, because the specification does not say whether the F2 registers
-       are event registers, and the random run has not reached that case
+       ``pfflush`` record with nothing dropped, and a used event one cycle
+       earlier, which is in F2 at the disable, must give none. In the first
+       cycle with the enable clear the model does not compare the ``pfc``
+       records or the ``pft`` record of a trigger lost in the cycle before
    * - ``refmodel_unit``
      - the reference model on hand-made operation logs in ``dv/tests/cases``
 

@@ -314,7 +314,7 @@ module tb;
   int full_without_entry[4];
   int quiet_flushes;
   int event_flushes;
-  int f2_used_disables[2];
+  int f2_used_disables;
 
   function automatic void model_clear();
     trig_full   = 1'b0;
@@ -543,11 +543,9 @@ module tb;
       check_bit("pf_valid", pf_valid, 1'b0);
       check_value("ev_pf_dropped at the disable", ev_pf_dropped, dropped);
       if (dropped > most_dropped) most_dropped = dropped;
-      // A used event in F2 alone is left unchecked. The F2 stage still trains in this cycle,
-      // and whether its registers count among the event registers is open.
-      if (flush_holds() || !model_work())
-        check_bit("log_flush_valid", log_flush_valid, flush_holds());
-      else f2_used_disables[log_flush_valid===1'b1]++;
+      // F2 still trains in this cycle, so a used event there alone gives no record
+      check_bit("log_flush_valid", log_flush_valid, flush_holds());
+      if (!flush_holds() && model_work()) f2_used_disables++;
       if (log_flush_valid === 1'b1) check_value("pfflush dropped", log_flush_dropped, dropped);
       if (dropped == 0 && (trig_full || cand_count != 0)) quiet_flushes++;
       if (events_registered() && !trig_full && cand_count == 0 && queue_count == 0 &&
@@ -1653,12 +1651,14 @@ module tb;
     step(2);
   endtask
 
-  // a single event registered in the last enabled cycle gives a pfflush record, nothing dropped
+  // A single event registered in the last enabled cycle gives a pfflush record, nothing dropped.
+  // A used event one cycle earlier is in F2 at the disable, trains its counter and gives none.
   task automatic run_flush_events();
-    string names[6] = '{"used", "late", "unused", "demand", "fill", "release"};
+    string names[7] = '{"used", "late", "unused", "demand", "fill", "release", "F2 used"};
     take_policy = TAKE_ALL;
     foreach (names[event_kind]) begin
       int records_before;
+      int expected;
       logic [LINE_W-1:0] line;
       line  = line_of(fresh_superblock(), 1);
       rst_n = 1'b0;
@@ -1669,7 +1669,7 @@ module tb;
       step(10);
 
       case (event_kind)
-        0: begin
+        0, 6: begin
           used_valid = 1'b1;
           used_sig   = 16'h0b0c;
         end
@@ -1686,20 +1686,22 @@ module tb;
           rel_ev_line_addr = line;
         end
       endcase
-      step(1);
+      step(event_kind == 6 ? 2 : 1);
 
+      expected = event_kind == 6 ? 0 : 1;
       records_before = flush_records;
       pf_en = 1'b0;
       step(1);
-      if (flush_records - records_before != 1)
+      if (flush_records - records_before != expected)
         report($sformatf(
-               "%s event in the last enabled cycle: %0d pfflush records, expected 1",
+               "%s event before the disable: %0d pfflush records, expected %0d",
                names[event_kind],
-               flush_records - records_before
+               flush_records - records_before,
+               expected
                ));
       else if (flush_dropped != 0)
         report($sformatf(
-               "%s event in the last enabled cycle: pfflush dropped %0d, expected 0",
+               "%s event before the disable: pfflush dropped %0d, expected 0",
                names[event_kind],
                flush_dropped
                ));
@@ -1887,8 +1889,7 @@ module tb;
         full_without_entry[ACTION_FULL], full_without_entry[ACTION_NOFILTER]);
     $display("disables dropping nothing: %0d with a trigger or shadows, %0d with events only",
              quiet_flushes, event_flushes);
-    $display("disables with a used event in F2 alone, unchecked: %0d without pfflush, %0d with",
-             f2_used_disables[0], f2_used_disables[1]);
+    $display("disables with a used event in F2 alone: %0d", f2_used_disables);
     $display("%0d candidates not held because F2 removed their entry, %0d shadows passed over %s",
              held_released, replacement_skips, "for their F2 update");
     $display("most lines dropped in one cycle: %0d", most_dropped);
