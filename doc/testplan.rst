@@ -97,8 +97,11 @@ Top-level tests
      - reset values and access types of every register, PSLVERR on unmapped
        addresses
    * - ``top_reset``, ``top_first_access``
-     - outputs during reset, ``STATUS.INIT_DONE`` timing, APB from the first
-       cycle, an access in the first cycle after reset and after the ports open
+     - every valid and ready output and ``irq`` low from the first cycle of a
+       reset entered in an APB access phase, with a memory read held and
+       ``irq`` high, the write of that access not performed,
+       ``STATUS.INIT_DONE`` timing, APB from the first cycle, an access in the
+       first cycle after reset and after the ports open
    * - ``top_reset_traffic``, ``top_reset_miss``
      - reset asserted in mid-traffic and under miss traffic
    * - ``top_bursts``, ``top_order``

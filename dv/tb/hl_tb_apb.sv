@@ -60,6 +60,29 @@ module hl_tb_apb (
     last_end = $time;
   endtask
 
+  // A write driven phase by phase, for an access that reset cuts short. Call each task right
+  // after a rising edge; drop ends the transfer without waiting for PREADY.
+  task automatic setup_write(input bit [11:0] address, input bit [31:0] data);
+    if (last_end == $time) @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b1;
+    paddr <= address;
+    pwdata <= data;
+    pstrb <= 4'hf;
+    pprot <= 3'd0;
+  endtask
+
+  task automatic enter_access();
+    penable <= 1'b1;
+  endtask
+
+  task automatic drop();
+    psel <= 1'b0;
+    penable <= 1'b0;
+    last_end = $time;
+  endtask
+
   task automatic write(input bit [11:0] address, input bit [31:0] data, output bit error);
     bit [31:0] unused;
     transfer(1'b1, address, data, 4'hf, unused, error);

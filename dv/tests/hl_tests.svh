@@ -159,36 +159,90 @@ endtask
 // reset to STATUS.INIT_DONE: one set per cycle after the RAMs' wake-up time
 localparam int INIT_LIMIT = NUM_SETS + 32;
 
-// reset alone
+// every valid and ready output and irq, with the value of each that is not low
+function automatic string outputs_not_low();
+  string names;
+  names = "";
+  if (s_axi_awready !== 0) names = {names, $sformatf(" s_axi_awready %b", s_axi_awready)};
+  if (s_axi_wready !== 0) names = {names, $sformatf(" s_axi_wready %b", s_axi_wready)};
+  if (s_axi_bvalid !== 0) names = {names, $sformatf(" s_axi_bvalid %b", s_axi_bvalid)};
+  if (s_axi_arready !== 0) names = {names, $sformatf(" s_axi_arready %b", s_axi_arready)};
+  if (s_axi_rvalid !== 0) names = {names, $sformatf(" s_axi_rvalid %b", s_axi_rvalid)};
+  if (m_axi_awvalid !== 0) names = {names, $sformatf(" m_axi_awvalid %b", m_axi_awvalid)};
+  if (m_axi_wvalid !== 0) names = {names, $sformatf(" m_axi_wvalid %b", m_axi_wvalid)};
+  if (m_axi_bready !== 0) names = {names, $sformatf(" m_axi_bready %b", m_axi_bready)};
+  if (m_axi_arvalid !== 0) names = {names, $sformatf(" m_axi_arvalid %b", m_axi_arvalid)};
+  if (m_axi_rready !== 0) names = {names, $sformatf(" m_axi_rready %b", m_axi_rready)};
+  if (s_apb_pready !== 0) names = {names, $sformatf(" s_apb_pready %b", s_apb_pready)};
+  if (irq !== 0) names = {names, $sformatf(" irq %b", irq)};
+  return names;
+endfunction
+
+// Reset is entered with irq high, a read held on each master port and an APB write in its
+// access phase, and every output is checked from the first cycle with rst_n low.
 task automatic test_reset();
   bit [31:0] data;
   bit error;
   longint first_one;
   longint last_zero;
-  bit found;
+  string high;
+  int waited;
+  txn reads[2];
 
-  // set some registers, then check that reset restores them
   apply_reset();
   wait_init();
-  reg_write(REG_SIG_SRC, 32'hf);
-  reg_write(REG_PART_MASK, 32'h1);
-  reg_write(REG_IRQ_ENABLE, 32'hf);
-  reg_write(cnt_addr(2, 3), 32'h77);
 
   for (int round = 0; round < 2; round++) begin
-    rst_n <= 1'b0;
+    // registers away from their reset values
+    reg_write(REG_PART_MASK, 32'h1);
+    reg_write(cnt_addr(2, 3), 32'h77);
+
+    // irq from an empty range clean
+    reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_MNT_DONE);
+    reg_write(REG_MNT_BASE_LO, 32'h100);
+    reg_write(REG_MNT_CTRL, MNT_START | MNT_RANGE | 32'(MNT_CLEAN));
+    waited = 0;
+    while (irq !== 1'b1 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+
+    // read misses to banks 0 and 2, whose AR the memory never accepts
+    for (int m = 0; m < MASTERS; m++) mem_cfg[m].ar_ready_pct = 0;
+    reads[0] = read_line(0, line_at(0, 1, 11 + round));
+    reads[1] = read_line(2, line_at(2, 1, 11 + round));
+    waited   = 0;
+    while (m_axi_arvalid !== 2'b11 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+
+    // APB setup phase, then the access phase in the first cycle of reset
+    u_apb.setup_write(REG_SIG_SRC, 32'hf);
+    @(negedge clk);
+    if (irq !== 1'b1 || m_axi_arvalid !== 2'b11 || s_apb_psel !== 1'b1 || s_apb_penable !== 1'b0)
+      fail($sformatf(
+           "not set up before reset: irq %b, m_axi_arvalid %b, PSEL %b, PENABLE %b",
+           irq,
+           m_axi_arvalid,
+           s_apb_psel,
+           s_apb_penable
+           ));
     @(posedge clk);
+    u_apb.enter_access();
+    rst_n <= 1'b0;
+    @(negedge clk);
+    high = outputs_not_low();
+    if (high != "") fail({"first cycle of reset, not low:", high});
+
+    @(posedge clk);
+    u_apb.drop();
     reset_traffic();
+    for (int m = 0; m < MASTERS; m++) mem_cfg[m].ar_ready_pct = 100;
     for (int i = 0; i < 12; i++) begin
       @(posedge clk);
-      if (s_axi_awready !== 0 || s_axi_wready !== 0 || s_axi_bvalid !== 0 ||
-          s_axi_arready !== 0 || s_axi_rvalid !== 0)
-        fail("slave valid or ready high in reset");
-      if (m_axi_awvalid !== 0 || m_axi_wvalid !== 0 || m_axi_bready !== 0 ||
-          m_axi_arvalid !== 0 || m_axi_rready !== 0)
-        fail("master valid or ready high in reset");
-      if (irq !== 1'b0) fail("irq not low in reset");
-      if (s_apb_pready === 1'bx) fail("PREADY unknown in reset");
+      high = outputs_not_low();
+      if (high != "") fail($sformatf("reset cycle %0d, not low:%s", i + 2, high));
     end
 
     // the register port works from the first cycle after reset
@@ -197,6 +251,11 @@ task automatic test_reset();
     u_apb.read(REG_ID, data, error);
     if (error || data != 32'h484c4c43)
       fail($sformatf("first APB read after reset: ID %08h, error %0d", data, error));
+
+    // the write that met reset was not performed
+    u_apb.read(REG_SIG_SRC, data, error);
+    if (error || data != 32'h0)
+      fail($sformatf("SIG_SRC %08h, error %0d, after a write cut short by reset", data, error));
 
     // INIT_DONE within INIT_LIMIT cycles and 1 from then on
     first_one = -1;
@@ -217,6 +276,7 @@ task automatic test_reset();
            "STATUS.INIT_DONE still 0 %0d cycles after reset, limit %0d", last_zero, INIT_LIMIT));
     $display("MEASURE init_done_cycles %0d limit %0d (round %0d)", first_one, INIT_LIMIT, round);
     check_reset_values();
+    reg_expect(REG_MNT_BASE_LO, 32'h0);
   end
 endtask
 

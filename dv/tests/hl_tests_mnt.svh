@@ -1,26 +1,3 @@
-// maintenance and power registers
-localparam bit [11:0] REG_MNT_CTRL = 12'h080;
-localparam bit [11:0] REG_MNT_STATUS = 12'h084;
-localparam bit [11:0] REG_MNT_SETS = 12'h088;
-localparam bit [11:0] REG_MNT_WAYS = 12'h08c;
-localparam bit [11:0] REG_MNT_BASE_LO = 12'h090;
-localparam bit [11:0] REG_MNT_BASE_HI = 12'h094;
-localparam bit [11:0] REG_MNT_LIMIT_LO = 12'h098;
-localparam bit [11:0] REG_MNT_LIMIT_HI = 12'h09c;
-localparam bit [11:0] REG_PWR_CTRL = 12'h0a0;
-localparam bit [11:0] REG_PWR_STATUS = 12'h0a4;
-
-localparam int MNT_CLEAN = 1;
-localparam int MNT_INVALIDATE = 2;
-localparam int MNT_CLEAN_INVALIDATE = 3;
-localparam bit [31:0] MNT_RANGE = 32'h4;
-localparam bit [31:0] MNT_START = 32'h8000_0000;
-localparam bit [31:0] MNT_STATUS_ERROR = 32'h1;
-localparam bit [31:0] MNT_STATUS_REJECTED = 32'h2;
-localparam int IRQ_MNT_DONE = 4;
-localparam int IRQ_PWR_DONE = 5;
-localparam bit [31:0] IRQ_DONE_BITS = (32'h1 << IRQ_MNT_DONE) | (32'h1 << IRQ_PWR_DONE);
-
 // cycles a command or power change may take before the test gives up on it
 int mnt_limit = 20000;
 
