@@ -10,7 +10,8 @@ module hl_apb_chk (
     input wire [ 2:0] s_apb_pprot,
     input wire [31:0] s_apb_prdata,
     input wire        s_apb_pready,
-    input wire        s_apb_pslverr
+    input wire        s_apb_pslverr,
+    input wire        irq
 );
   wire access = s_apb_psel && s_apb_penable;
   wire [50:0] request = {s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_pstrb, s_apb_pprot};
@@ -18,6 +19,7 @@ module hl_apb_chk (
   reg waiting_reg;
   reg selected_reg;
   reg [50:0] request_reg;
+  reg reset_seen_reg;
 
   // previous cycle
   always @(posedge clk) begin
@@ -26,6 +28,19 @@ module hl_apb_chk (
     selected_reg <= rst_n && s_apb_psel && !(access && s_apb_pready);
     request_reg <= request;
   end
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen_reg <= 1'b1;
+  end
+
+  // low from the first cycle with rst_n low, after the first reset
+  a_ready_in_reset :
+  assert property (@(posedge clk) reset_seen_reg && !rst_n |-> s_apb_pready == 0)
+  else $error("APB PREADY high in reset");
+
+  a_irq_in_reset :
+  assert property (@(posedge clk) reset_seen_reg && !rst_n |-> irq == 0)
+  else $error("irq high in reset");
 
   // setup is followed by access
   a_setup_then_access :
@@ -77,5 +92,6 @@ bind hl_top hl_apb_chk u_hl_apb_chk (
     .s_apb_pprot(s_apb_pprot),
     .s_apb_prdata(s_apb_prdata),
     .s_apb_pready(s_apb_pready),
-    .s_apb_pslverr(s_apb_pslverr)
+    .s_apb_pslverr(s_apb_pslverr),
+    .irq(irq)
 );

@@ -84,13 +84,12 @@ module hl_axi_chk (
     if (!rst_n) reset_seen <= 1'b1;
   end
 
-  // outputs stay low in reset
+  // Outputs are low from the first cycle with rst_n low. The first reset is checked from its
+  // second cycle, because the state before it is unknown.
   property quiet_in_reset;
-    @(posedge clk) reset_seen && !rst_n && $past(
-        !rst_n
-    ) |-> s_axi_awready == 0 && s_axi_wready == 0 && s_axi_bvalid == 0 && s_axi_arready == 0 &&
-        s_axi_rvalid == 0 && m_axi_awvalid == 0 && m_axi_wvalid == 0 && m_axi_bready == 0 &&
-        m_axi_arvalid == 0 && m_axi_rready == 0;
+    @(posedge clk) reset_seen && !rst_n |-> s_axi_awready == 0 && s_axi_wready == 0 &&
+        s_axi_bvalid == 0 && s_axi_arready == 0 && s_axi_rvalid == 0 && m_axi_awvalid == 0 &&
+        m_axi_wvalid == 0 && m_axi_bready == 0 && m_axi_arvalid == 0 && m_axi_rready == 0;
   endproperty
   a_quiet_in_reset :
   assert property (quiet_in_reset)
