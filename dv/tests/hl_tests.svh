@@ -194,6 +194,7 @@ task automatic test_reset();
 
   for (int round = 0; round < 2; round++) begin
     // registers away from their reset values
+    reg_write(REG_SIG_SRC, 32'h5);
     reg_write(REG_PART_MASK, 32'h1);
     reg_write(cnt_addr(2, 3), 32'h77);
 
