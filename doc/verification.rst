@@ -5102,7 +5102,7 @@ standard cells and macros placed, in um2. Slacks are in ps, at 1,875 ps.
 value the netlist may choose. The RTL commit is the commit of the design that
 was laid out, with the settings described above. The ten units whose RTL
 changed after a955182 were laid out from 918e5d9, ``hl_port`` from 509c3e8
-after the wait limit of its splitter was added, and the other six from
+after the wait limit of its splitter was added, and five of the other six from
 a955182. The first layout of ``hl_port`` at 509c3e8, without the second hold
 repair, missed hold by 134.6 ps at WC and 117.4 ps at BC with every net routed
 and no DRC violation, and the second passed in 270 s on a lightly loaded
@@ -5196,6 +5196,59 @@ of the results table.
      - 389.0
      - 25.3
      - 837 s
+
+``hl_csr`` and ``hl_wb`` were laid out from 5b999f4, after ``s_apb_pready``,
+``irq`` and the master-port valids came to be gated with ``rst_n``, and
+``hl_pf`` from 951f142, after the used, late and unused event registers
+joined the condition of its ``pfflush`` record. They ran one at a time, with
+three cores (``hl_pf`` with two), at a load average of 2 to 6 and without a
+lowered priority. The reference of ``hl_wb`` holds unknown constants at
+5b999f4, and a reference written from its RTL before the gating holds the
+same, so its check now leaves them free. The WC setup slack of ``hl_pf`` fell
+from 183.1 ps to 61.6 ps, on the path from the ``pf_en`` input into its clock
+gate latch, where hold repair placed 13 buffers. Its RTL of b2666d0, laid out
+again beside it, gave the figures of its earlier layout exactly. The earlier
+layouts of the three gave these routed figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RTL commit
+     - Cells (routed)
+     - Area
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Wall time
+   * - ``hl_csr``
+     - a955182
+     - 14,823
+     - 1,834
+     - 390.3
+     - 66.4
+     - 845.0
+     - 17.7
+     - not recorded
+   * - ``hl_wb``
+     - 5caf252
+     - 87,761
+     - 14,142
+     - 35.4
+     - 11.8
+     - 385.0
+     - 16.8
+     - 2,364 s
+   * - ``hl_pf``
+     - b2666d0
+     - 27,350
+     - 3,401
+     - 183.1
+     - 49.7
+     - 397.1
+     - 17.6
+     - 86 s
 
 .. list-table::
    :header-rows: 1
@@ -5352,18 +5405,18 @@ of the results table.
      - ``make pnr-hl_mshr_tgt``
    * - ``hl_csr``
      - full
-     - 11,730
-     - 14,823
+     - 11,728
+     - 14,816
      - 0
-     - 1,834
-     - 390.3
-     - 66.4
-     - 845.0
-     - 17.7
+     - 1,837
+     - 377.3
+     - 66.6
+     - 835.1
+     - 20.2
      - 0
      - equivalent (x free)
-     - a955182
-     - not recorded
+     - 5b999f4
+     - 51 s
      - ``make pnr-hl_csr``
    * - ``hl_tag``
      - ``NUM_SETS=256 NUM_WAYS=4``
@@ -5397,18 +5450,18 @@ of the results table.
      - ``make pnr-hl_data``
    * - ``hl_wb``
      - ``VB_ENTRIES=8 NUM_MSHRS=2``
-     - 45,883
-     - 87,761
+     - 45,787
+     - 92,854
      - 18
-     - 14,142
-     - 35.4
-     - 11.8
-     - 385.0
-     - 16.8
+     - 14,731
+     - 58.9
+     - 62.6
+     - 414.0
+     - 23.7
      - 0
-     - equivalent
-     - 5caf252
-     - 2,364 s
+     - equivalent (x free)
+     - 5b999f4
+     - 188 s
      - ``make pnr-hl_wb``
    * - ``hl_bank_iq``
      - full
@@ -5517,24 +5570,24 @@ of the results table.
      - ``make pnr-hl_mshr``
    * - ``hl_pf``
      - full
-     - 23,725
-     - 27,350
+     - 23,742
+     - 27,693
      - 0
-     - 3,401
-     - 183.1
-     - 49.7
-     - 397.1
-     - 17.6
+     - 3,449
+     - 61.6
+     - 51.9
+     - 331.9
+     - 17.4
      - 0
      - equivalent (x free)
-     - b2666d0
-     - 86 s
+     - 951f142
+     - 79 s
      - ``make pnr-hl_pf``
 
 ``hl_data`` is 40,410 cells at its reduced size, just above the 40,000
 guide (38,952 before its stage 2 was split).
 
-``hl_wb`` is 45,883 cells at its reduced size (45,288 before the
+``hl_wb`` is 45,787 cells at its reduced size (45,288 before the
 decompressor order), above the 40,000 guide,
 because its decompressor alone is 22,946 cells and no parameter makes it
 smaller (63,977 at full size and 46,875 at ``VB_ENTRIES=8 NUM_MSHRS=8`` on

@@ -299,18 +299,21 @@ In the full-size run of 5c07984 the block's estimate meets the clock.
 Layout (`make pnr-UNIT`) was run unit by unit through the router at the slow
 (WC) and fast (BC) corners at 1,875 ps, because the whole block is far past the
 40,000 cells at which a layout is split. Units over that size were laid out at
-reduced sizes. The units changed by the wait limits of bank admission
-(`hl_bank_adm`, `hl_bank_mnt`), the MSHR unit's read register (`hl_mshr`) and
-the shared placement module of the tag pipeline (`hl_tag`), and the
-prefetcher unit `hl_pf`, alone at full size from `rtl/hl_pf.f`, were laid out
-from the RTL of b2666d0, two at once at a lowered priority at a load average
-of 11 to 21. In the layouts of `hl_tag` and `hl_bank_adm` hold is met by under
+reduced sizes. The register block (`hl_csr`) and the write-back unit
+(`hl_wb`), whose `s_apb_pready`, `irq` and master-port valids are gated with
+`rst_n`, were laid out from the RTL of 5b999f4, and the prefetcher unit
+`hl_pf`, alone at full size from `rtl/hl_pf.f`, from 951f142, one at a time
+at a load average of 2 to 6. The units changed by the wait limits of bank
+admission (`hl_bank_adm`, `hl_bank_mnt`), the MSHR unit's read register
+(`hl_mshr`) and the shared placement module of the tag pipeline (`hl_tag`)
+were laid out from the RTL of b2666d0, two at once at a lowered priority at a
+load average of 11 to 21. In the layouts of `hl_tag` and `hl_bank_adm` hold is met by under
 0.002 ps. Before that, the units changed by the fill way of the tag pipeline, the
 shorter MSHR life, the predictor's sampler charge and the set-dueling rule were
 laid out from the RTL of 918e5d9. The slave port was laid out again from
 509c3e8 after the wait limit of its splitter was added, with the second hold
 repair, because the first layout of that RTL missed hold by 134.6 ps at WC.
-The other six were laid out from a955182, and their RTL has not changed since. After 918e5d9 the shared queue module
+Four units (`hl_xbar_rsp`, `hl_cmp`, `hl_dcmp`, `hl_data`) were laid out from a955182, and their RTL has not changed since but for four added defines in `hl_defs.vh`. After 918e5d9 the shared queue module
 (`hl_bank_mpq`) gained a registered head, which only the bank's data-operation
 queue uses, so the queues inside the laid-out units kept their logic. The
 bank's data-operation queue (`hl_bank_mpq` at the bank's width of 677 bits, 8
@@ -344,10 +347,10 @@ the settings.
 | `hl_port` | `ROB_LINES=16 WR_LINES=4` | 52,813 | 9 | 8,448 | 256.3 / 73.6 | 764.5 / 8.5 | 0 | 509c3e8 | 270 s | `make pnr-hl_port` |
 | `hl_mshr_fb` | `FILL_ENTRIES=2` | 54,406 | 0 | 6,583 | 212.4 / 69.3 | 419.0 / 23.6 | 0 | 918e5d9 | 18 min 6 s | `make pnr-hl_mshr_fb` |
 | `hl_mshr_tgt` | full | 6,722 | 0 | 844 | 156.9 / 76.9 | 835.9 / 32.6 | 0 | 918e5d9 | 7 min 15 s | `make pnr-hl_mshr_tgt` |
-| `hl_csr` | full | 14,823 | 0 | 1,834 | 390.3 / 66.4 | 845.0 / 17.7 | 0 | a955182 | not recorded | `make pnr-hl_csr` |
+| `hl_csr` | full | 14,816 | 0 | 1,837 | 377.3 / 66.6 | 835.1 / 20.2 | 0 | 5b999f4 | 51 s | `make pnr-hl_csr` |
 | `hl_tag` | `NUM_SETS=256 NUM_WAYS=4` | 75,701 | 10 | 13,478 | 196.7 / 0.0012 | 844.5 / 0.0012 | 0 | b2666d0 | 3 min 37 s | `make pnr-hl_tag` |
 | `hl_data` | `NUM_SETS=256 NUM_WAYS=4` | 70,981 | 16 | 53,252 | 68.3 / 59.8 | 855.2 / 16.4 | 0 | a955182 | not recorded | `make pnr-hl_data` |
-| `hl_wb` | `VB_ENTRIES=8 NUM_MSHRS=2` | 87,761 | 18 | 14,142 | 35.4 / 11.8 | 385.0 / 16.8 | 0 | 5caf252 | 39 min 24 s | `make pnr-hl_wb` |
+| `hl_wb` | `VB_ENTRIES=8 NUM_MSHRS=2` | 92,854 | 18 | 14,731 | 58.9 / 62.6 | 414.0 / 23.7 | 0 | 5b999f4 | 3 min 8 s | `make pnr-hl_wb` |
 | `hl_bank_iq` | full | 10,109 | 0 | 1,328 | 354.0 / 70.3 | 755.2 / 19.0 | 0 | 918e5d9 | 6 min 59 s | `make pnr-hl_bank_iq` |
 | `hl_bank_mnt` | full | 1,722 | 0 | 204 | 761.8 / 24.6 | 953.4 / 9.2 | 0 | b2666d0 | 39 s | `make pnr-hl_bank_mnt` |
 | `hl_bank_adm` | full | 44,091 | 0 | 4,863 | 81.3 / 0.000 | 616.4 / 0.000 | 0 | b2666d0 | 1 min 32 s | `make pnr-hl_bank_adm` |
@@ -355,7 +358,7 @@ the settings.
 | `hl_bank_mpq` | `WIDTH=677 DEPTH=8 PUSHES=1 HEAD_REG=1` | 31,111 | 0 | 4,022 | 448.2 / 81.3 | 802.9 / 26.5 | 0 | 2f75077 | 2 min 46 s | `make pnr-hl_bank_mpq` |
 | `hl_bank_rsp` | `RSPQ_DEPTH=4` | 52,644 | 0 | 6,695 | 160.2 / 46.3 | 389.9 / 15.0 | 0 | 2f75077 | 16 min 46 s | `make pnr-hl_bank_rsp` |
 | `hl_mshr` | `NUM_MSHRS=2 FILL_ENTRIES=2 NUM_TARGETS=4` | 95,471 | 0 | 11,683 | 158.5 / 69.8 | 497.7 / 23.5 | 0 | b2666d0 | 3 min 40 s | `make pnr-hl_mshr` |
-| `hl_pf` | full | 27,350 | 0 | 3,401 | 183.1 / 49.7 | 397.1 / 17.6 | 0 | b2666d0 | 1 min 26 s | `make pnr-hl_pf` |
+| `hl_pf` | full | 27,693 | 0 | 3,449 | 61.6 / 51.9 | 331.9 / 17.4 | 0 | 951f142 | 1 min 19 s | `make pnr-hl_pf` |
 
 Planted faults (`make mutants`): the table holds 107 drawn rows. Of the 89
 that still apply, 72 are killed by their tests, 16 survivors are proven
@@ -391,14 +394,14 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 
 | Issue | Reason or state |
 | --- | --- |
-| Superblock prefetcher not in the banks | The prefetcher is specified (`doc/interface.rst`, Prefetcher and the registers `PF_CTRL`, `PF_LIMIT` and `PF_CNT`; `doc/microarchitecture.rst`, Superblock prefetcher; design review rows PF1 to PF17), and its unit `hl_pf` is built, linted, read by synthesis, laid out alone (`make pnr-hl_pf`) and tested alone in both simulators against a cycle model of the specification (`make test-pf_unit`, `make test-pf_unit_verilator`). The banks do not instantiate it yet: the register block has none of its registers (reads and writes of their addresses answer `PSLVERR` as before), and the tag pipeline, admission, the MSHR unit, placement, the reference model, the top-level tests and the proofs have no prefetch operation, so the block behaves exactly as before. The reference model holds the prefetcher of one bank (`dv/model/hl_ref_pf.py`), checked by `make test-refmodel_unit` with directed cases and replays of two traces of the unit test (`dv/tests/cases/pf/`), but the top-level replay does not use it yet. None of the prefetcher's goals is measured. The `top_pf_*` tests that the review rows name do not exist yet. |
+| Superblock prefetcher not in the banks | The prefetcher is specified (`doc/interface.rst`, Prefetcher and the registers `PF_CTRL`, `PF_LIMIT` and `PF_CNT`; `doc/microarchitecture.rst`, Superblock prefetcher; design review rows PF1 to PF17), and its unit `hl_pf` is built, linted, read by synthesis, laid out alone (`make pnr-hl_pf`) and tested alone in both simulators against a cycle model of the specification (`make test-pf_unit`, `make test-pf_unit_verilator`). In the first cycle with the enable clear that model does not compare the `pfc` records or the `pft` record of a trigger lost in the cycle before. The banks do not instantiate it yet: the register block has none of its registers (reads and writes of their addresses answer `PSLVERR` as before), and the tag pipeline, admission, the MSHR unit, placement, the reference model, the top-level tests and the proofs have no prefetch operation, so the block behaves exactly as before. The reference model holds the prefetcher of one bank (`dv/model/hl_ref_pf.py`), checked by `make test-refmodel_unit` with directed cases and replays of two traces of the unit test (`dv/tests/cases/pf/`), but the top-level replay does not use it yet. None of the prefetcher's goals is measured. The `top_pf_*` tests that the review rows name do not exist yet. |
 | Miss bandwidth is 91.9 B per cycle against the target of 128 (`make test-top_miss_bw`) | With a 32-cycle memory it is 114.6 B per cycle (`make test-top_miss_bw_32`), and with a quarter of the evicted lines dirty 74.5 B per cycle of reads and 18.8 of write-backs (`make test-top_miss_bw_dirty`). This was the second attempt. A fill now has its own way into the tag pipeline beside an operation of the other set parity, which admitted 73 of 128 fills beside a request in `make test-top_fill_pair`, but the 32-cycle figure moved only from 113.7 to 113.9, and a bank now uses 0.87 of the two admissions it can take per cycle, so admission was not the limit there. An MSHR is now freed when its line moves into the fill buffer, two cycles after R, and a miss's read is issued from its MSHR stage, which moved the 64-cycle figure from 89.8 to 92.1. The pick register of the move stage changed the three figures from 92.1, 113.9 and 76.1 to 91.9, 114.6 and 74.5, each from one run of the design before and after it. The dirty run lost 2.1 B per cycle at a second seed too (76.8 to 74.7 with `SEED=2`). In that run about two thirds of the memory responses wait for the move stage, because the fill buffer is full, and a probe outside the project counted 15.8 cycles on average from such a response to its move against 14.0 before. The cause was not traced. Admission counts an MSHR from cycle 1 of its request to R + 1, so with a memory latency `L` the 128 MSHRs carry at most 128 x 64 / (L + 8) B per cycle, 113.8 at 64 cycles, and the target of 128 is out of reach at that latency by design (Harstad-LLC microarchitecture, Miss path). In both runs the slave ports hold AR in 78% to 82% of cycles with 24 to 27 bursts open per port and 119 to 134 cycles from AR to the last R, and what holds the port queues at 32 cycles, where the MSHRs average 17 of 32, was not traced. |
 | Compression gains little on two scan workloads | In `make workloads` on 2f75077, run to its end, no workload loses hit rate with compression (the sampler charges a reused line the space it takes in a way, and set dueling no longer clears compression on the first epoch without a read hit), but `scan_loop_stride4` gains 0.88 points and `scan_loop_heavy` 2.08. When the leader groups' misses are within the margin and both groups hit, the decision compares only macros per read hit, so a group that hits several times as often can still lose it (`scan_loop_even` on 918e5d9, bank 0: 14 read hits against 2, compression cleared). The promoted-port tie and the decompressor order of the write-back unit came after that run. |
 | Workload runs and Verilator | Every long workload run replays its operation log through the reference model, and the 48 replays of `make workloads` on 2f75077 passed. The Verilator forms of the workload short forms run only with `VERILATOR_SCOPE=all` and in `make coverage-all`. `make milp` was last run on a design before 918e5d9 and not again. |
 | Compressed optimal checked in mode 0 only | `make milp` and `milp_short` compare the hardware with the superblock-homogeneous optimal on runs with `CTRL` 0x0C alone, at 16 and 4 sets, on the sets with the most accesses and hits of each run. `make milp` took 33 minutes with three jobs at the lowest priority beside a CI run, and `milp_short` 2.5 minutes at 46, above the aims of about 30 and 2 minutes. |
 | Both dueling hit-rate comparisons are ties | On the half-cache loop with a scan, mode 0 with the predictor and plain SRRIP each hit every loop access once compression is off (40.00% at the full size, 49.90% at 16 sets), so the check can fail but does not show the predictor doing better. At the full size compression now turns off at the second decision of each bank, because the first pass of the loop gives two epochs without a read hit. |
 | Timing margins in the estimate and before buffering | `make synth` on 5c07984 meets the clock in the synthesis tool's placement-aware estimate with +4.6 ps, so the margin is small. The netlist report before buffering shows -348.8 ps from a read target's valid register into the bank's response queue. The prefetcher unit `hl_pf` is not part of that run, because the banks do not instantiate it yet. Synthesized alone at 32 MSHRs (`make synth TOP=hl_mshr`) the MSHR unit misses its own estimate by 55.4 ps on the read-target path into `sv_rsp_data`, whose input budget is the constraints' and not the block's, and its figures move by up to about 150 ps with changes that keep the logic. The read arbiter's mask chain (`hl_arb_rr`, a serial OR over 32 requests) is the unit estimate's latest register path, at -3.1 ps. The block has not been laid out whole, so neither figure is a sign-off figure. The reservation counts of admission are still formed in the admission cycle (Admission counts formed in their cycle). |
-| Layout covers units, not the block | `hl_top` and the bank's own logic between its units are not laid out, so paths between units are timed only against each unit's port delays. Every other unit is laid out on its own. Eight units were laid out from 918e5d9, the slave port from 509c3e8, six units from a955182, three from 2f75077, `hl_bank_adm` again from d95b207 and `hl_wb` again from 5caf252, and the RTL of the six of a955182 has not changed since. `hl_mshr` is laid out whole at its smallest size, which is still 62,045 cells. Its own logic was not moved into a unit of its own, because the unit test `miss_unit`, the formal proof `mshr`, the MSHR checker, the operation log and the planted fault M002 read its registers and wires by name, so such a split would change those tests. `hl_tag` is 52,047 cells, `hl_bank_rsp` 33,833 (with its decompressor), `hl_wb` 45,883 and `hl_data` 40,410 at their reduced sizes, and all but `hl_bank_rsp` are above the 40,000 at which a layout is split. `hl_tag` was not tried at a smaller size. Nine units pass the equivalence check only with the unknown constants of their RTL left free. The minimum input delay of 0 in the constraints counts against the whole clock tree. `hl_xbar_rsp`, `hl_wb`, `hl_bank_adm`, `hl_repl`, `hl_port` and `hl_mshr` need a second hold repair, and `hl_tag` and `hl_bank_adm` meet hold by under 0.001 ps. The 128 by 64 register files of `hl_tag` and `hl_pred` route cleanly only when they are moved onto the M3 and M5 track grids, and without the move the router left 334 and 392 violations at their pin edges. |
+| Layout covers units, not the block | `hl_top` and the bank's own logic between its units are not laid out, so paths between units are timed only against each unit's port delays. Every other unit is laid out on its own. Eight units were laid out from 918e5d9, the slave port from 509c3e8, four units from a955182, three from 2f75077, five from b2666d0, `hl_csr` and `hl_wb` from 5b999f4 and `hl_pf` from 951f142. `hl_mshr` is laid out whole at its smallest size, which is still 62,045 cells. Its own logic was not moved into a unit of its own, because the unit test `miss_unit`, the formal proof `mshr`, the MSHR checker, the operation log and the planted fault M002 read its registers and wires by name, so such a split would change those tests. `hl_tag` is 52,047 cells, `hl_bank_rsp` 33,833 (with its decompressor), `hl_wb` 45,787 and `hl_data` 40,410 at their reduced sizes, and all but `hl_bank_rsp` are above the 40,000 at which a layout is split. `hl_tag` was not tried at a smaller size. Eleven units pass the equivalence check only with the unknown constants of their RTL left free. The minimum input delay of 0 in the constraints counts against the whole clock tree. `hl_xbar_rsp`, `hl_wb`, `hl_bank_adm`, `hl_repl`, `hl_port` and `hl_mshr` need a second hold repair, and `hl_tag` and `hl_bank_adm` meet hold by under 0.001 ps. The 128 by 64 register files of `hl_tag` and `hl_pred` route cleanly only when they are moved onto the M3 and M5 track grids, and without the move the router left 334 and 392 violations at their pin edges. |
 | Netlist checks at the reduced size only | `make gate-synth` and `make gate` were last run on commit 2f75077, which has the MSHR unit's pick register, the registered queue head and the splitter's wait limit but not the promoted-port tie of the bank's admission or the decompressor order of the write-back unit. The netlist of the whole block at 2 sets, 4 ways and 2 MSHRs (1,886,773 cells, 415,598 of them registers) leaves reset from unknown state with every control output known (`make gate-reset`), and passes `top_smoke` (`make gate-smoke`). On 918e5d9 the same checks gave 1,885,045 cells and 18,799 bytes of read data checked by the smoke test. The smoke test leaves out the test groups, and the reference model does not run on the netlist. No other test runs on a netlist, and none at the full size. |
 | Formal proofs bounded | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16 in `make formal`, which reaches the first three fills after reset, a fill of the fill way beside an operation of the other half and the decision of a fill that evicts a dirty line, but not a third line placed in one way (step 17). `make formal-deep`, outside CI, bounds them at depth 18, which reaches the third line, and its cover job reaches a fourth line in one way in step 19, beyond the bounded depth (22 minutes on a loaded machine). Three attempts at their induction did not close. The first two, with thirteen helper invariants over the whole pipeline, did not finish in the 15 to 60 minutes they were given. The third (`make formal-induct`, outside CI) states thirteen invariants about one set chosen by the solver. Its invariants held from reset to depth 16, but the induction step did not finish within 30 minutes, so the target fails (`doc/verification.rst`, Depths). The tag proof starts its reset sweep without the RAM wake-up wait, and its wrapper lists at most four outstanding lines where a bank at that size can hold ten (`doc/verification.rst`, Cuts and assumptions). Property 5 is bounded at depth 8, and the steps of the response bound at depth 19, which is below the bound itself. The wait bound of a compressed victim in the write-back unit is not proved, and `wb_bound` bounds only one of its steps, the decompressor's pass of one line, at depth 24. Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. On a heavily loaded machine a job can reach its time limit. |
 | Response bound as specified | The interface states the bound a port gives in `ROB_LINES`, `WR_LINES`, the bank answer time `L` and the longest burst `P` (Latency and bandwidth): `T_R` and `T_W` when every burst has one AxQOS, worked out by reasoning from the port RTL, and `T_RM` and `T_WM` for any mix of AxQOS, which add `QOS_WAIT_LIMIT` and were worked out from the interface alone (`doc/verification.rst`, Formal proofs). Neither is proved. `a_response_bound` checks the one that applies wherever the other conditions hold in a top-level test, with the `L` and `P` seen since the port was last idle. In the simulator runs of every top-level test outside `LONG_TESTS` (`doc/verification.rst`, Simulation) no burst took more than 7.5% of its bound, and none more than 0.4% of the mixed bound, which takes every wait at its worst at once. The long tests and the Verilator forms were not run with the mixed bound. The formal job `port_bound` checks the steps of the one-AxQOS sum at small sizes to depth 19 only, which is below the bound itself, and no formal job checks the mixed bound. The bounds are large (with bursts of two beats `17L + 4195` cycles for a read at the default sizes, `273L + 4443` with mixed AxQOS), because each of the other reorder-buffer lines can stream once, through the round-robin line arbiter, ahead of every line of a burst, and with mixed AxQOS each line can lose its place to `QOS_WAIT_LIMIT` lines of the other direction. `L` is now stated in cycles from the wait limits, `L` = 165,307 + 21`M` + 1,916`V` at the default sizes, where `M` and `V` are the memory's read and write-back times and hold once the master ports drain, so `T_R` is 84,952,572 + 10,773`M` + 982,908`V` cycles (Latency and bandwidth). It leaves out poison and scrub operations after errors, maintenance operations taken during a wait and the drain of a way power-down (design review P11). `a_response_bound_stated` and `a_answer_bound` of `hl_port_order_chk` check the stated `L` in every top-level test, with `M` and `V` measured in the run (the measured `V` counts dirty victims only and the measured `M` leaves out extraction reads, so it can be smaller than the stated one), and leave out any burst or line that meets a poison, scrub or maintenance operation or a stalled R, B or W channel. In the simulator runs of the top-level tests outside `LONG_TESTS` on the first form of the bound the worst line answer was 6.6% of it. The bound is so large that these checks are weak. The one-AxQOS step needs a bank queue of at least two entries, which the microarchitecture gives (four), and both bounds take from the port RTL at most three bursts ahead of a burst in its acceptance queue, which neither the interface nor the microarchitecture states. |
