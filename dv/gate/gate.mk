@@ -36,7 +36,7 @@ gate-reset: $(GATE_DIR)/cells.f
 	@printf '%s\n' '-f $(abspath $(GATE_DIR)/cells.f)' $(GATE_NETLIST) dv/gate/hl_gate_reset_tb.sv \
 		> $(WORK)/gate_reset/files.f
 	@$(call gate_sim_cmd,$(WORK)/gate_reset/files.f,hl_gate_reset_tb,$(SEED)) > $(WORK)/gate_reset/sim.log 2>&1; \
-		grep -E '^(UNKNOWN|TEST)' $(WORK)/gate_reset/sim.log; \
+		grep -E '^(UNKNOWN|ACTIVE|TEST)' $(WORK)/gate_reset/sim.log; \
 		grep -q '^TEST PASSED' $(WORK)/gate_reset/sim.log || { tail -5 $(WORK)/gate_reset/sim.log; echo "FAIL  gate_reset"; exit 1; }
 
 # top_smoke on the netlist; the operation log comes from checkers bound inside the units, so the model is not run

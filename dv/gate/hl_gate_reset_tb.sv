@@ -7,6 +7,7 @@ module hl_gate_reset_tb;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int unknown_count = 0;
+  int active_count = 0;
 
   wire irq;
   logic [4*8-1:0] s_axi_awid = '0;
@@ -195,6 +196,29 @@ module hl_gate_reset_tb;
     end
   endtask
 
+  task automatic check_low(input string name, input logic reduced);
+    if (reduced !== 1'b0) begin
+      if (active_count < 20) $display("ACTIVE %s = %b in reset at %0t", name, reduced, $realtime);
+      active_count++;
+    end
+  endtask
+
+  // gated with rst_n, so they must be low before the registers leave x
+  task automatic check_idle();
+    check_low("irq", |irq);
+    check_low("s_axi_awready", |s_axi_awready);
+    check_low("s_axi_wready", |s_axi_wready);
+    check_low("s_axi_bvalid", |s_axi_bvalid);
+    check_low("s_axi_arready", |s_axi_arready);
+    check_low("s_axi_rvalid", |s_axi_rvalid);
+    check_low("m_axi_awvalid", |m_axi_awvalid);
+    check_low("m_axi_wvalid", |m_axi_wvalid);
+    check_low("m_axi_bready", |m_axi_bready);
+    check_low("m_axi_arvalid", |m_axi_arvalid);
+    check_low("m_axi_rready", |m_axi_rready);
+    check_low("s_apb_pready", |s_apb_pready);
+  endtask
+
   task automatic check_controls();
     check_known("irq", ^irq);
     check_known("s_axi_awready", ^s_axi_awready);
@@ -217,18 +241,23 @@ module hl_gate_reset_tb;
 
   // every input idle, registers from x, outputs sampled before each rising edge
   initial begin
-    repeat (RESET_CYCLES) @(posedge clk);
-    @(negedge clk);
+    #0.5;
+    check_idle();
+    repeat (RESET_CYCLES) begin
+      @(negedge clk);
+      check_idle();
+    end
     check_controls();
     rst_n = 1'b1;
     repeat (CHECK_CYCLES) begin
       @(negedge clk);
       check_controls();
     end
-    if (unknown_count == 0) begin
+    if (unknown_count == 0 && active_count == 0) begin
       $display("TEST PASSED");
     end else begin
-      $error("%0d unknown control outputs", unknown_count);
+      if (unknown_count != 0) $error("%0d unknown control outputs", unknown_count);
+      if (active_count != 0) $error("%0d valid or ready outputs not low in reset", active_count);
     end
     $finish;
   end
