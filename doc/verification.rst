@@ -5725,10 +5725,13 @@ models of the platform (specify blocks off) and the SRAM models of
      - Check
    * - ``make gate-reset``
      - ``dv/gate/hl_gate_reset_tb.sv`` starts every register from an unknown
-       value, holds ``rst_n`` low for 16 cycles with every input idle, then
-       checks on every cycle, from the last cycle of reset through 200 cycles
-       after it, that ``irq``, ``s_apb_pready``, ``s_apb_pslverr`` and the
-       valid, ready, ``resp`` and ``last`` signals of every AXI4 port are known.
+       value and holds ``rst_n`` low for 16 cycles with every input idle. In
+       the first of those cycles, before its clock edge, and at every falling
+       edge of reset after it, every valid and ready output of the AXI4 ports,
+       ``s_apb_pready`` and ``irq`` must be 0. From the last cycle of reset
+       through 200 cycles after it, ``irq``, ``s_apb_pready``,
+       ``s_apb_pslverr`` and the valid, ready, ``resp`` and ``last`` signals
+       of every AXI4 port must be known.
    * - ``make gate-smoke``
      - ``top_smoke`` of the top-level testbench on the netlist. The AXI4 and
        APB checkers are bound at the top. The checkers bound into the units
@@ -5743,6 +5746,31 @@ An earlier attempt beside other jobs was ended by the kernel when memory ran
 out. ``make gate-reset`` passes on that netlist, and ``make gate-smoke``
 passes with 18,799 bytes of read data checked, 516 memory reads and 183
 memory writes.
+
+On the RTL of commit a6615b6, ``make gate-synth`` gave 1,888,246 cells,
+415,968 of them flip-flops and 14 latches, and 124 SRAM macros, in 2 min 30 s
+of wall time with two threads and a peak of 4.7 GiB at a load average of
+about 4. ``make gate`` took 54 s. ``make gate-reset`` passes, and
+``make gate-smoke`` passes with 18,799 bytes of read data checked, 515 memory
+reads and 182 memory writes, the same figures as the smoke test on the RTL at
+these parameters. The reset testbench was also run once by hand in the
+simulator on the RTL at the same parameters: it passes at a6615b6, and on the
+RTL of cdedb7a, before ``s_apb_pready``, ``irq`` and the master-port valids
+were gated with ``rst_n``, those five outputs are unknown in the first cycle
+of reset.
+
+Full-size synthesis (``make synth``) of the RTL of a6615b6 took 4 min 25 s of
+wall time with two threads and a peak of 8.2 GiB. The synthesis tool's
+summary gives its placement-aware estimate of the whole block as 118 ps short
+of the clock, on the path from ``set_reg`` of the tag pipeline into
+``aged_row_reg`` of the operation way's ``hl_repl``. Its path report
+(``estimate.rpt``) lists the worst path of each kept module only, and none of
+them is negative (+1.3 ps on the enable latch of a response unit's
+decompressor clock gate, +0.6 ps from ``busy_reg`` to ``current_offset_reg``
+of ``hl_port_rd``, +1.5 ps from ``line_reg`` to ``class_reg`` of the fill
+buffer). The RTL of 5c07984, synthesized again beside it, gave its recorded
+figures exactly, with a whole-block estimate 56 ps short on the path from
+``rst_n`` into ``adm_hold_reg`` of a tag write queue.
 
 An earlier netlist failed ``make gate-reset`` with ``s_axi_rresp`` and
 ``s_axi_rlast`` of the slave ports unknown after reset. The same testbench on

@@ -180,10 +180,10 @@ make target that measured it.
 | Mean hit-rate gain of compression over the sixteen workloads | at least 4 points | 27.40 points, no workload below 0 (2f75077) | `make workloads` | met |
 | Hardware hits per set against the superblock-homogeneous optimal | at most the optimal | at most the optimal in all 68 sets, mode 0 only, on a design before 918e5d9 | `make milp` | met on the earlier design, not run again |
 | Miss bandwidth of the master ports, 64-cycle memory | 128 B per cycle | 91.9 B per cycle, 114.6 with a 32-cycle memory | `make test-top_miss_bw`, `make test-top_miss_bw_32` | missed |
-| Full-size synthesis at the slow corner | no negative slack at 1,875 ps | estimate +4.6 ps (5c07984) | `make synth` | met in the estimate |
+| Full-size synthesis at the slow corner | no negative slack at 1,875 ps | whole-block estimate 118 ps short (6.3%), worst path of each module's estimate +1.3 ps or more, netlist report before buffering -411.0 ps (a6615b6) | `make synth` | missed in the estimate |
 | Layout with every net routed, no DRC violation and no negative setup or hold slack at WC and BC | every unit, whole or at a reduced size | 21 units pass at full or reduced size, `hl_mshr` among them at 61,860 cells from synthesis, and the prefetcher unit `hl_pf` alone. `hl_top` and the bank's own logic between its units are not laid out | `make pnr-UNIT` | met for every unit, the block not laid out whole |
-| Routed netlist equal to its RTL | every unit laid out | proven for the 21 units, for ten with the unknown constants of their RTL left free | `make pnr-UNIT` | met |
-| Synthesized netlist from unknown state, and one top-level test | control outputs known after reset, test passes | both at 2 sets, 4 ways, 2 MSHRs (2f75077) | `make gate` | met at the reduced size |
+| Routed netlist equal to its RTL | every unit laid out | proven for the 21 units, for eleven with the unknown constants of their RTL left free | `make pnr-UNIT` | met |
+| Synthesized netlist from unknown state, and one top-level test | control outputs known after reset, test passes | both at 2 sets, 4 ways, 2 MSHRs, with every valid, ready, `s_apb_pready` and `irq` low in every cycle of reset (a6615b6) | `make gate` | met at the reduced size |
 | Line and branch coverage with the test plan's cover points | 90% each, every bin | 99.5% and 98.4%, 133 of 133 bins, the same at any number of cores (4eb4c09, two cores) | `make coverage` | met |
 | Planted faults | every survivor killed by a new test or proven, at most two waived | 107 rows: 72 killed, 16 proven, 1 waived (M102), 13 whose line is gone, 5 that do not build | `make mutants` | met |
 | Properties 1 to 5 at 2 sets, 4 ways and 2 MSHRs | proved, or bounded at a stated depth | 3 and 4 proved by induction, 1 and 2 bounded at depth 16 (18 in `make formal-deep`), 5 bounded at depth 8 with the steps of its response bound at depth 19 and the bound itself not reached, the bound now a number once the master ports drain and checked in every top-level test | `make formal` | 3 and 4 proved, 1, 2 and 5 bounded |
@@ -229,18 +229,29 @@ runs use 32 MSHRs).
 | Maintenance operations admitted under full read-hit load while one waits | at least one in eight cycles per bank | one in eight for range operations, 2.3 in eight for set-and-way | `make test-top_mnt_load` |
 
 Full-size synthesis (`make synth`) against the ASAP7 slow corner at 1,875 ps
-was run on commit 5c07984, which has the wait limits of bank admission, the
-registered memory-read choice of the MSHR unit and the shared placement module
-of the tag pipeline, but not the prefetcher unit, which the banks do not
-instantiate yet. It gives 2,553,015 cells, 505,786 of them flip-flops, in
-3.50 mm2, in about 10 minutes of wall time with two threads. The synthesis
-tool's placement-aware estimate meets the clock, with a worst slack of
-+4.6 ps on the enable latch of a response unit's decompressor clock gate, and
-every register path has more. The netlist timing report, taken before any
-buffering, shows a worst slack of -348.8 ps, from the valid register of a
-read target (`hl_mshr_tgt`) into the bank's response queue. The run of the
-same target on ba76c37, before the wait limits and the shared placement
-module, gave an estimate of +1.7 ps and -381.9 ps in the netlist report.
+was run on commit a6615b6, whose RTL gates `s_apb_pready`, `irq` and the
+master-port valids with `rst_n` and does not yet instantiate the prefetcher
+unit in the banks. It gives 2,556,219 cells, 507,023 of them flip-flops and
+14 latches, and 1,580 SRAM macros, in 3.50 mm2, in 4 min 25 s of wall time
+with two threads and a peak of 8.2 GiB. The synthesis tool's placement-aware
+estimate of the whole block misses the clock by 118 ps (6.3%), on the path
+from the tag pipeline's set register (`hl_tag`, `set_reg`) into the aging row
+of the operation way's scorer (`hl_repl`, `aged_row_reg`). Its report of the
+estimate path by path (`estimate.rpt`), which the README quoted before, lists
+only the worst path of each kept module, and its worst is +1.3 ps on the
+enable latch of a response unit's decompressor clock gate, with +0.6 ps on a
+register path of the slave port's read unit (`hl_port_rd`). The netlist
+timing report, taken before any buffering, shows a worst slack of -411.0 ps,
+from the pick register of the MSHR unit's move stage (`pick_valid_reg`)
+through an unbuffered inverter with a fanout of 38 into a read register of
+its write lanes. The same target on 5c07984, run again beside it, gives
+2,553,015 cells, a whole-block estimate 56 ps (3.0%) short on the path from
+`rst_n` into the tag write queue's `adm_hold_reg`, +4.6 ps in the path report
+and -348.8 ps in the netlist report, as in its first run, so the five added
+gates moved the mapping of the whole block. The run on ba76c37, before the
+wait limits and the shared placement module, gave +1.7 ps in the path report
+and -381.9 ps in the netlist report. The estimate figures of the earlier runs
+below are not checked against the whole-block summary.
 
 The run before, on commit ae31522, had the move stage's pick register of the MSHR
 unit and the registered head of the bank's data-operation queue but not the
@@ -294,7 +305,7 @@ and +0.2 ps before. The paths are the same two, from `mq_line_addr` into the
 fill buffer's `class_reg` and from `hl_mshr_tgt` into `sv_rsp_data`, whose RTL
 the change did not touch. The same RTL with two operands of one AND swapped
 gave -191.2 ps and -23.9 ps, so these unit figures do not measure the change.
-In the full-size run of 5c07984 the block's estimate meets the clock.
+In the full-size run of 5c07984 the path report of the estimate has no negative path, while its whole-block estimate is 56 ps short.
 
 Layout (`make pnr-UNIT`) was run unit by unit through the router at the slow
 (WC) and fast (BC) corners at 1,875 ps, because the whole block is far past the
@@ -400,9 +411,9 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Workload runs and Verilator | Every long workload run replays its operation log through the reference model, and the 48 replays of `make workloads` on 2f75077 passed. The Verilator forms of the workload short forms run only with `VERILATOR_SCOPE=all` and in `make coverage-all`. `make milp` was last run on a design before 918e5d9 and not again. |
 | Compressed optimal checked in mode 0 only | `make milp` and `milp_short` compare the hardware with the superblock-homogeneous optimal on runs with `CTRL` 0x0C alone, at 16 and 4 sets, on the sets with the most accesses and hits of each run. `make milp` took 33 minutes with three jobs at the lowest priority beside a CI run, and `milp_short` 2.5 minutes at 46, above the aims of about 30 and 2 minutes. |
 | Both dueling hit-rate comparisons are ties | On the half-cache loop with a scan, mode 0 with the predictor and plain SRRIP each hit every loop access once compression is off (40.00% at the full size, 49.90% at 16 sets), so the check can fail but does not show the predictor doing better. At the full size compression now turns off at the second decision of each bank, because the first pass of the loop gives two epochs without a read hit. |
-| Timing margins in the estimate and before buffering | `make synth` on 5c07984 meets the clock in the synthesis tool's placement-aware estimate with +4.6 ps, so the margin is small. The netlist report before buffering shows -348.8 ps from a read target's valid register into the bank's response queue. The prefetcher unit `hl_pf` is not part of that run, because the banks do not instantiate it yet. Synthesized alone at 32 MSHRs (`make synth TOP=hl_mshr`) the MSHR unit misses its own estimate by 55.4 ps on the read-target path into `sv_rsp_data`, whose input budget is the constraints' and not the block's, and its figures move by up to about 150 ps with changes that keep the logic. The read arbiter's mask chain (`hl_arb_rr`, a serial OR over 32 requests) is the unit estimate's latest register path, at -3.1 ps. The block has not been laid out whole, so neither figure is a sign-off figure. The reservation counts of admission are still formed in the admission cycle (Admission counts formed in their cycle). |
+| Full-size synthesis misses the clock in the estimate | `make synth` on a6615b6 misses the clock by 118 ps (6.3%) in the synthesis tool's placement-aware estimate of the whole block, on the path from the tag pipeline's `set_reg` into the operation way's `aged_row_reg` (`hl_repl`). On 5c07984 the same estimate was 56 ps (3.0%) short on the path from `rst_n` into the tag write queue's `adm_hold_reg`, and the README gave that run as met from the path report of the estimate, which lists one path per kept module and has no negative path in either run (+1.3 ps and +4.6 ps). The five gates that hold `s_apb_pready`, `irq` and the master-port valids low in reset lie on neither path, and the run of 5c07984 repeated beside it gave its own figures exactly, so the move comes from the mapping of the whole block. The path has not been shortened in the RTL. The netlist report before buffering shows -411.0 ps from the MSHR unit's `pick_valid_reg` through an inverter with a fanout of 38, where 5c07984 showed -348.8 ps from a read target's valid register into the bank's response queue. The prefetcher unit `hl_pf` is not part of that run, because the banks do not instantiate it yet. Synthesized alone at 32 MSHRs (`make synth TOP=hl_mshr`) the MSHR unit misses its own estimate by 55.4 ps on the read-target path into `sv_rsp_data`, whose input budget is the constraints' and not the block's, and its figures move by up to about 150 ps with changes that keep the logic. The read arbiter's mask chain (`hl_arb_rr`, a serial OR over 32 requests) is the unit estimate's latest register path, at -3.1 ps. The block has not been laid out whole, so neither figure is a sign-off figure. The reservation counts of admission are still formed in the admission cycle (Admission counts formed in their cycle). |
 | Layout covers units, not the block | `hl_top` and the bank's own logic between its units are not laid out, so paths between units are timed only against each unit's port delays. Every other unit is laid out on its own. Eight units were laid out from 918e5d9, the slave port from 509c3e8, four units from a955182, three from 2f75077, five from b2666d0, `hl_csr` and `hl_wb` from 5b999f4 and `hl_pf` from 951f142. `hl_mshr` is laid out whole at its smallest size, which is still 62,045 cells. Its own logic was not moved into a unit of its own, because the unit test `miss_unit`, the formal proof `mshr`, the MSHR checker, the operation log and the planted fault M002 read its registers and wires by name, so such a split would change those tests. `hl_tag` is 52,047 cells, `hl_bank_rsp` 33,833 (with its decompressor), `hl_wb` 45,787 and `hl_data` 40,410 at their reduced sizes, and all but `hl_bank_rsp` are above the 40,000 at which a layout is split. `hl_tag` was not tried at a smaller size. Eleven units pass the equivalence check only with the unknown constants of their RTL left free. The minimum input delay of 0 in the constraints counts against the whole clock tree. `hl_xbar_rsp`, `hl_wb`, `hl_bank_adm`, `hl_repl`, `hl_port` and `hl_mshr` need a second hold repair, and `hl_tag` and `hl_bank_adm` meet hold by under 0.001 ps. The 128 by 64 register files of `hl_tag` and `hl_pred` route cleanly only when they are moved onto the M3 and M5 track grids, and without the move the router left 334 and 392 violations at their pin edges. |
-| Netlist checks at the reduced size only | `make gate-synth` and `make gate` were last run on commit 2f75077, which has the MSHR unit's pick register, the registered queue head and the splitter's wait limit but not the promoted-port tie of the bank's admission or the decompressor order of the write-back unit. The netlist of the whole block at 2 sets, 4 ways and 2 MSHRs (1,886,773 cells, 415,598 of them registers) leaves reset from unknown state with every control output known (`make gate-reset`), and passes `top_smoke` (`make gate-smoke`). On 918e5d9 the same checks gave 1,885,045 cells and 18,799 bytes of read data checked by the smoke test. The smoke test leaves out the test groups, and the reference model does not run on the netlist. No other test runs on a netlist, and none at the full size. |
+| Netlist checks at the reduced size only | `make gate-synth` and `make gate` were last run on commit a6615b6. The netlist of the whole block at 2 sets, 4 ways and 2 MSHRs (1,888,246 cells, 415,968 of them flip-flops) holds every valid and ready output, `s_apb_pready` and `irq` at 0 in every cycle of reset from unknown state, the first included, leaves reset with every control output known (`make gate-reset`), and passes `top_smoke` with 18,799 bytes of read data checked (`make gate-smoke`). The smoke test leaves out the test groups, and the reference model does not run on the netlist. No other test runs on a netlist, and none at the full size. |
 | Formal proofs bounded | Properties 3 and 4 are proved by induction. Properties 1 and 2 are bounded at depth 16 in `make formal`, which reaches the first three fills after reset, a fill of the fill way beside an operation of the other half and the decision of a fill that evicts a dirty line, but not a third line placed in one way (step 17). `make formal-deep`, outside CI, bounds them at depth 18, which reaches the third line, and its cover job reaches a fourth line in one way in step 19, beyond the bounded depth (22 minutes on a loaded machine). Three attempts at their induction did not close. The first two, with thirteen helper invariants over the whole pipeline, did not finish in the 15 to 60 minutes they were given. The third (`make formal-induct`, outside CI) states thirteen invariants about one set chosen by the solver. Its invariants held from reset to depth 16, but the induction step did not finish within 30 minutes, so the target fails (`doc/verification.rst`, Depths). The tag proof starts its reset sweep without the RAM wake-up wait, and its wrapper lists at most four outstanding lines where a bank at that size can hold ten (`doc/verification.rst`, Cuts and assumptions). Property 5 is bounded at depth 8, and the steps of the response bound at depth 19, which is below the bound itself. The wait bound of a compressed victim in the write-back unit is not proved, and `wb_bound` bounds only one of its steps, the decompressor's pass of one line, at depth 24. Two further MSHR rules do not prove by induction and are checked in simulation only. The jobs delete the registers that the proof front end builds for the static locals of two functions, and the cover traces were not replayed in simulation. On a heavily loaded machine a job can reach its time limit. |
 | Response bound as specified | The interface states the bound a port gives in `ROB_LINES`, `WR_LINES`, the bank answer time `L` and the longest burst `P` (Latency and bandwidth): `T_R` and `T_W` when every burst has one AxQOS, worked out by reasoning from the port RTL, and `T_RM` and `T_WM` for any mix of AxQOS, which add `QOS_WAIT_LIMIT` and were worked out from the interface alone (`doc/verification.rst`, Formal proofs). Neither is proved. `a_response_bound` checks the one that applies wherever the other conditions hold in a top-level test, with the `L` and `P` seen since the port was last idle. In the simulator runs of every top-level test outside `LONG_TESTS` (`doc/verification.rst`, Simulation) no burst took more than 7.5% of its bound, and none more than 0.4% of the mixed bound, which takes every wait at its worst at once. The long tests and the Verilator forms were not run with the mixed bound. The formal job `port_bound` checks the steps of the one-AxQOS sum at small sizes to depth 19 only, which is below the bound itself, and no formal job checks the mixed bound. The bounds are large (with bursts of two beats `17L + 4195` cycles for a read at the default sizes, `273L + 4443` with mixed AxQOS), because each of the other reorder-buffer lines can stream once, through the round-robin line arbiter, ahead of every line of a burst, and with mixed AxQOS each line can lose its place to `QOS_WAIT_LIMIT` lines of the other direction. `L` is now stated in cycles from the wait limits, `L` = 165,307 + 21`M` + 1,916`V` at the default sizes, where `M` and `V` are the memory's read and write-back times and hold once the master ports drain, so `T_R` is 84,952,572 + 10,773`M` + 982,908`V` cycles (Latency and bandwidth). It leaves out poison and scrub operations after errors, maintenance operations taken during a wait and the drain of a way power-down (design review P11). `a_response_bound_stated` and `a_answer_bound` of `hl_port_order_chk` check the stated `L` in every top-level test, with `M` and `V` measured in the run (the measured `V` counts dirty victims only and the measured `M` leaves out extraction reads, so it can be smaller than the stated one), and leave out any burst or line that meets a poison, scrub or maintenance operation or a stalled R, B or W channel. In the simulator runs of the top-level tests outside `LONG_TESTS` on the first form of the bound the worst line answer was 6.6% of it. The bound is so large that these checks are weak. The one-AxQOS step needs a bank queue of at least two entries, which the microarchitecture gives (four), and both bounds take from the port RTL at most three bursts ahead of a burst in its acceptance queue, which neither the interface nor the microarchitecture states. |
 | Coverage and cover bins | `make coverage` in CI merges the Verilator runs of `make test`, which are the same 22 top-level and 14 unit forms at any number of jobs, chosen so that together they hit every cover bin of the test plan. It fails when a bin is never hit unless `dv/coverage/hl_cov_unreachable.tsv` lists it with its reason (the list is empty). Two bins are hit only a few times (`cg_commands.cp_range_mask.within_64` once and `cg_fill.cp_victims.three` twice), so a timing change in their tests can leave them unhit, which `make coverage` then reports. With eight cores CI now runs 22 top-level Verilator forms instead of 112, so the Verilator assertions of the other forms run only in the simulator in CI, and eight-core coverage falls from 99.7% and 99.1% to the figures above. `make coverage-all`, which merges every Verilator form, was last run on the release 1.0 design (99.7%, 99.1%, 130 of 133 bins before the shared cover instances). |
