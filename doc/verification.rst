@@ -4935,9 +4935,17 @@ of 133 bins. The six added forms took 193.6 s of wall time and 192.0 s of CPU
 together, and the build of the 22 tests 235 s and 187 s
 (``build/tests/verilator-ci-s16_w4_m4.time``).
 
-``.ci/run`` on a clean clone of 4eb4c09, with an empty HOME, CI=true and
-``taskset -c 0,1``, passed in 29 min 34 s of wall time with 55 min 0 s of
-user CPU, while layouts and protocol models ran on the other six cores. It
+``.ci/run`` on a clean clone of d9374a3, with an empty HOME, CI=true and
+``taskset -c 0,1``, passed in 30 min 43 s of wall time, while full-size
+synthesis ran on other cores for part of the time. ``make test`` gave 167
+passed and 0 failed in 2,518 s of summed wall time and 2,520 s of CPU,
+``make coverage`` 99.5% of lines and 98.4% of branches with 133 of 133 cover
+bins, ``make formal`` properties 3 and 4 proved and 1, 2 and 5 bounded, and
+``make mutants`` 72 killed, 16 proven, 1 waived and none surviving. The run
+moved the line hint of M096 by one line. Before that, ``.ci/run`` on a clean
+clone of 4eb4c09 under the same conditions passed in 29 min 34 s of wall time
+with 55 min 0 s of user CPU, while layouts and protocol models ran on the
+other six cores. It
 gave 167 passed and 0 failed, 99.5% of lines and 98.4% of branches with 133
 of 133 cover bins, ``make formal`` with properties 3 and 4 proved and 1, 2
 and 5 bounded, and planted faults 72 killed, 16 proven, 1 waived and none

@@ -187,7 +187,7 @@ make target that measured it.
 | Line and branch coverage with the test plan's cover points | 90% each, every bin | 99.5% and 98.4%, 133 of 133 bins, the same at any number of cores (4eb4c09, two cores) | `make coverage` | met |
 | Planted faults | every survivor killed by a new test or proven, at most two waived | 107 rows: 72 killed, 16 proven, 1 waived (M102), 13 whose line is gone, 5 that do not build | `make mutants` | met |
 | Properties 1 to 5 at 2 sets, 4 ways and 2 MSHRs | proved, or bounded at a stated depth | 3 and 4 proved by induction, 1 and 2 bounded at depth 16 (18 in `make formal-deep`), 5 bounded at depth 8 with the steps of its response bound at depth 19 and the bound itself not reached, the bound now a number once the master ports drain and checked in every top-level test | `make formal` | 3 and 4 proved, 1, 2 and 5 bounded |
-| CI time on eight cores | an aim of half an hour | 14 min 52 s for `make lint test elab coverage formal mutants` (5c07984, other jobs running), and `.ci/run` on two cores 29 min 34 s (4eb4c09) | `make lint test elab coverage formal mutants` | met |
+| CI time on eight cores | an aim of half an hour | 14 min 52 s for `make lint test elab coverage formal mutants` (5c07984, other jobs running), and `.ci/run` on two cores 30 min 43 s (d9374a3) | `make lint test elab coverage formal mutants` | met |
 
 The missed targets, the targets not measured on this design and the open
 verification items are listed under Known issues, each with its reason.
@@ -441,7 +441,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Fill way checks | The tag unit test does not drive the fill way, which is covered by the top-level tests, the reference model, the operation-log check of `hl_oplog_pairs.py` and the bounded tag proof. `top_fill_mnt_slot` checks that a range command completes with correct data under four-port misses but does not measure the one-in-eight maintenance share beside the fill way, and `top_mshr_wb_same_line` cannot make two write-backs of one line in flight, so it can only catch a second AW before the first B. |
 | A full-line write to a line whose memory read failed | The interface (Misses to one line) now gives the rule of the RTL. A write that joins an MSHR whose memory read has failed, before the MSHR has left, makes the line a dirty poisoned fill, and for a miss that passes the tag pipeline after the R handshake, joining or taking a new MSHR is free. The reference model follows that rule, so `top_mshr_error_full_write` passes and is no longer in `KNOWN_FAIL` (design review T4). The model cannot see `m_axi_wuser`, so the poisoned write-back of a line whose miss had an empty mask is checked by the testbench alone, in `top_mshr_error_empty_mask` and `top_mshr_error_empty_mask_write` (design review M7). In the simulator run of the second, 5 of 13 full-line writes pushed around the R joined and were written back poisoned, and 8 of 13 partial writes took a new MSHR and read memory again, so both outcomes of the free case occurred. |
 | Recorded sequences | A `+replay` of a recorded sequence repeats the cycles of the recording only with every channel always ready and without memory errors, as `top_mnt_load` runs. |
-| CI time | `.ci/run` on a clean clone with an empty HOME and CI=true, limited to two cores (`taskset -c 0,1`), passed on commit 4eb4c09 in 29 min 34 s (167 passed, 0 failed, with the 22 top-level Verilator forms of `TOP_VERILATOR_CI`; coverage 99.5% of lines and 98.4% of branches with 133 of 133 cover bins; `make formal` with properties 3 and 4 proved and 1, 2 and 5 bounded as listed; planted faults 72 killed, 16 proven, 1 waived, none surviving), within the limit of an hour, while layouts and protocol models ran on the other cores. On eight cores, `make lint test elab coverage formal mutants` passed on 5c07984, before the prefetcher unit joined, in 14 min 52 s (165 passed), because `make test` now runs the same Verilator forms at any number of jobs. The commits after 4eb4c09 change documents, the Murphi models and their make target (`make model`, outside CI) only. |
+| CI time | `.ci/run` on a clean clone with an empty HOME and CI=true, limited to two cores (`taskset -c 0,1`), passed on commit d9374a3 in 30 min 43 s (167 passed, 0 failed, with the 22 top-level Verilator forms of `TOP_VERILATOR_CI`; coverage 99.5% of lines and 98.4% of branches with 133 of 133 cover bins; `make formal` with properties 3 and 4 proved and 1, 2 and 5 bounded as listed; planted faults 72 killed, 16 proven, 1 waived, none surviving), within the limit of an hour, while full-size synthesis ran on other cores for part of the time. On eight cores, `make lint test elab coverage formal mutants` passed on 5c07984, before the prefetcher unit joined, in 14 min 52 s (165 passed), because `make test` now runs the same Verilator forms at any number of jobs. The commits after d9374a3 change documents, a line hint of the planted-fault table and the netlist reset testbench of `make gate-reset` (outside CI) only. |
 | Test run times | Several maintenance and error tests take 60 to 300 s of CPU each, above the aim of about a minute per test. The longest runs are in `make test-long` (`LONG_TESTS`), outside CI: `top_err_random_2` and `_3`, `top_err_load_2`, `top_err_inv_range`, `top_pwr_drain_backlog`, further seeds of the random runs, `top_fill_rate`, two miss-bandwidth runs and two workload short forms. CI keeps one fixed-seed random run of every feature. |
 | Unit sizes and repeated connections | `hl_bank` is about 1,030 lines and `hl_tag` 828, almost all declarations and named connections of their sub-units. The placement and decision stages of both ways of the tag pipeline are one module, `hl_tag_place`, and the duplicate finder now lists 11 runs between `hl_tag.v` and `hl_tag_fill.v` (26 before): the two instances' connection lists, the wires of the decision record, the two connection lists of the operation log module `hl_tag_log` and a six-line valid shift register. Moving `hl_tag_log` into `hl_tag_place` would remove most of the rest, but the tag unit test and the log binding name it by its place in each way. |
 | Protocol models | The Murphi models leave out tag and data errors, reset, maintenance, compression and the empty-mask path. Of the prefetcher they contain one queued prefetch, its operation, the mark and its fill, and `make model` runs each model at the prefetch size (3 requests, 1 prefetch) and at the demand size (4 requests), in 3 min 49 s on this design with no error. `hl_pipe.m` has no failed memory read and never evicts a line, so its victim path, aging and the hazard check before a memory read are checked only in `hl_miss.m`, and `hl_miss.m` with 4 requests and a prefetch did not finish in 300 s (`doc/verification.rst`, Protocol models). |
