@@ -176,7 +176,7 @@ make target that measured it.
 | Data macros enabled per read hit on the 30/40/20/10 mix | at most 2.5 | 2.277, and 2.237 on successive half-cache buffers (918e5d9) | `make test-top_hit_macros`, `make buffers-2mib` | met |
 | Accesses until dueling turns compression off, all-incompressible traffic | at most 65,536 | 32,780 (918e5d9) | `make dueling-incompressible` | met |
 | Hits on that traffic against plain SRRIP | at or above | 40.00% against 40.00% (918e5d9) | `make dueling-incompressible` | met, a tie |
-| Four ports reading bank-spread hits, R cycles busy | at least 90% | 100% | `make test-top_hit_bw` | met |
+| Four ports reading bank-spread hits, R cycles busy | at least 90% at the default parameters | 100% at 16 sets, 4 ways and 4 MSHRs, not run at the default parameters | `make test-top_hit_bw` | met at 16 sets |
 | Mean hit-rate gain of compression over the sixteen workloads | at least 4 points | 27.40 points, no workload below 0 (2f75077) | `make workloads` | met |
 | Hardware hits per set against the superblock-homogeneous optimal | at most the optimal | at most the optimal in all 68 sets, mode 0 only, on a design before 918e5d9 | `make milp` | met on the earlier design, not run again |
 | Miss bandwidth of the master ports, 64-cycle memory | 128 B per cycle | 91.9 B per cycle, 114.6 with a 32-cycle memory | `make test-top_miss_bw`, `make test-top_miss_bw_32` | missed |
