@@ -440,6 +440,7 @@ in order (7, 8). `make formal` fails when a cover is not reached.
 | Backlog at power-down judged from the log and ports | `top_pwr_drain_backlog` counts a bank 0 read as in the data path at sweep completion from its log record and its first R beat, and cannot tell a wait in the data path from one in the response path. It runs with 32 MSHRs, because at 4 no power-down had such a read. In its run 33 of 40 power-downs had one, none of them a read of the way going down (`make test-top_pwr_drain_backlog`). |
 | Fill way checks | The tag unit test does not drive the fill way, which is covered by the top-level tests, the reference model, the operation-log check of `hl_oplog_pairs.py` and the bounded tag proof. `top_fill_mnt_slot` checks that a range command completes with correct data under four-port misses but does not measure the one-in-eight maintenance share beside the fill way, and `top_mshr_wb_same_line` cannot make two write-backs of one line in flight, so it can only catch a second AW before the first B. |
 | A full-line write to a line whose memory read failed | The interface (Misses to one line) now gives the rule of the RTL. A write that joins an MSHR whose memory read has failed, before the MSHR has left, makes the line a dirty poisoned fill, and for a miss that passes the tag pipeline after the R handshake, joining or taking a new MSHR is free. The reference model follows that rule, so `top_mshr_error_full_write` passes and is no longer in `KNOWN_FAIL` (design review T4). The model cannot see `m_axi_wuser`, so the poisoned write-back of a line whose miss had an empty mask is checked by the testbench alone, in `top_mshr_error_empty_mask` and `top_mshr_error_empty_mask_write` (design review M7). In the simulator run of the second, 5 of 13 full-line writes pushed around the R joined and were written back poisoned, and 8 of 13 partial writes took a new MSHR and read memory again, so both outcomes of the free case occurred. |
+| Reset checks of the first cycle | `top_reset` checks every valid and ready output, `s_apb_pready` and `irq` in the first cycle of a reset entered in an APB access phase, in both simulators, and `hl_axi_chk` and `hl_apb_chk` assert them low from the first cycle of every reset after the first. The reset at time 0 is checked by those checkers from its second cycle only, because the state before it is unknown; `make gate-reset` checks its first cycle on the netlist. `hl_csr_chk`, bound inside the register block, still checks its PREADY and `irq` one edge after `rst_n` falls. The Verilator forms of `top_reset_traffic`, `top_reset_miss` and `top_mnt_reset` were not run with the tightened checkers, which their simulator forms pass. |
 | Recorded sequences | A `+replay` of a recorded sequence repeats the cycles of the recording only with every channel always ready and without memory errors, as `top_mnt_load` runs. |
 | CI time | `.ci/run` on a clean clone with an empty HOME and CI=true, limited to two cores (`taskset -c 0,1`), passed on commit d9374a3 in 30 min 43 s (167 passed, 0 failed, with the 22 top-level Verilator forms of `TOP_VERILATOR_CI`; coverage 99.5% of lines and 98.4% of branches with 133 of 133 cover bins; `make formal` with properties 3 and 4 proved and 1, 2 and 5 bounded as listed; planted faults 72 killed, 16 proven, 1 waived, none surviving), within the limit of an hour, while full-size synthesis ran on other cores for part of the time. On eight cores, `make lint test elab coverage formal mutants` passed on 5c07984, before the prefetcher unit joined, in 14 min 52 s (165 passed), because `make test` now runs the same Verilator forms at any number of jobs. The commits after d9374a3 change documents, a line hint of the planted-fault table and the netlist reset testbench of `make gate-reset` (outside CI) only. |
 | Test run times | Several maintenance and error tests take 60 to 300 s of CPU each, above the aim of about a minute per test. The longest runs are in `make test-long` (`LONG_TESTS`), outside CI: `top_err_random_2` and `_3`, `top_err_load_2`, `top_err_inv_range`, `top_pwr_drain_backlog`, further seeds of the random runs, `top_fill_rate`, two miss-bandwidth runs and two workload short forms. CI keeps one fixed-seed random run of every feature. |
