@@ -92,10 +92,15 @@ class Prefetcher:
         self.f2_matches = []
         self.f2_used = None
 
-    def busy(self):
-        return bool(self.trigger or self.lost or self.candidates or self.queue
+    def holds_discarded(self):
+        """The registers, but for the filter, whose content the disable throws away."""
+        return bool(self.trigger or self.candidates or self.queue
                     or self.accuracy_change is not None or self.f1_events
-                    or self.f1_used is not None or self.f2_matches or self.f2_used is not None)
+                    or self.f1_used is not None)
+
+    def busy(self):
+        return (self.holds_discarded() or self.lost is not None or bool(self.f2_matches)
+                or self.f2_used is not None)
 
     def head(self):
         """The queue head offered in this cycle, as (line, port), or None."""
@@ -216,9 +221,7 @@ class Prefetcher:
         # F2 still trains in the first cycle with the enable clear
         self.train(records)
         # the lost register and F2 are not emptied unrecorded, so they give no pfflush
-        discards = bool(self.trigger or self.candidates or self.queue
-                        or self.accuracy_change is not None or self.f1_events
-                        or self.f1_used is not None or any(self.filter))
+        discards = self.holds_discarded() or any(self.filter)
         dropped = len(self.queue) + sum(1 for candidate in self.candidates if candidate.queue)
         # the trigger in its register is lost and logged as such
         if self.trigger is not None:
